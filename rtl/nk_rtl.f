@@ -1,0 +1,2 @@
+rtl/nk_pkg.sv
+rtl/nk_top.sv
