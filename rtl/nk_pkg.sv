@@ -143,6 +143,7 @@ package nk_pkg;
     logic [PORT_W-1:0]      in_port;
     nk_ts_t                 ts;
     logic [LEN_W-1:0]       len;
+    logic [3:0]             tt_limit;
   } nk_frame_info_t;
 
   // ==========================================================================
@@ -220,6 +221,7 @@ package nk_pkg;
     logic [CELL_IDX_W-1:0] head;
     logic [LEN_W-1:0]      len;
     logic [PORT_W-1:0]     in_port;
+    logic [3:0]            tt_limit;
   } nk_enq_t;
 
   // Frame descriptor, indexed by head cell
