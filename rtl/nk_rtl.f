@@ -1,2 +1,12 @@
+rtl/common/nk_ram_pkg.sv
+rtl/common/nk_ram_sp_macro.sv
+rtl/common/nk_ram_rf_macro.sv
+rtl/common/nk_ram_sp.sv
+rtl/common/nk_ram_1r1w.sv
+rtl/common/nk_fifo.sv
+rtl/common/nk_sync_level.sv
+rtl/common/nk_reset_sync.sv
+rtl/common/nk_sync_pulse.sv
+rtl/common/nk_async_fifo.sv
 rtl/nk_pkg.sv
 rtl/nk_top.sv

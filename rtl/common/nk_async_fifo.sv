@@ -1,0 +1,215 @@
+// ============================================================================
+// nk_async_fifo.sv : dual-clock FIFO with Gray-coded pointers
+// ============================================================================
+
+module nk_async_fifo #(
+    parameter  int WIDTH  = 32,
+    parameter  int ADDR_W = 4,
+    localparam int PTR_W  = ADDR_W + 1
+) (
+    // Write side
+    input  logic             i_wr_clk,
+    input  logic             i_wr_rst_n,
+    input  logic             i_wr_valid,
+    input  logic [WIDTH-1:0] i_wr_data,
+    output logic             o_wr_ready,
+    output logic [PTR_W-1:0] o_wr_count,
+
+    // Read side
+    input  logic             i_rd_clk,
+    input  logic             i_rd_rst_n,
+    output logic             o_rd_valid,
+    output logic [WIDTH-1:0] o_rd_data,
+    input  logic             i_rd_ready,
+    output logic [PTR_W-1:0] o_rd_count
+);
+
+  localparam int DEPTH = 1 << ADDR_W;
+
+  function automatic logic [PTR_W-1:0] bin_to_gray(input logic [PTR_W-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic logic [PTR_W-1:0] gray_to_bin(input logic [PTR_W-1:0] gray);
+    logic [PTR_W-1:0] bin;
+    bin[PTR_W-1] = gray[PTR_W-1];
+    for (int i = PTR_W - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+
+  // Either reset clears both sides. Pointers and their synchronizers use the
+  // asynchronous assertion of the local reset synchronizer, so a reset on one
+  // side clears the other side at once even if that clock is slow or stopped,
+  // and neither side can come out of reset against a stale pointer.
+  logic both_rst_n;
+  logic wr_rst_n;
+  logic rd_rst_n;
+
+  assign both_rst_n = i_wr_rst_n && i_rd_rst_n;
+
+  nk_reset_sync u_wr_rst_sync (
+      .i_clk  (i_wr_clk),
+      .i_rst_n(both_rst_n),
+      .o_rst_n(wr_rst_n)
+  );
+
+  nk_reset_sync u_rd_rst_sync (
+      .i_clk  (i_rd_clk),
+      .i_rst_n(both_rst_n),
+      .o_rst_n(rd_rst_n)
+  );
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+
+  logic [DEPTH-1:0][WIDTH-1:0] mem_r;
+  logic [PTR_W-1:0]            wr_bin_r;
+  logic [PTR_W-1:0]            rd_bin_r;
+  logic                        push;
+  logic                        pop;
+
+  always_ff @(posedge i_wr_clk) begin
+    if (push) begin
+      mem_r[wr_bin_r[ADDR_W-1:0]] <= i_wr_data;
+    end
+  end
+
+  assign o_rd_data = mem_r[rd_bin_r[ADDR_W-1:0]];
+
+  // ==========================================================================
+  // Write side
+  // ==========================================================================
+
+  logic [PTR_W-1:0] wr_gray_r;
+  logic [PTR_W-1:0] wr_bin_nxt;
+  (* async_reg = "true" *)logic [PTR_W-1:0] rd_gray_meta_r;
+  (* async_reg = "true" *)logic [PTR_W-1:0] rd_gray_sync_r;
+  logic [PTR_W-1:0] rd_gray_r;
+  logic [PTR_W-1:0] rd_bin_in_wr;
+  logic             wr_run_r;
+  logic             full;
+
+  assign push       = i_wr_valid && o_wr_ready;
+  assign wr_bin_nxt = wr_bin_r + PTR_W'(push);
+
+  always_ff @(posedge i_wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wr_bin_r       <= '0;
+      wr_gray_r      <= '0;
+      rd_gray_meta_r <= '0;
+      rd_gray_sync_r <= '0;
+    end else begin
+      wr_bin_r       <= wr_bin_nxt;
+      wr_gray_r      <= bin_to_gray(wr_bin_nxt);
+      rd_gray_meta_r <= rd_gray_r;
+      rd_gray_sync_r <= rd_gray_meta_r;
+    end
+  end
+
+  // Writes open once the read pointer seen here agrees with the reset value
+  always_ff @(posedge i_wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wr_run_r <= 1'b0;
+    end else if (rd_gray_sync_r == wr_gray_r) begin
+      wr_run_r <= 1'b1;
+    end
+  end
+
+  assign full = (wr_gray_r == {~rd_gray_sync_r[PTR_W-1-:2], rd_gray_sync_r[PTR_W-3:0]});
+
+  assign o_wr_ready = wr_run_r && !full;
+  assign rd_bin_in_wr = gray_to_bin(rd_gray_sync_r);
+  assign o_wr_count = wr_bin_r - rd_bin_in_wr;
+
+  // ==========================================================================
+  // Read side
+  // ==========================================================================
+
+  logic [PTR_W-1:0] rd_bin_nxt;
+  (* async_reg = "true" *)logic [PTR_W-1:0] wr_gray_meta_r;
+  (* async_reg = "true" *)logic [PTR_W-1:0] wr_gray_sync_r;
+  logic [PTR_W-1:0] wr_bin_in_rd;
+  logic             rd_run_r;
+  logic             empty;
+
+  assign pop        = o_rd_valid && i_rd_ready;
+  assign rd_bin_nxt = rd_bin_r + PTR_W'(pop);
+
+  always_ff @(posedge i_rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_bin_r       <= '0;
+      rd_gray_r      <= '0;
+      wr_gray_meta_r <= '0;
+      wr_gray_sync_r <= '0;
+    end else begin
+      rd_bin_r       <= rd_bin_nxt;
+      rd_gray_r      <= bin_to_gray(rd_bin_nxt);
+      wr_gray_meta_r <= wr_gray_r;
+      wr_gray_sync_r <= wr_gray_meta_r;
+    end
+  end
+
+  always_ff @(posedge i_rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_run_r <= 1'b0;
+    end else if (wr_gray_sync_r == rd_gray_r) begin
+      rd_run_r <= 1'b1;
+    end
+  end
+
+  assign empty = (wr_gray_sync_r == rd_gray_r);
+
+  assign o_rd_valid = rd_run_r && !empty;
+  assign wr_bin_in_rd = gray_to_bin(wr_gray_sync_r);
+  assign o_rd_count = wr_bin_in_rd - rd_bin_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_wr_no_overflow :
+  assert property (@(posedge i_wr_clk) disable iff (!wr_rst_n) o_wr_count <= PTR_W'(DEPTH))
+  else $error("nk_async_fifo: write side sees more than DEPTH entries");
+
+  a_wr_full_blocks :
+  assert property (@(posedge i_wr_clk) disable iff (!wr_rst_n)
+                   o_wr_count == PTR_W'(DEPTH) |-> !o_wr_ready)
+  else $error("nk_async_fifo: ready while full");
+
+  a_rd_no_underflow :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_rst_n) o_rd_count <= PTR_W'(DEPTH))
+  else $error("nk_async_fifo: read side count wrapped");
+
+  a_rd_valid_count :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_rst_n) o_rd_valid |-> o_rd_count != '0)
+  else $error("nk_async_fifo: valid with no entry");
+
+  a_rd_stable :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_rst_n)
+                   o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
+      o_rd_data
+  ))
+  else $error("nk_async_fifo: read data changed while stalled");
+
+  a_wr_gray_one_bit :
+  assert property (@(posedge i_wr_clk) disable iff (!wr_rst_n) $onehot0(
+      wr_gray_r ^ $past(wr_gray_r)
+  ))
+  else $error("nk_async_fifo: write Gray pointer moved more than one bit");
+
+  a_rd_gray_one_bit :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_rst_n) $onehot0(
+      rd_gray_r ^ $past(rd_gray_r)
+  ))
+  else $error("nk_async_fifo: read Gray pointer moved more than one bit");
+`endif
+
+endmodule

@@ -1,0 +1,183 @@
+// ============================================================================
+// nk_fifo.sv : synchronous first-word-fall-through FIFO
+// ============================================================================
+
+module nk_fifo
+  import nk_ram_pkg::*;
+#(
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 4,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_wr_valid,
+    input  logic [  WIDTH-1:0] i_wr_data,
+    output logic               o_wr_ready,
+    output logic               o_rd_valid,
+    output logic [  WIDTH-1:0] o_rd_data,
+    input  logic               i_rd_ready,
+    output logic [COUNT_W-1:0] o_count
+);
+
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam bit IN_FLOP = (DEPTH * WIDTH <= FLOP_RAM_MAX_BITS);
+
+  logic               push;
+  logic               pop;
+  logic [COUNT_W-1:0] count_r;
+
+  assign push       = i_wr_valid && o_wr_ready;
+  assign pop        = o_rd_valid && i_rd_ready;
+  assign o_wr_ready = (count_r < COUNT_W'(DEPTH));
+  assign o_count    = count_r;
+
+  // ==========================================================================
+  // Occupancy
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (push != pop) begin
+      count_r <= push ? count_r + 1'b1 : count_r - 1'b1;
+    end
+  end
+
+  if (IN_FLOP) begin : g_flop
+
+    // ========================================================================
+    // Flop storage
+    // ========================================================================
+
+    logic [DEPTH-1:0][WIDTH-1:0] mem_r;
+    logic [PTR_W-1:0]            wr_ptr_r;
+    logic [PTR_W-1:0]            rd_ptr_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_ptr_r <= '0;
+        rd_ptr_r <= '0;
+      end else begin
+        if (push) begin
+          wr_ptr_r <= (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
+        end
+        if (pop) begin
+          rd_ptr_r <= (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (push) begin
+        mem_r[wr_ptr_r] <= i_wr_data;
+      end
+    end
+
+    assign o_rd_valid = (count_r != '0);
+    assign o_rd_data  = mem_r[rd_ptr_r];
+
+  end else begin : g_ram
+
+    // ========================================================================
+    // RAM storage with a two-entry output stage
+    // ========================================================================
+
+    // The RAM read takes a cycle, so the head of the FIFO is prefetched into
+    // a two-entry stage that keeps a read in flight while the user pops.
+    localparam int STAGE = 2;
+
+    logic [  PTR_W-1:0]            wr_ptr_r;
+    logic [  PTR_W-1:0]            rd_ptr_r;
+    logic [COUNT_W-1:0]            ram_count_r;
+    logic                          fetch;
+    logic                          fetch_r;
+    logic [  WIDTH-1:0]            ram_rdata;
+    logic [  STAGE-1:0][WIDTH-1:0] stage_r;
+    logic [        1:0]            stage_count_r;
+    logic                          stage_head_r;
+    logic                          stage_tail;
+    logic [        1:0]            stage_after_pop;
+
+    assign stage_after_pop = stage_count_r - 2'(pop);
+    assign fetch = (ram_count_r != '0) && ((32'(stage_after_pop) + 32'(fetch_r)) < STAGE);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_ptr_r      <= '0;
+        rd_ptr_r      <= '0;
+        ram_count_r   <= '0;
+        fetch_r       <= 1'b0;
+        stage_count_r <= '0;
+        stage_head_r  <= 1'b0;
+      end else begin
+        if (push) begin
+          wr_ptr_r <= (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
+        end
+        if (fetch) begin
+          rd_ptr_r <= (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
+        end
+        if (push != fetch) begin
+          ram_count_r <= push ? ram_count_r + 1'b1 : ram_count_r - 1'b1;
+        end
+        fetch_r       <= fetch;
+        stage_count_r <= stage_after_pop + 2'(fetch_r);
+        if (pop) begin
+          stage_head_r <= !stage_head_r;
+        end
+      end
+    end
+
+    // Stage fill
+    assign stage_tail = stage_head_r ^ (stage_count_r == 2'd1);
+
+    always_ff @(posedge i_clk) begin
+      if (fetch_r) begin
+        stage_r[stage_tail] <= ram_rdata;
+      end
+    end
+
+    nk_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_we   (push),
+        .i_waddr(wr_ptr_r),
+        .i_wdata(i_wr_data),
+        .i_re   (fetch),
+        .i_raddr(rd_ptr_r),
+        .o_rdata(ram_rdata)
+    );
+
+    assign o_rd_valid = (stage_count_r != '0);
+    assign o_rd_data  = stage_r[stage_head_r];
+
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
+  else $error("nk_fifo: overflow");
+
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> count_r != '0)
+  else $error("nk_fifo: underflow");
+
+  a_valid_matches_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> count_r != '0)
+  else $error("nk_fifo: valid with no entry");
+
+  a_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
+      o_rd_data
+  ))
+  else $error("nk_fifo: read data changed while stalled");
+`endif
+
+endmodule
