@@ -1,0 +1,1401 @@
+.. ==========================================================================
+.. interface.rst : Nickeline-TTE interface specification
+.. ==========================================================================
+
+=====================================
+Nickeline-TTE Interface Specification
+=====================================
+
+1 Design
+========
+
+Nickeline-TTE is a store-and-forward Ethernet switch with eight network
+ports and one host port. Every port can carry time-triggered (TT),
+rate-constrained (RC) and best-effort (BE) traffic on the same wire. Frames
+are written as 64-byte cells into one shared buffer, committed to the queues
+of their egress ports, and sent by a per-port scheduler that follows a
+double-buffered time-triggered schedule. A local time base, held in
+agreement with the rest of the network by the synchronization protocol of
+section 9, stamps received frames, checks TT acceptance windows and drives
+the schedules.
+
+Ports 0 to 7 are the network ports, each on 64-bit SDR XGMII or on GMII.
+Port 8 is the host port. It receives and sends frames through descriptor
+rings in host memory over an AXI4 master, and is otherwise handled like a
+network port. Registers are reached through one AXI4-Lite slave, and one
+level interrupt is provided.
+
+1.1 Conventions
+---------------
+
+Byte 0 of a frame is the first destination address (DA) byte on the wire.
+The DA as a 48-bit value is {byte 0, byte 1, ..., byte 5}, so DA[47:40] is
+byte 0. Multi-byte fields inside frames are big-endian. Registers are 32 bits
+wide and little-endian on the AXI4-Lite bus.
+
+The frame length L of a frame is its length from the first DA byte to the
+last FCS byte. A stored frame has no preamble, SFD or FCS, so it holds L - 4
+bytes. The wire time of a frame is the time of its preamble and SFD (8
+bytes), its L bytes and the largest inter-packet gap of the port (15 bytes on
+XGMII, 12 bytes on GMII), at 0.8 ns per byte on XGMII and 8 ns per byte on
+GMII.
+
+Times are given in nanoseconds (ns). Local time is 64 bits of ns and 32 bits
+of fraction. Timestamps and the transparent clock of sync frames are 80-bit
+values in units of 2^-16 ns. A core cycle is 1/600 MHz, about 1.667 ns.
+
+2 Parameters and build options
+==============================
+
+2.1 Parameters
+--------------
+
+The top level ``nk_top`` takes the parameters below. Sizes smaller than the
+default are used for the multi-switch test network and for layout.
+
+============== ============= ======================================================
+Parameter      Default       Meaning
+============== ============= ======================================================
+PORT_GMII      8'b1100_0000  Bit p set makes network port p a GMII port, otherwise
+                             it is XGMII.
+NUM_CELLS      16,384        Buffer cells of 64 bytes. A power of two from 256 to
+                             16,384.
+NUM_VLS        4,096         Virtual links. A power of two from 16 to 4,096.
+BE_TABLE_SETS  2,048         Sets of the 4-way BE table. A power of two from 16
+                             to 2,048.
+SCHED_DEPTH    4,096         Entries per schedule bank. A power of two from 16 to
+                             4,096.
+EN_LEARNING    1             Address learning and aging.
+EN_HOSTPORT    1             Host port (port 8) and its DMA master.
+EN_RC_POLICING 1             RC gap and jitter policing.
+EN_RESIDENCE   1             Residence and cable-delay correction of forwarded
+                             sync frames.
+EN_STATISTICS  1             Per-port and per-VL statistics.
+============== ============= ======================================================
+
+A critical frame whose VL is NUM_VLS or above is treated as an unknown VL.
+A table address beyond the built size of its table is unmapped and returns
+SLVERR.
+
+2.2 Feature switches
+--------------------
+
+A feature that is left out (its switch set to 0) removes its logic. Its
+registers then read as zero, ignore writes and answer OKAY. The BUILD
+register reports which features are present. The effect of each switch is
+given in the table below.
+
+============== ==============================================================
+Switch at 0    Effect
+============== ==============================================================
+EN_LEARNING    No source address is learned and no entry is aged. The BE table
+               holds only the static entries written by the host. LEARN_CTRL
+               and LEARN_FAIL read as zero.
+EN_HOSTPORT    Port 8 is permanently link down, so it is removed from every
+               egress mask at commit and counted CNT_DROP_LINK there. The AXI4
+               master issues nothing and holds BREADY and RREADY high. BLK_HOST
+               reads as zero.
+EN_RC_POLICING RC frames are accepted without a gap or jitter check.
+               TBL_POLICE reads as zero and CNT_DROP_POLICE never counts. The
+               rc_gap and rc_jitter fields of the VL table are still stored.
+EN_RESIDENCE   Forwarded sync frames leave with their transparent clock as
+               received. The receiving node still adds its own ingress cable
+               delay for its own use (section 9.2).
+EN_STATISTICS  The per-port counters and byte counters and TBL_VL_STATS read
+               as zero. The fault log, ECC counters and LEARN_FAIL remain.
+============== ==============================================================
+
+3 Pins
+======
+
+3.1 Clocks and resets
+---------------------
+
+Every clock domain has its own synchronous active-low reset. The clocks and
+resets are listed in the table below.
+
+============ ====== ========================================================
+Pin          Width  Description
+============ ====== ========================================================
+i_core_clk   1      Core clock, 600 MHz. The AXI4-Lite slave and the AXI4
+                    master run on it.
+i_core_rst_n 1      Core reset.
+i_rx_clk     8      Receive clock per network port, 156.25 MHz (XGMII) or
+                    125 MHz (GMII).
+i_rx_rst_n   8      Receive reset per network port, in its receive clock.
+i_tx_clk     8      Transmit clock per network port, as i_rx_clk.
+i_tx_rst_n   8      Transmit reset per network port, in its transmit clock.
+============ ====== ========================================================
+
+3.2 Network ports
+-----------------
+
+Each network port has both pin groups below. The group that the port does not
+use (set by PORT_GMII) is ignored on input and driven idle on output. Idle is
+TXD = 0x0707070707070707 with TXC = 0xFF on XGMII, and TX_EN = TX_ER = 0 with
+TXD = 0 on GMII.
+
+============== ======== ====================================================
+Pin            Width    Description
+============== ======== ====================================================
+i_xgmii_rxd    8 x 64   XGMII receive data, lane 0 in bits [7:0].
+i_xgmii_rxc    8 x 8    XGMII receive control, one bit per lane.
+o_xgmii_txd    8 x 64   XGMII transmit data.
+o_xgmii_txc    8 x 8    XGMII transmit control.
+i_gmii_rxd     8 x 8    GMII receive data.
+i_gmii_rx_dv   8        GMII receive data valid.
+i_gmii_rx_er   8        GMII receive error.
+o_gmii_txd     8 x 8    GMII transmit data.
+o_gmii_tx_en   8        GMII transmit enable.
+o_gmii_tx_er   8        GMII transmit error.
+i_phy_link_up  8        PHY link status, asynchronous, high when up.
+============== ======== ====================================================
+
+A port is up to the core when i_phy_link_up is high, no XGMII local fault is
+received, and neither of the port's clock domains is in reset. LINK_STATUS
+shows this state for every port, and bit 8 is the host port (up while
+EN_HOSTPORT is set, HOST_CTRL.ENABLE is set and the core is out of reset).
+
+3.3 Register slave
+------------------
+
+The register slave is AXI4-Lite with 24-bit byte addresses and 32-bit data.
+Its pins are i_axil_* and o_axil_* of ``nk_top``. The rules that apply to
+every access are these:
+
+* Address bits [1:0] are ignored. WSTRB is ignored and every write writes all
+  32 bits.
+* AWPROT and ARPROT are ignored.
+* An access to an unmapped address returns SLVERR and has no effect.
+* A write to a read-only register is ignored and answered OKAY. A read of a
+  write-only register returns 0.
+* Reserved bits read as zero and ignore writes.
+* Read and write channels are independent. A read and a write that are
+  outstanding at the same time may complete in either order. Software that
+  needs the write first waits for BVALID.
+* An access to a unit table can wait. AWREADY, WREADY and ARREADY stay low
+  until the owning unit takes it.
+
+3.4 DMA master
+--------------
+
+The host port moves frames and descriptors through an AXI4 master with 4-bit
+IDs, 48-bit addresses and 128-bit data (pins o_axi_* and i_axi_*). It issues
+INCR bursts of 16-byte beats (AxSIZE = 4) that never cross a 4 KiB boundary,
+keeps several reads and writes outstanding, and accepts responses with any
+delay. Any response other than OKAY stops the ring concerned (section 6.8).
+
+3.5 Interrupt
+-------------
+
+o_irq is an active-high level in the core clock domain. It is the OR of the
+bits of IRQ_CAUSE that are also set in IRQ_MASK.
+
+4 Frame reception
+=================
+
+4.1 MAC receive checks
+----------------------
+
+A frame of 64 to 9,216 bytes (L, FCS included) with a correct FCS and no
+code error is a good frame. Every frame is checked by the receive MAC as
+shown in the table below. A frame that fails is never forwarded, and any
+cells it used are freed.
+
+=================================== ================= ==========================
+Condition                           Counter           Note
+=================================== ================= ==========================
+Good frame                          CNT_RX_FRAMES     L added to the RX byte
+                                                      count.
+FCS error                           CNT_RX_FCS_ERR
+L below 64 (runt)                   CNT_RX_LEN_ERR
+L above 9,216                       CNT_RX_LEN_ERR    Truncated at 9,216 bytes
+                                                      and ended with an error.
+XGMII error character, GMII RX_ER   CNT_RX_CODE_ERR
+Crossing FIFO overflow              CNT_RX_OVERFLOW   Truncated and ended with
+                                                      an error.
+Cut by link down or port RX reset   CNT_RX_CODE_ERR   Section 12.
+=================================== ================= ==========================
+
+Exactly one of these counters counts each frame whose SFD was received. The
+ingress holds its side of the crossing ready except for a few cycles, so an
+overflow does not occur at line rate.
+
+4.2 Classification
+------------------
+
+The ingress parses DA, SA, one optional 802.1Q tag (TPID 0x8100 at bytes 12
+and 13) and the EtherType of every frame, and sends one classification
+request per frame. Frames are forwarded unmodified. No tag is added or
+removed, and only the transparent clock of a sync frame is changed in
+transit (section 9.2).
+
+A frame is critical when DA[47:16] equals CT_MARKER. Its VL is DA[11:0]. All
+other frames are BE frames. Note that CT_MARKER resets to 0, so a frame with a
+DA of 00:00:00:00:xx:xx is critical after reset and is dropped as an unknown
+VL until the VL table is written.
+
+Frames whose first word reaches the ingress before STATUS.INIT_DONE is set
+are dropped and counted CNT_DROP_NOT_READY.
+
+4.3 Critical frames
+-------------------
+
+The VL entry of a critical frame decides its handling. The checks below are
+made in this order, and the first that fails drops the frame, counts
+CNT_DROP_VL at the ingress port, and logs the fault shown.
+
+================================================ ===================
+Check                                            Fault
+================================================ ===================
+DA[15:12] is zero                                FAULT_VL_DA
+VL below NUM_VLS, entry valid, class not 0 (BE)  FAULT_VL_UNKNOWN
+Ingress port equals the entry's in_port          FAULT_VL_PORT
+================================================ ===================
+
+A frame that passes has the entry's class (TT, RC or SYNC). Its egress mask
+is the entry's mask with the ingress port removed. An empty mask drops the
+frame, counted CNT_DROP_NO_DEST at the ingress port. A TT frame is then
+checked against its acceptance window (section 4.4), an RC frame is policed
+(section 4.5), and a sync frame is checked against its VL (section 9.2). Each
+fault record carries the ingress port and DA[11:0].
+
+4.4 TT acceptance windows
+-------------------------
+
+A TT frame whose VL entry has win_enable set is accepted only inside its
+acceptance window, which is defined in the ingress port's schedule cycle. Let
+t be the frame's SFD timestamp in local time, C the start of the ingress
+port's cycle that contains t, and b the schedule bank active in that cycle.
+The frame is inside its window when
+
+    win_offset_b <= t - C < win_offset_b + win_width_b
+
+with t - C taken at the full 2^-16 ns resolution and win_offset_b and
+win_width_b (in ns) taken from the VL entry fields win_offset0/win_width0 or
+win_offset1/win_width1. The cycle containing t may be the one before the
+current cycle. If the ingress port has no running schedule, or t lies before
+the previous cycle's start, the frame is outside.
+
+A frame outside its window is dropped, counted CNT_DROP_WINDOW at the ingress
+port and in the window drop count of its VL, and FAULT_TT_WINDOW is logged.
+Because timestamps are within +/-0.84 ns of the true SFD instant, a frame 1 ns
+outside its window is always dropped. VLs sourced by the host port have
+win_enable clear, because port 8 has no schedule.
+
+4.5 RC policing
+---------------
+
+Each VL keeps the earliest instant N at which its next frame may arrive, in
+whole ns of the monotonic count (section 8). Let a be the frame's monotonic
+SFD timestamp rounded down to whole ns, and G and J the rc_gap and rc_jitter
+fields of the VL entry in ns. An RC frame is accepted when
+
+    a + J >= N
+
+and is otherwise dropped, counted CNT_DROP_POLICE at the ingress port and in
+the policing drop count of its VL. No fault is logged. N is 0 after reset, so
+the first frame of a VL is always accepted.
+
+When an accepted frame ends good, N becomes max(a, N) + G. The update is held
+until the MAC end status of the frame is known. It is applied before the next
+classification request of the same ingress port, and it is discarded if the
+frame ends with an error. A frame dropped by policing does not change N. A
+frame that is accepted by the policer and dropped later (quota, backlog, no
+destination) still updates N. The monotonic count is used because it is never
+stepped or slewed, so a clock correction neither admits a burst nor drops a
+conforming frame.
+
+4.6 BE frames
+-------------
+
+The effective priority of a BE frame is the tag PCP, or the ingress port's
+default PCP when the frame is untagged. Its VID is the tag VID, or the
+ingress port's PVID when the frame is untagged or the tag VID is 0.
+
+A BE frame whose ingress port is not a member of its VID in the VLAN table is
+dropped and counted CNT_DROP_VLAN at the ingress port. No fault is logged.
+Otherwise the egress mask is found as follows:
+
+* A unicast DA found in the BE table under the frame's VID gives the mask of
+  that entry's port.
+* An unknown unicast DA, and any group DA (DA[40] set, broadcast included),
+  floods to the members of the VID.
+
+The ingress port is then removed from the mask, and an empty mask drops the
+frame (CNT_DROP_NO_DEST at the ingress port). The queue is the ingress port's
+PCP_MAP entry for the effective priority.
+
+4.7 Learning and aging
+----------------------
+
+A learning request is made for a BE frame that ended good, was not dropped
+by the VLAN check, and has a unicast SA. Learning is active while EN_LEARNING
+is set and LEARN_CTRL[0] is set. The request is handled as follows:
+
+* If {SA, VID} is in the BE table as a static entry, nothing changes.
+* If it is present as a dynamic entry, its age becomes 0 and its port becomes
+  the ingress port.
+* If it is absent, it is written into the lowest free way of its set as a
+  dynamic entry with age 0.
+* If the set has no free way, LEARN_FAIL is incremented and nothing changes.
+
+A learning request is held until the frame's good end status and is applied
+before the next classification request of the same ingress port. A frame
+that ends with an error makes no request.
+
+When the aging period in LEARN_CTRL is not 0, every set is swept once per
+period. The sweep removes each dynamic entry whose age is 3 and increments the
+age of every other dynamic entry. An entry that sees no traffic is therefore
+removed between three and four periods after its last refresh. Static entries
+are never aged or moved by learning.
+
+The BE set index is the XOR of the log2(BE_TABLE_SETS)-bit slices of the
+60-bit key {VID, MAC}, starting at bit 0, with the last slice padded with
+zeros. For 2,048 sets, the key {VID 1, MAC 00:11:22:33:44:55} falls in set
+0x6AD, and the key of all ones falls in set 0x7E0.
+
+5 Buffer and commit
+===================
+
+5.1 Quotas
+----------
+
+Each frame belongs to one quota class: TT (which includes sync frames), RC
+or BE. A frame of c bytes stored occupies ceil(c / 64) cells. A cell is
+allocated only while the cells held by its quota class are below that class's
+quota (QUOTA_TT, QUOTA_RC, QUOTA_BE), so BE can never take a TT or RC cell.
+A quota may be lowered below the cells in use, and no cell of that class is
+then allocated until the use falls below the quota.
+
+If the quota runs out in the middle of a frame, the rest of the frame is
+still accepted from the ingress and discarded, the cells already written are
+freed, and CNT_DROP_QUOTA is counted at the ingress port. FAULT_QUOTA_TT is
+logged for a TT or sync frame and FAULT_QUOTA_RC for an RC frame.
+
+5.2 Commit and pruning
+----------------------
+
+When the last cell of a frame is written and its end status is good, the
+frame is committed. At most one frame is committed per core cycle. At commit
+every port p in the frame's egress mask is checked in the order below. The
+first rule that applies removes p from the mask and counts the counter shown
+at port p.
+
+==== =================================================== ==================
+Step Rule                                                Counter at port p
+==== =================================================== ==================
+1    Port p is link down.                                CNT_DROP_LINK
+2    The frame is TT and TT dispatch is inactive on p.   CNT_DROP_TT_STOP
+3    The cells held by p for the frame's quota class,    CNT_DROP_BACKLOG
+     plus the frame's cells, exceed p's backlog limit
+     for that class.
+4    The frame is TT and p's queue of its VL already     CNT_DROP_TT_LIMIT
+     holds tt_limit frames (a tt_limit of 0 counts as
+     1). FAULT_TT_LIMIT is logged.
+==== =================================================== ==================
+
+The cells held by a port for a class are the cells of every frame of that
+class committed to the port and not yet released by it. A frame that no port
+takes is freed at once and counted CNT_DROP_NO_DEST at its ingress port. No
+frame is ever committed with a reference count of zero.
+
+TT dispatch is active on network port p when p's schedule is running and the
+node is synchronized or CTRL.FREE_RUN is set. The TT-stop rule does not apply
+to port 8, which has no schedule.
+
+5.3 Queue choice
+----------------
+
+Each egress port has one TT queue per VL, eight RC queues, eight BE queues and
+one sync queue. Port 8 has one TT queue in place of the per-VL queues. A
+committed frame enters, at each port that took it, the queue chosen below.
+
+===== ==========================================================
+Class Queue
+===== ==========================================================
+TT    The TT queue of the frame's VL (port 8: its one TT queue).
+SYNC  The sync queue.
+RC    RC queue rc_queue of the VL entry.
+BE    BE queue PCP_MAP[priority] of the ingress port.
+===== ==========================================================
+
+Every queue is first in, first out in commit order.
+
+5.4 Reference counts and release
+--------------------------------
+
+The reference count of a committed frame is the number of ports in its final
+mask. Each of those ports releases the frame exactly once, after it has sent
+it, dropped it or drained it. A release returns the port's held cells for the
+frame's class. The frame's cells return to the free list, and its quota class
+cells are returned, when the last release arrives. Cells are conserved, so
+FREE_CELLS plus USED_TT, USED_RC and USED_BE equals NUM_CELLS whenever no
+frame is being written.
+
+5.5 Frame order
+---------------
+
+Frames of one class from one ingress port leave every egress port in the
+order in which they were received, except that a frame may be dropped. No
+order is kept between classes or between ingress ports, and BE frames of
+different queues may overtake each other.
+
+6 Transmission
+==============
+
+6.1 Service order
+-----------------
+
+Each egress port chooses its next frame in the order below.
+
+1. TT. At each TT window of the port's schedule, the head frame of the
+   window's VL queue is launched at the window start (section 6.2).
+2. Sync. Once the node is synchronized, the sync queue is served only inside
+   sync windows. Before that, sync frames are sent as soon as the wire is
+   free, ahead of RC and BE.
+3. RC. Frame-based round robin over the eight RC queues. After a frame from
+   queue q is chosen, the search starts at queue q + 1 (mod 8).
+4. BE. Strict queues (BE_STRICT bit set) first, higher queue number first.
+   The weighted queues then share the rest by deficit round robin [DRR] with
+   their BE_QUANTUM, a frame costing its length L. A weighted queue that
+   becomes empty loses its deficit, and a head passed over by the guard band
+   keeps it.
+
+Every frame chosen under 2 to 4 must also pass the guard band of section 6.3.
+An RC head that has been skipped by the guard band through a whole schedule
+cycle is chosen ahead of every other RC and BE head at the start of the first
+gap long enough for it.
+
+6.2 TT dispatch
+---------------
+
+A TT window is a schedule entry whose SYNC bit is clear. It reserves the wire
+from its start for its length whether or not its queue holds a frame, so no
+frame is ever on the wire during another class's TT window.
+
+At the staging instant, the TT lead time L_TT = 1,000 ns before the window
+start, the egress examines the head of the window's VL queue. A head is
+dropped when it is older than one cycle at the window (the window start minus
+its SFD timestamp exceeds the cycle length), counted CNT_DROP_TT_LATE and
+logged as FAULT_TT_STALE. A head whose wire time exceeds the window length is
+dropped, counted CNT_DROP_TT_LATE and logged as FAULT_TT_LONG. Dropped heads
+are released and the next head is examined. The first head that passes is
+staged and launched at the window start, and an empty queue leaves the window
+idle. A frame committed less than L_TT before the window start may be sent in
+that window or wait for the VL's next window, and either outcome is correct.
+
+A staged timed frame is always launched at its instant, whatever happens to
+the synchronization state afterwards. A clock step waits until no port holds
+a staged timed frame.
+
+6.3 Guard band
+--------------
+
+The guard band keeps untimed traffic out of the TT and sync windows. The
+egress keeps the instant F at which its wire becomes free. A head frame with
+wire time W is taken to start at S = max(F, now + D_START), where D_START =
+100 ns is the worst delay from choice to the first word on the wire. It may
+be chosen only if
+
+    S + W + (W >> 10) <= the start of the next window of the port
+
+where the next window is the next TT or sync window, except that a sync frame
+may use a sync window. The margin W >> 10 (977 ppm) covers the largest rate
+correction (500 ppm), the largest slew (SLEW_LIMIT, at most 244 ppm) and the
+port clock tolerance (100 ppm). A head that fails is passed over and another
+queue may be served. With no running schedule there is no next window and
+every head passes.
+
+A head whose W + (W >> 10) exceeds the longest gap between consecutive
+windows of the active bank (the gap across the cycle boundary included) can
+never fit. It is dropped, counted CNT_DROP_GUARD at the egress port, and
+released. No other head is dropped by the guard band.
+
+When the clock is stepped by D ns, D is added to F, so the wire-free instant
+keeps its place in the new time.
+
+6.4 Launch latency and timestamps
+---------------------------------
+
+Every timestamp of the chip, received or sent, refers to the SFD on the wire.
+Receive timestamps are within +/-0.84 ns of the true SFD instant.
+
+A timed frame launched at local time T has its first XGMII word (or first
+GMII preamble byte) on the pins at T + T_FIX, within +/-4.1 ns on XGMII and
++/-4.9 ns on GMII. T_FIX is the fixed dispatch latency, the middle of the
+range from one core cycle plus one port cycle of launch uncertainty. Its
+value for each port type is measured by ``make test-dispatch`` and is
+entered here from that measurement. The SFD of a sent frame leaves 7 byte
+times after its first word (5.6 ns on XGMII, 56 ns on GMII).
+
+6.5 Link down and TT stop
+-------------------------
+
+When a port goes link down, its egress ends the frame in flight with an
+error on the wire (/E/ on XGMII, TX_ER on GMII), flushes both transmit FIFOs,
+releases every frame it holds, and drains every queue of the port by
+releasing each frame. The frame in flight, a staged timed frame and every
+drained frame are counted CNT_DROP_DRAIN at the port. While the port stays
+down, commits remove it from every mask and frames that reach its queues are
+drained. A multicast frame continues on the other ports, because each port
+releases only its own reference. After the link comes back, the port sends
+frames committed from then on.
+
+When TT dispatch becomes inactive on a network port, every TT queue of that
+port is drained the same way, counted CNT_DROP_DRAIN, and TT frames are
+pruned at commit (CNT_DROP_TT_STOP) until dispatch restarts.
+
+6.6 Double errors
+-----------------
+
+A SECDED double error in a word read for transmission poisons the frame. The
+egress ends it with an error on the wire, counts CNT_TX_ECC_ABORT instead of
+CNT_TX_FRAMES at the egress port, increments ECC_DOUBLE, sets
+IRQ_CAUSE.ECC_DOUBLE and logs FAULT_ECC_DOUBLE with the egress port and the
+frame's VL (0 for BE). Each port that reads the poisoned frame reports it. A
+corrected single error increments ECC_CORRECTED.
+
+6.7 Sent frames
+---------------
+
+A frame that leaves without error counts CNT_TX_FRAMES, and its L is added to
+the TX byte count of the egress port. A TT frame launched at window start T
+has its SFD on the wire at T + T_FIX + 7 byte times.
+
+6.8 Host port
+-------------
+
+Port 8 sends frames from host memory into the ingress and writes received
+frames to host memory. It has three transmit rings and three receive rings,
+one per class (TT, RC, BE), each a ring of 32-byte descriptors in host
+memory with the registers of section 11.14.
+
+On transmit, the host fills descriptors and advances the ring's producer
+index. The host port fetches each frame and presents it to the ingress like a
+received frame, with the local time of entry as its timestamp, and advances
+the consumer index once the frame has been read. The rings are served TT
+first, then RC, then BE. A host frame must be 60 to 9,212 bytes (FCS
+excluded). The FCS is added on every network port that sends it.
+
+On receive, frames are taken from port 8's queues in the order of section 6.1
+without any schedule or guard band. Each is written to the buffer of the next
+free descriptor of its class's receive ring, and the descriptor is written
+back with the frame length, the ingress port, the VL and the SFD timestamp.
+While a class's receive ring is stopped or has no free descriptor, port 8
+releases that class's frames as it takes them and counts them
+CNT_DROP_HOST_RING, so the host never blocks the switch.
+
+An AXI response other than OKAY stops the ring concerned, logs FAULT_AXI_ERROR
+(port 8, VL 0), and sets IRQ_CAUSE.HOST through HOST_IRQ_CAUSE.
+
+7 Errors
+========
+
+Every error case, its outcome, its counter and its fault code are listed in
+the table below. The counter column gives the nk_cnt_e name and number and
+the port at which it counts (in: ingress port, out: egress port). A fault
+record holds the code, the port and the VL (0 when the case has no VL).
+
+=== ========================== =============================== ================== ======================
+ID  Case                       Outcome                         Counter            Fault code
+=== ========================== =============================== ================== ======================
+E1  FCS error                  Frame dropped, cells freed.     RX_FCS_ERR 1, in   none
+E2  Runt, or frame over 9,216  Frame dropped, cells freed.     RX_LEN_ERR 2, in   none
+    bytes (truncated)
+E3  XGMII error character,     Frame dropped, cells freed.     RX_CODE_ERR 3, in  none
+    GMII RX_ER, or frame cut
+    by link down or RX reset
+E4  Crossing FIFO overflow     Frame truncated and dropped.    RX_OVERFLOW 4, in  none
+E5  DA[15:12] not zero on a    Dropped.                        DROP_VL 5, in      FAULT_VL_DA 0x03
+    critical frame
+E6  Unknown or invalid VL      Dropped.                        DROP_VL 5, in      FAULT_VL_UNKNOWN 0x01
+E7  VL on the wrong ingress    Dropped.                        DROP_VL 5, in      FAULT_VL_PORT 0x02
+    port
+E8  Sync payload disagrees     Dropped, not used by the sync   DROP_VL 5, in      FAULT_SYNC_PAYLOAD
+    with its VL                unit.                                              0x0C
+E9  BE frame, ingress port     Dropped.                        DROP_VLAN 6, in    none
+    not in the VID
+E10 TT frame outside its       Dropped, per-VL window count.   DROP_WINDOW 7, in  FAULT_TT_WINDOW 0x04
+    acceptance window
+E11 RC frame earlier than its  Dropped, per-VL policing        DROP_POLICE 8, in  none
+    gap and jitter allow       count.
+E12 Class quota reached        Rest of the frame discarded,    DROP_QUOTA 9, in   FAULT_QUOTA_TT 0x05
+                               cells freed.                                       (TT, sync),
+                                                                                  FAULT_QUOTA_RC 0x06
+                                                                                  (RC), none (BE)
+E13 Empty mask at verdict, or  Dropped, or freed at commit.    DROP_NO_DEST 10,   none
+    no port takes the frame                                    in
+    at commit
+E14 Port over its backlog      That port's copy not enqueued.  DROP_BACKLOG 11,   none
+    limit at commit                                            out
+E15 Port link down at commit   That port's copy not enqueued.  DROP_LINK 12, out  none
+E16 TT frame, dispatch         That port's copy not enqueued.  DROP_TT_STOP 13,   none
+    inactive at commit                                         out
+E17 TT queue at its tt_limit   That port's copy refused and    DROP_TT_LIMIT 14,  FAULT_TT_LIMIT 0x0A
+                               released.                       out
+E18 TT head older than one     Dropped at the staging          DROP_TT_LATE 15,   FAULT_TT_STALE 0x09
+    cycle at its window        instant.                        out
+E19 TT head longer than its    Dropped at the staging          DROP_TT_LATE 15,   FAULT_TT_LONG 0x08
+    window                     instant.                        out
+E20 Untimed head longer than   Dropped.                        DROP_GUARD 16, out none
+    the longest gap
+E21 Link down or port reset    Frame in flight aborted with    DROP_DRAIN 17, out none
+    with frames held           an error, FIFOs flushed,
+                               queues drained.
+E22 TT dispatch stops          TT queues drained.              DROP_DRAIN 17, out none
+E23 SECDED double error        Frame ended with an error on    TX_ECC_ABORT 19,   FAULT_ECC_DOUBLE 0x07
+                               the wire.                       out
+E24 Host RX ring stopped or    That class's frames to port 8   DROP_HOST_RING 20, none
+    out of descriptors         released.                       out
+E25 Frame before INIT_DONE     Dropped.                        DROP_NOT_READY 21, none
+                                                               in
+E26 Schedule entry out of      Entry skipped every cycle.      none               FAULT_SCHED_ORDER
+    order                                                                         0x0B
+E27 Sync frame outside its     Counted in SYNC_OUTSIDE, not    none               FAULT_SYNC_WINDOW
+    acceptance window          used for correction, input to                      0x0F
+                               clique detection.
+E28 AXI error response on the  Ring stopped, interrupt.        none               FAULT_AXI_ERROR 0x0D
+    DMA master
+E29 Quota write would sum      Write refused with SLVERR,      none               FAULT_QUOTA_CONFIG
+    above NUM_CELLS            QUOTA_STATUS[0] set.                               0x0E
+=== ========================== =============================== ================== ======================
+
+Counter numbers not listed are CNT_RX_FRAMES (0) and CNT_TX_FRAMES (18). A
+frame dropped at the ingress (E1 to E13 at verdict, E25) is counted once, at
+the ingress port. A committed frame is counted once at every port that
+pruned, refused, dropped, drained or sent it. A sync frame outside its
+acceptance window (E27) is still forwarded.
+
+8 Time base
+===========
+
+8.1 Local time
+--------------
+
+Local time is 64 bits of ns and a 32-bit fraction, and resets to 0. Every
+core cycle adds the nominal increment 0x1_AAAA_AAAB (in 2^-32 ns, about
+1.667 ns), plus the rate correction RATE, plus the current slew step. All
+readers see one registered value, and a read of TIME_NS_LO returns a
+consistent 96-bit value through the latch of section 11.11.
+
+The rate correction is a signed number of 2^-32 ns per cycle, limited to
++/-0x369D03 (+/-500 ppm of the nominal increment). A write or a correction
+beyond the limit is saturated to it.
+
+8.2 Slew and step
+-----------------
+
+An offset correction is slewed. The remaining offset R (signed) is moved into
+local time by at most SLEW_LIMIT (2^-32 ns per cycle) each cycle, so local
+time never jumps while synchronized. A new correction replaces R. SLEW_LIMIT
+is at most 0x1AAAAA (244 ppm), the value that the guard band margin assumes,
+and a larger write is saturated to it.
+
+A step adds a signed number of ns to local time in one cycle, leaving the
+fraction unchanged. It is used only when the node integrates (section 9.4)
+or when the host writes STEP_HI. A step waits until no port holds a staged
+timed frame, so a launch instant never moves under a staged frame, and
+TIME_STATUS.STEP_PENDING is set while it waits. After a step the schedules
+catch up as described in section 10.4.
+
+8.3 Monotonic count
+-------------------
+
+The monotonic count advances by the nominal increment plus RATE every cycle,
+and is never slewed or stepped. It resets to 0. Every received frame is
+stamped with both local time and the monotonic count. RC policing and the
+residence time of sync frames use the monotonic count.
+
+9 Synchronization protocol
+==========================
+
+The protocol is the project's own and claims no compliance with any
+time-triggered Ethernet standard. Sync masters are end systems that send
+integration frames at the start of every integration cycle. One switch is the
+compression master (CM), which forms a fault-tolerant midpoint from the
+masters' frames and sends a compressed frame. Every other switch is a sync
+client (SC). Every node corrects its local time from the compressed frame.
+
+9.1 Sync frame format
+---------------------
+
+A sync frame is an untagged critical frame of 64 bytes (L) with EtherType
+0x88B5, the IEEE local experimental EtherType. Its fields are listed in the
+table below. Byte offsets count from the first DA byte, and every field lies
+in the first cell.
+
+====== ====== ================== ==============================================
+Offset Bytes  Field              Content
+====== ====== ================== ==============================================
+0      6      DA                 {CT_MARKER, 4'h0, VL}
+6      6      SA                 Sender's address.
+12     2      EtherType          0x88B5
+14     1      Type               1 IN (integration), 2 CS (cold start), 3 CA
+                                 (cold-start acknowledge), 4 CP (compressed).
+15     1      Master index       Bits [2:0], sender's master index. Bits [7:3]
+                                 are zero.
+16     2      Integration cycle  Cycle number, wraps at 65,536.
+18     1      Membership         Bit i set when master i is counted.
+19     1      Reserved           Zero.
+20     8      Transparent clock  Unsigned, 2^-16 ns.
+28     32     Padding            Zero.
+====== ====== ================== ==============================================
+
+The sender sets the transparent clock to 0.
+
+9.2 Virtual links, checks and transparent clock
+-----------------------------------------------
+
+Each master sends on a VL of its own, and the CM sends its CP on another.
+These VLs have class SYNC in the VL table of every switch, with the expected
+ingress port and egress mask of the network's tree, so sync frames never
+loop. A sync frame is dropped (E8) when its VL entry's sync_master differs
+from the master index byte, when the bit of its type is clear in sync_types
+([0] IN, [1] CS, [2] CA, [3] CP), when the type is not 1 to 4, when it is
+tagged, or when its EtherType is not 0x88B5. A faulty master can therefore
+speak only on its own VL and only with its allowed types.
+
+A node that receives a sync frame adds its ingress port's CABLE_DELAY to the
+transparent clock before it uses or forwards the frame. A switch that forwards
+a sync frame also adds its residence time, the monotonic count at the SFD out
+minus the monotonic SFD timestamp in. The SFD out is the launch instant plus
+T_FIX plus 7 byte times. The patched field is written as the first cell
+passes to the transmit FIFO, before the MAC computes the FCS. With
+EN_RESIDENCE clear neither value is added to the forwarded frame.
+
+The permanence point of a received sync frame is its local SFD timestamp
+minus its transparent clock (cable delay included) plus MAX_TX_DELAY. Frames
+sent at one instant become permanent at one instant whatever their path.
+
+9.3 Compression and correction
+------------------------------
+
+The CM expects the IN frames of an integration cycle at E = cycle start +
+MAX_TX_DELAY. It takes every IN permanence point p_i within ACC_WINDOW of E,
+one per master, and sorts the deviations d_i = p_i - E. With n values and k
+from SYNC_K, the midpoint is the mean of the (k+1)-th smallest and the
+(k+1)-th largest deviation. The midpoint is formed only when n >= 2k + 1.
+The CM launches its CP at local time E + midpoint + COMP_DELAY, with the
+membership vector naming the masters used, and then slews its own clock by
+minus the midpoint.
+
+A client expects the CP at E_cp = cycle start + 2 x MAX_TX_DELAY +
+COMP_DELAY and slews its clock by E_cp minus the CP permanence point, when
+that point is within ACC_WINDOW of E_cp. Rate correction is derived from
+successive offsets with a shift-based gain and stays within +/-500 ppm.
+
+9.4 States
+----------
+
+A node is in one of four states, shown in SYNC_STATUS. The rules below are
+refined by the protocol model of the startup and clique rules.
+
+========== ================================================================
+State      Behaviour
+========== ================================================================
+INTEGRATE  State after reset and after clique detection. The node listens.
+           A CP whose membership has at least INTEGRATE_THRESH members makes
+           it step its clock to the CP's time and enter SYNC (a client) or
+           TENTATIVE (the CM). The CM enters COLDSTART when it has heard no
+           CP for one LISTEN_TIMEOUT.
+COLDSTART  CM only. The CM collects CS frames. CS frames from at least
+           COLDSTART_THRESH distinct masters (distinct VLs) within one
+           ACC_WINDOW make it step to their midpoint, send a CA and enter
+           TENTATIVE. One faulty master can never start a cluster alone.
+TENTATIVE  CM only. The CM forms midpoints and sends CPs as in SYNC but does
+           not report SYNC until one midpoint has at least SYNC_THRESH
+           members.
+SYNC       The node is synchronized. TT dispatch and sync windows are active.
+========== ================================================================
+
+A node reports SYNC only while the last CP (for the CM, the last midpoint)
+had at least SYNC_THRESH agreeing members. Every change of state sets
+IRQ_CAUSE.SYNC.
+
+9.5 Clique detection
+--------------------
+
+Clique detection runs once per integration cycle. When the members of the
+last CP (or midpoint) stay below SYNC_THRESH for CLIQUE_CYCLES consecutive
+cycles, the node returns to INTEGRATE. A CP outside the acceptance window
+that carries more members than the local clique makes the node return to
+INTEGRATE, so it joins the larger clique. Each return counts REINTEGRATIONS.
+
+10 Schedules
+============
+
+10.1 Entries and banks
+----------------------
+
+Each network port has a schedule of two banks of up to SCHED_DEPTH entries.
+An entry is a window with an offset in the cycle, a length and a VL, and a
+SYNC bit that makes it a sync window for any sync frame. A bank also has its
+own cycle length (10 us to 1 s) and entry count. Entries must be in
+increasing offset order. An entry whose offset is not above the previous
+entry's offset, or not below the cycle length, is skipped in every cycle and
+FAULT_SCHED_ORDER is logged once per swap or start. Windows must not overlap.
+
+10.2 Cycles and dispatch
+------------------------
+
+The schedule starts at START when SCHED_CTRL.ENABLE is set, and each cycle
+starts where the previous one ended. A window fires once, when local time
+reaches its start, and each entry is consumed once per cycle. A slewed
+correction that moves local time across a window start therefore neither
+misses nor repeats a frame. The scheduler looks ahead across the cycle
+boundary and into the next bank, so an entry at offset 0 launches on time.
+
+10.3 Swap
+---------
+
+The host writes the inactive bank and writes SCHED_SWAP. The swap takes
+effect at the first cycle boundary B with B - t_req >= T_LOOKAHEAD +
+W_max, where t_req is the local time of the request and W_max is the wire
+time of a 9,216-byte frame (7,389 ns on XGMII, 73,888 ns on GMII). An
+untimed frame admitted against the old bank then ends before the new bank's
+first window. From B the new bank and its cycle length are used, and
+IRQ_CAUSE.SCHED is set. T_LOOKAHEAD is 1,000 ns, equal to L_TT. Writes to
+the active bank, and to the inactive bank while a swap is pending, are
+refused with SLVERR.
+
+10.4 After a step
+-----------------
+
+After a step the scheduler catches up one cycle per core cycle and
+dispatches nothing until it reaches the cycle that contains the new local
+time. Windows in the skipped cycles are not sent.
+
+11 Registers
+============
+
+11.1 Address map
+----------------
+
+The address map is listed in the table below. Registers of nk_csr answer
+with a fixed latency, and registers and tables of the other units answer
+when the unit has served the access.
+
+=================== ================ ===========================
+Range               Block            Owner
+=================== ================ ===========================
+0x000000-0x00003F   Global           nk_csr
+0x000100-0x00011F   Quotas           nk_csr
+0x000200-0x0002FF   BLK_TIME         nk_time
+0x000300-0x0003FF   BLK_SYNC         nk_sync
+0x000400-0x0004FF   BLK_LOOKUP       nk_lookup
+0x000500-0x0005FF   BLK_HOST         nk_hostport
+0x000800-0x000FFF   BLK_SCHED        nk_sched
+0x001000-0x0018FF   Per-port blocks  nk_csr
+0x100000-0x11FFFF   TBL_VL           nk_lookup
+0x120000-0x123FFF   TBL_VLAN         nk_lookup
+0x130000-0x14FFFF   TBL_BE           nk_lookup
+0x150000-0x157FFF   TBL_POLICE       nk_ingress
+0x160000-0x16FFFF   TBL_VL_STATS     nk_ingress
+0x200000-0x2FFFFF   TBL_SCHED        nk_sched
+=================== ================ ===========================
+
+11.2 Global registers
+---------------------
+
+The global registers are listed in the table below.
+
+====== ============= ======= ========== ===================================================
+Offset Name          Access  Reset      Description
+====== ============= ======= ========== ===================================================
+0x000  ID            RO      0x4E4B5454 Block identifier.
+0x004  BUILD         RO      build      [0] learning, [1] host port, [2] RC policing,
+                                        [3] residence, [4] statistics, [15:8] PORT_GMII,
+                                        [23:16] log2(NUM_CELLS).
+0x008  CTRL          RW      0          [0] FREE_RUN, TT dispatch without synchronization.
+0x00C  STATUS        RO      0          [0] INIT_DONE, all table sweeps after reset done.
+0x010  CT_MARKER     RW      0          Compared with DA[47:16].
+0x014  IRQ_CAUSE     RW1C    0          Cause bits of section 11.15.
+0x018  IRQ_MASK      RW      0          Enable per cause bit.
+0x01C  LINK_STATUS   RO      0          [8:0] link up per port.
+0x020  FAULT_STATUS  RO/W1C  0          [4:0] records in the log (0 to 16), [16] OVERFLOW
+                                        (W1C).
+0x024  FAULT_POP     WO      -          Any write removes the oldest record.
+0x028  FAULT_TIME_LO RO      0          Oldest record's local time, ns [31:0].
+0x02C  FAULT_TIME_HI RO      0          Oldest record's local time, ns [63:32].
+0x030  FAULT_INFO    RO      0          Oldest record, [7:0] code, [11:8] port, [27:16] VL.
+0x034  ECC_CORRECTED RO      0          Words read with a corrected error, wraps.
+0x038  ECC_DOUBLE    RO      0          Words read with a double error, wraps.
+0x03C  STATS_CLEAR   WO      -          Writing [0] = 1 clears every per-port counter and
+                                        byte counter.
+====== ============= ======= ========== ===================================================
+
+The fault log holds 16 records. A record is stamped with the local time at
+which nk_csr takes it, at most 16 core cycles after the event. When the log
+is empty, FAULT_TIME_LO, FAULT_TIME_HI and FAULT_INFO read as zero and
+FAULT_POP has no effect. A fault that finds the log full is lost and sets
+OVERFLOW. Every record added sets IRQ_CAUSE.FAULT, and OVERFLOW being set
+sets IRQ_CAUSE.FAULT_OVF.
+
+11.3 Quota registers
+--------------------
+
+The quota registers are listed in the table below. Quotas are cells, in bits
+[14:0].
+
+====== ============ ====== =========== ==============================================
+Offset Name         Access Reset       Description
+====== ============ ====== =========== ==============================================
+0x100  QUOTA_TT     RW     NUM_CELLS/8 Cells for TT and sync frames.
+0x104  QUOTA_RC     RW     NUM_CELLS/4 Cells for RC frames.
+0x108  QUOTA_BE     RW     5/8 x       Cells for BE frames (the rest).
+                           NUM_CELLS
+0x10C  QUOTA_STATUS W1C    0           [0] a quota write was refused.
+0x110  FREE_CELLS   RO     -           Cells on the free list, NUM_CELLS once idle
+                                       after INIT_DONE.
+0x114  USED_TT      RO     0           Cells held by TT and sync frames.
+0x118  USED_RC      RO     0           Cells held by RC frames.
+0x11C  USED_BE      RO     0           Cells held by BE frames.
+====== ============ ====== =========== ==============================================
+
+A quota write that would make the three quotas sum above NUM_CELLS is
+refused. The register keeps its value, the response is SLVERR,
+QUOTA_STATUS[0] is set and FAULT_QUOTA_CONFIG is logged (port 0, VL 0).
+
+11.4 Per-port registers
+-----------------------
+
+Each port p (0 to 8) has a block at 0x1000 + p x 0x100, listed in the table
+below. The counters count only while EN_STATISTICS is set.
+
+=========== ============== ====== ========== ===============================================
+Offset      Name           Access Reset      Description
+=========== ============== ====== ========== ===============================================
+0x04        PCP_MAP        RW     0x00FAC688 BE queue of PCP i in bits [3i+2:3i] (identity).
+0x08        VLAN           RW     0x00000001 [11:0] PVID, [14:12] default PCP.
+0x0C        BACKLOG_TT     RW     NUM_CELLS  Limit in cells for TT and sync, [14:0].
+0x10        BACKLOG_RC     RW     NUM_CELLS  Limit in cells for RC, [14:0].
+0x14        BACKLOG_BE     RW     NUM_CELLS  Limit in cells for BE, [14:0].
+0x18        BE_STRICT      RW     0xFF       Bit q set makes BE queue q strict, otherwise
+                                             weighted.
+0x1C        CABLE_DELAY    RW     0          Ingress cable delay in ns, [15:0].
+0x20 + 4q   BE_QUANTUM q   RW     2048       DWRR quantum of BE queue q in bytes, [15:0].
+0x80 + 4c   Counter c      RO     0          Counter number c of nk_cnt_e (0 to 21), 32
+                                             bits, wraps.
+0xE0        RX_BYTES_LO    RO     0          Received bytes [31:0]. Reading latches
+                                             RX_BYTES_HI.
+0xE4        RX_BYTES_HI    RO     0          Latched received bytes [63:32].
+0xE8        TX_BYTES_LO    RO     0          Sent bytes [31:0]. Reading latches TX_BYTES_HI.
+0xEC        TX_BYTES_HI    RO     0          Latched sent bytes [63:32].
+=========== ============== ====== ========== ===============================================
+
+The counters of nk_cnt_e are listed below with their numbers. Byte counts
+include the FCS and exclude the preamble.
+
+== ================== == ==================
+c  Counter            c  Counter
+== ================== == ==================
+0  CNT_RX_FRAMES      11 CNT_DROP_BACKLOG
+1  CNT_RX_FCS_ERR     12 CNT_DROP_LINK
+2  CNT_RX_LEN_ERR     13 CNT_DROP_TT_STOP
+3  CNT_RX_CODE_ERR    14 CNT_DROP_TT_LIMIT
+4  CNT_RX_OVERFLOW    15 CNT_DROP_TT_LATE
+5  CNT_DROP_VL        16 CNT_DROP_GUARD
+6  CNT_DROP_VLAN      17 CNT_DROP_DRAIN
+7  CNT_DROP_WINDOW    18 CNT_TX_FRAMES
+8  CNT_DROP_POLICE    19 CNT_TX_ECC_ABORT
+9  CNT_DROP_QUOTA     20 CNT_DROP_HOST_RING
+10 CNT_DROP_NO_DEST   21 CNT_DROP_NOT_READY
+== ================== == ==================
+
+11.5 Lookup registers
+---------------------
+
+The lookup registers are listed in the table below.
+
+====== =========== ====== ========== ===================================================
+Offset Name        Access Reset      Description
+====== =========== ====== ========== ===================================================
+0x400  BE_CMD      WO     -          [1:0] op, 1 insert static, 2 delete. Starts the
+                                     command on the staged key.
+0x404  BE_MAC_LO   RW     0          MAC [31:0].
+0x408  BE_MAC_HI   RW     0          [15:0] MAC [47:32], [27:16] VID.
+0x40C  BE_PORT     RW     0          [3:0] port.
+0x410  BE_STATUS   RO     0          [0] busy, [1] last command failed.
+0x414  LEARN_FAIL  RO     0          Learning requests refused by a full set, wraps.
+0x418  LEARN_CTRL  RW     0x00000001 [0] learning enable, [31:8] aging period in units
+                                     of 2^16 core cycles (0 disables aging).
+====== =========== ====== ========== ===================================================
+
+An insert writes the key with BE_PORT as a static entry. It overwrites the
+way of a key already present, and otherwise takes the lowest free way. A set
+whose four ways are valid refuses it. A delete removes the key, static or
+dynamic. BE_STATUS[1] is set when an insert is refused or a delete finds no
+key, and is cleared when the next command starts. A write to BE_CMD, or to
+the staging registers, while BE_STATUS.busy is set is held until the command
+has finished. An op of 0 or 3 does nothing.
+
+11.6 VL table
+-------------
+
+Each VL has eight words at TBL_VL + vl x 32 + 4w, laid out as the packed
+nk_vl_entry_t (word w is bits [32w+31:32w]). The fields are listed in the
+table below. Every entry is 0 (invalid) after the initial sweep.
+
+==== ======= ============ ==================================================
+Word Bits    Field        Description
+==== ======= ============ ==================================================
+0    [0]     valid        Entry in use.
+0    [2:1]   class        0 invalid, 1 RC, 2 TT, 3 SYNC.
+0    [6:3]   in_port      Expected ingress port.
+0    [15:7]  mask         Egress ports, bit 8 the host port.
+0    [18:16] rc_queue     RC queue at every egress port.
+0    [22:19] tt_limit     TT queue limit in frames, 0 counts as 1.
+0    [23]    win_enable   Check the TT acceptance window.
+0    [26:24] sync_master  Master index of a SYNC VL.
+0    [30:27] sync_types   Allowed types, [27] IN, [28] CS, [29] CA, [30] CP.
+1    [31:0]  win_offset0  Window offset in ns, bank 0.
+2    [31:0]  win_width0   Window width in ns, bank 0.
+3    [31:0]  win_offset1  Window offset in ns, bank 1.
+4    [31:0]  win_width1   Window width in ns, bank 1.
+5    [31:0]  rc_gap       RC minimum gap in ns.
+6    [31:0]  rc_jitter    RC jitter allowance in ns.
+7    [31:0]  reserved     Its write commits the entry.
+==== ======= ============ ==================================================
+
+A multi-word entry is written atomically. Writes of words 0 to 6 go into one
+staging register in the owning unit, and the write of word 7 writes the staged
+words 0 to 6 and word 7 into the entry in one RAM write. The staging register
+is shared by all entries and is not cleared by the commit, so software writes
+the eight words of one entry in order before it starts another. A read
+returns the word of the entry in the table, never a staged word. A lookup sees
+the whole old entry or the whole new one.
+
+11.7 VLAN table
+---------------
+
+Each VID has one word at TBL_VLAN + vid x 4, with the member ports in bits
+[8:0]. Every entry is 0x1FF (all ports) after the initial sweep.
+
+11.8 BE table
+-------------
+
+The BE table is read-only through the window at TBL_BE + (set x 4 + way) x
+16, with the words listed in the table below. Every way is empty after the
+initial sweep.
+
+==== ======== ==============================================
+Word Bits     Content
+==== ======== ==============================================
+0    [31:0]   MAC [31:0]
+1    [15:0]   MAC [47:32]
+1    [27:16]  VID
+2    [3:0]    Port
+2    [8]      Valid
+2    [9]      Static
+2    [11:10]  Age
+3    -        Reserved, reads 0.
+==== ======== ==============================================
+
+11.9 Policing table
+-------------------
+
+Each VL has two words at TBL_POLICE + vl x 8 holding N of section 4.5, in
+ns of the monotonic count. Word 0 is N[31:0] and word 1 is N[63:32]. A write
+of word 0 is staged and a write of word 1 writes both words at once, as in
+the VL table. Every entry is 0 after the initial sweep.
+
+11.10 Per-VL statistics
+-----------------------
+
+Each VL has four words at TBL_VL_STATS + vl x 16, listed in the table below.
+The counters are 32 bits and wrap. A write of words 0 to 2 sets the counter
+to the written value, and every entry is 0 after the initial sweep.
+
+==== ======================================================================
+Word Content
+==== ======================================================================
+0    Frames of the VL accepted by the ingress and ended good.
+1    Frames dropped outside their acceptance window.
+2    Frames dropped by policing.
+3    Reserved, reads 0.
+==== ======================================================================
+
+11.11 Time registers
+--------------------
+
+The time registers are listed in the table below.
+
+====== ============= ====== ========== ===============================================
+Offset Name          Access Reset      Description
+====== ============= ====== ========== ===============================================
+0x200  TIME_NS_LO    RO     0          Local time ns [31:0]. Reading latches
+                                       TIME_NS_HI and TIME_FRAC in the same cycle.
+0x204  TIME_NS_HI    RO     0          Latched local time ns [63:32].
+0x208  TIME_FRAC     RO     0          Latched fraction, 2^-32 ns.
+0x20C  MONO_NS_LO    RO     0          Monotonic count ns [31:0]. Reading latches
+                                       MONO_NS_HI.
+0x210  MONO_NS_HI    RO     0          Latched monotonic count ns [63:32].
+0x214  RATE          RW     0          Signed rate correction, 2^-32 ns per cycle,
+                                       saturated at +/-0x369D03.
+0x218  SLEW_LIMIT    RW     0x1AAAAA   [23:0] largest slew step, 2^-32 ns per cycle,
+                                       saturated at 0x1AAAAA.
+0x21C  ADJUST        WO     -          Signed offset in ns. Replaces the remaining
+                                       slew offset.
+0x220  ADJUST_REMAIN RO     0          Remaining slew offset, signed ns.
+0x224  STEP_LO       RW     0          Step in ns [31:0].
+0x228  STEP_HI       RW     0          Step in ns [63:32], signed. The write requests
+                                       the step.
+0x22C  TIME_STATUS   RO     0          [0] STEP_PENDING, [1] SLEWING.
+0x230  STEP_COUNT    RO     0          Steps applied, wraps.
+====== ============= ====== ========== ===============================================
+
+RATE and ADJUST are also written by the synchronization unit. When the host
+and the synchronization unit write one of them in the same cycle, the
+synchronization unit's value is kept.
+
+11.12 Sync registers
+--------------------
+
+The sync registers are listed in the table below.
+
+====== =============== ====== ========== =============================================
+Offset Name            Access Reset      Description
+====== =============== ====== ========== =============================================
+0x300  SYNC_CTRL       RW     0          [0] ENABLE, [1] CM (0 client), [2] RATE_EN.
+0x304  SYNC_STATUS     RO     0          [1:0] state (0 INTEGRATE, 1 COLDSTART,
+                                         2 TENTATIVE, 3 SYNC), [11:8] members of the
+                                         last CP or midpoint, [23:16] its membership.
+0x308  SYNC_PERIOD     RW     20000      Integration cycle in ns.
+0x30C  SYNC_K          RW     0          [1:0] k, 0 to 2. A value of 3 is refused
+                                         with SLVERR.
+0x310  SYNC_THRESH     RW     0x00030221 [3:0] INTEGRATE_THRESH, [7:4]
+                                         COLDSTART_THRESH, [11:8] SYNC_THRESH,
+                                         [23:16] CLIQUE_CYCLES.
+0x314  MAX_TX_DELAY    RW     0          Maximum transmission delay in ns.
+0x318  ACC_WINDOW      RW     0          Acceptance window half-width in ns.
+0x31C  COMP_DELAY      RW     0          Compression delay in ns.
+0x320  LISTEN_TIMEOUT  RW     0          CM listen time before cold start, ns.
+0x324  SYNC_PORTS      RW     0          [7:0] ports on which the CM sends its CP.
+0x328  CP_VL           RW     0          [11:0] VL of the CM's CP.
+0x32C  SRC_MAC_LO      RW     0          SA of generated frames [31:0].
+0x330  SRC_MAC_HI      RW     0          SA of generated frames [47:32], [15:0].
+0x334  INTEG_CYCLE     RO     0          [15:0] current integration cycle.
+0x338  LAST_CORRECTION RO     0          Last offset correction, signed ns.
+0x33C  SYNC_OUTSIDE    RO     0          Sync frames outside the acceptance window,
+                                         wraps.
+0x340  REINTEGRATIONS  RO     0          Returns to INTEGRATE, wraps.
+====== =============== ====== ========== =============================================
+
+11.13 Schedule registers and table
+----------------------------------
+
+Each network port p (0 to 7) has a block at 0x800 + p x 0x80, listed in the
+table below.
+
+====== ============== ====== ========= ==============================================
+Offset Name           Access Reset     Description
+====== ============== ====== ========= ==============================================
+0x00   SCHED_CTRL     RW     0         [0] ENABLE. Clearing it stops the schedule.
+0x04   SCHED_SWAP     WO     -         Writing [0] = 1 requests a swap.
+0x08   SCHED_STATUS   RO     0         [0] active bank, [1] swap pending, [2]
+                                       running, [3] TT dispatch active.
+0x0C   START_LO       RW     0         Start time ns [31:0].
+0x10   START_HI       RW     0         Start time ns [63:32].
+0x14   CYCLE_LEN0     RW     10000     Cycle length of bank 0 in ns.
+0x18   CYCLE_LEN1     RW     10000     Cycle length of bank 1 in ns.
+0x1C   ENTRIES0       RW     0         [12:0] entries in use in bank 0.
+0x20   ENTRIES1       RW     0         [12:0] entries in use in bank 1.
+0x24   CYCLE_COUNT    RO     0         Cycles since start, wraps.
+0x28   CYCLE_START_LO RO     0         Current cycle start ns [31:0]. Reading
+                                       latches CYCLE_START_HI.
+0x2C   CYCLE_START_HI RO     0         Latched current cycle start ns [63:32].
+0x30   ORDER_ERRORS   RO     0         Entries skipped for order, wraps.
+====== ============== ====== ========= ==============================================
+
+A cycle length outside 10,000 to 1,000,000,000 ns, or an entry count above
+SCHED_DEPTH, is refused with SLVERR. Writes of START while the schedule runs,
+and of the active bank's CYCLE_LEN and ENTRIES, are refused with SLVERR.
+
+Schedule entries are at TBL_SCHED + ((p x 2 + bank) x 4096 + entry) x 16,
+with the words listed in the table below. Words 0 to 2 are staged and the
+write of word 3 writes the entry whole.
+
+==== ======= ========= ======================================================
+Word Bits    Field     Description
+==== ======= ========= ======================================================
+0    [31:0]  offset    Window start in ns from the cycle start.
+1    [31:0]  length    Window length in ns.
+2    [11:0]  vl        VL of a TT window.
+2    [16]    sync      Sync window, usable by any sync frame.
+3    [31:0]  reserved  Its write commits the entry.
+==== ======= ========= ======================================================
+
+11.14 Host port registers
+-------------------------
+
+The host port registers are listed in the table below.
+
+====== ============== ====== ===== ==================================================
+Offset Name           Access Reset Description
+====== ============== ====== ===== ==================================================
+0x500  HOST_CTRL      RW     0     [0] ENABLE.
+0x504  HOST_IRQ_CAUSE RW1C   0     [2:0] TX ring c completed a frame, [6:4] RX
+                                   ring c wrote a frame, [8] AXI error.
+0x508  HOST_IRQ_MASK  RW     0     Enable per HOST_IRQ_CAUSE bit.
+0x50C  HOST_STATUS    RO     0     [2:0] TX ring c stopped, [6:4] RX ring c
+                                   stopped.
+====== ============== ====== ===== ==================================================
+
+Ring r has a block at 0x540 + r x 0x20. Rings 0 to 2 are the TX rings of TT,
+RC and BE, and rings 3 to 5 the RX rings in the same order. The ring
+registers are listed in the table below.
+
+====== ========= ====== ===== ======================================================
+Offset Name      Access Reset Description
+====== ========= ====== ===== ======================================================
+0x00   BASE_LO   RW     0     Ring base [31:0], 32-byte aligned.
+0x04   BASE_HI   RW     0     Ring base [47:32], [15:0].
+0x08   SIZE      RW     0     Descriptors in the ring, a power of two from 2 to
+                              4,096.
+0x0C   PROD      RW     0     Producer index, written by the host.
+0x10   CONS      RO     0     Consumer index, advanced by the host port.
+0x14   RING_CTRL RW     0     [0] ENABLE, [1] STOPPED (W1C, restarts the ring).
+====== ========= ====== ===== ======================================================
+
+The ring is empty when PROD equals CONS and full when PROD + 1 equals CONS
+modulo SIZE. A descriptor is 32 bytes, with the words listed in the table
+below.
+
+==== ======= ===================================================================
+Word Bits    Content
+==== ======= ===================================================================
+0    [31:0]  Buffer address [31:0].
+1    [15:0]  Buffer address [47:32].
+2    [13:0]  TX: frame length without FCS. RX: buffer size when posted, frame
+             length without FCS when written back.
+3    [0]     RX: DONE, set on write-back.
+3    [11:8]  RX: ingress port.
+3    [27:16] RX: VL of a critical frame.
+4-6  -       RX: SFD timestamp, 80 bits in 2^-16 ns, word 4 the lowest.
+7    -       Reserved, 0.
+==== ======= ===================================================================
+
+A received frame longer than the posted buffer is dropped and counted
+CNT_DROP_HOST_RING, and the descriptor is kept for the next frame.
+
+11.15 Interrupt causes
+----------------------
+
+The bits of IRQ_CAUSE and IRQ_MASK are listed in the table below. Each bit
+is set by the event shown and cleared by writing 1.
+
+=== ============== ==================================================
+Bit Name           Set by
+=== ============== ==================================================
+0   FAULT          A record added to the fault log.
+1   FAULT_OVF      The fault log OVERFLOW flag being set.
+2   LINK           A change of any LINK_STATUS bit.
+3   ECC_DOUBLE     A double error.
+4   SYNC           A change of the synchronization state.
+5   HOST           A set bit of HOST_IRQ_CAUSE enabled in HOST_IRQ_MASK.
+6   SCHED          A schedule swap taking effect.
+=== ============== ==================================================
+
+12 Resets and initialization
+============================
+
+12.1 Core reset
+---------------
+
+A core reset loses the buffer contents, every queue, every register (which
+returns to its reset value), the time base and monotonic count (both 0), the
+synchronization state (INTEGRATE), and the schedule state (stopped). All
+crossing FIFOs of every port empty as a whole. During the core reset the
+AXI4-Lite ready signals are low, the AXI4 master issues nothing, the receive
+MACs drop incoming frames and the transmit MACs send idle. A frame being sent
+when the reset starts is cut short on the wire.
+
+After the reset ends, the AXI4-Lite slave accepts a transfer from the first
+core cycle. Accesses to a table whose initial sweep is still running are held
+until its sweep ends. The VL, VLAN, BE, policing, per-VL statistics and queue
+tables are swept, and the free list is built, before STATUS.INIT_DONE is set.
+INIT_DONE is set within 2 x NUM_CELLS + 1,024 core cycles of the end of the
+reset. Frames that reach the ingress before INIT_DONE are dropped (E25). The
+schedule table is not swept, because ENTRIES0 and ENTRIES1 reset to 0.
+
+12.2 Port receive reset
+-----------------------
+
+A reset of one port's receive domain alone makes the port link down to the
+core, so its egress drains as in section 6.5. The receive crossing FIFO
+empties as a whole. A frame partly through the crossing is ended with an
+error and counted CNT_RX_CODE_ERR, and frames that already reached the core
+are not affected. After the reset ends, the port is link up again once the
+reset has passed the synchronizers, and the first frame whose preamble starts
+after that is received. A frame already on the wire at that moment is
+ignored.
+
+12.3 Port transmit reset
+------------------------
+
+A reset of one port's transmit domain alone makes the port link down to the
+core. Its egress aborts the frame in flight, flushes both transmit FIFOs and
+drains every queue (section 6.5). The pins send idle during the reset, so a
+frame on the wire is cut short. The receive side of the port keeps receiving.
+After the reset ends, the port is link up again once the reset has passed the
+synchronizers, and frames committed from then on are sent.
+
+13 Concurrent requests
+======================
+
+Where two requests meet on one address or resource, the outcome is as given
+in the table below. Every read-modify-write table (reference counts, free
+list, queue tables, BE table, policing state, per-VL statistics) is one
+serialized pipeline that forwards pending writes, and host accesses and sweeps
+enter the same pipeline.
+
+================================ =========================================================
+Requests                         Outcome
+================================ =========================================================
+Host write of a VL, VLAN or      A lookup sees the whole old or the whole new entry. A
+schedule entry and a lookup      lookup requested after the write response sees the new
+of it                            entry.
+Two updates of one table entry   Applied one after the other, each on the result of the
+in adjacent cycles               other. No update is lost.
+Host BE insert and a learning    Applied in either order. The result is the static entry
+request of the same key          with the host's port in both orders.
+Host BE delete and a learning    Order free. The key is absent, or present as learned.
+request of the same key
+Host BE command and a lookup of  The lookup sees the set before or after the command,
+the same key                     never a partial entry.
+Aging sweep and a learning       Applied in either order. A learned entry has age 0 or 1
+request of the same set          afterwards.
+Enqueue and dequeue of one       Exact in any cycle offset. A frame enqueued to an empty
+queue                            queue can be dequeued from the next cycle, and the count
+                                 stays exact.
+Two releases of one frame in     Each decrements the count once. The frame is freed exactly
+adjacent cycles                  once, by the last release.
+Commit and link down of a port   The port either prunes the frame (CNT_DROP_LINK) or
+in the same cycle                enqueues and drains it (CNT_DROP_DRAIN). It counts exactly
+                                 one of them and releases the frame exactly once.
+Quota write and a cell           The allocation is checked against the old or the new
+allocation                       quota.
+W1C write and a hardware set of  The bit stays set.
+the same bit
+STATS_CLEAR or a counter read    Order free. The event is counted before or after.
+and a counter event
+Host write of RATE or ADJUST     The synchronization unit's value is kept.
+and a sync update
+Step request and a staged timed  The step waits until no timed frame is staged.
+frame
+Swap request and a cycle         The swap rule of section 10.3 decides the boundary.
+boundary
+Two faults in one cycle          Both are logged while the log has room, in either order
+                                 and possibly with the same time.
+FAULT_POP and a new fault in     Both take effect.
+one cycle
+AXI4-Lite read and write         Order free (section 3.3).
+outstanding together
+================================ =========================================================
+
+14 References
+=============
+
+[DRR] M. Shreedhar and G. Varghese, "Efficient Fair Queuing Using Deficit
+Round Robin", Proceedings of ACM SIGCOMM, 1995.
