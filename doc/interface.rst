@@ -788,39 +788,71 @@ successive offsets with a shift-based gain and stays within +/-500 ppm.
 9.4 States
 ----------
 
-A node is in one of four states, shown in SYNC_STATUS. The rules below are
-refined by the protocol model of the startup and clique rules.
+Every node is in one of the states INTEGRATE, COLDSTART (CM only), TENTATIVE
+(masters and CM) and SYNC, shown for the chip in SYNC_STATUS. Counts of time
+below are integration cycles, and the thresholds and timeouts are the fields
+of SYNC_THRESH and SYNC_TIMERS. A step below moves local time so that the
+permanence point of the frame taken falls where a frame of that type is
+expected. CA and CP frames are sent at the same point of the cycle, so both
+are expected at E_cp.
 
-========== ================================================================
-State      Behaviour
-========== ================================================================
-INTEGRATE  State after reset and after clique detection. The node listens.
-           A CP whose membership has at least INTEGRATE_THRESH members makes
-           it step its clock to the CP's time and enter SYNC (a client) or
-           TENTATIVE (the CM). The CM enters COLDSTART when it has heard no
-           CP for one LISTEN_TIMEOUT.
-COLDSTART  CM only. The CM collects CS frames. CS frames from at least
-           COLDSTART_THRESH distinct masters (distinct VLs) within one
-           ACC_WINDOW make it step to their midpoint, send a CA and enter
-           TENTATIVE. One faulty master can never start a cluster alone.
-TENTATIVE  CM only. The CM forms midpoints and sends CPs as in SYNC but does
-           not report SYNC until one midpoint has at least SYNC_THRESH
-           members.
-SYNC       The node is synchronized. TT dispatch and sync windows are active.
-========== ================================================================
+A master (an end system, modelled by the testbench) behaves as follows:
 
-A node reports SYNC only while the last CP (for the CM, the last midpoint)
-had at least SYNC_THRESH agreeing members. Every change of state sets
-IRQ_CAUSE.SYNC.
+* INTEGRATE. It listens. A CP with at least INTEGRATE_THRESH members makes it
+  step and enter SYNC. A CA makes it step and enter TENTATIVE. After
+  LISTEN_TIMEOUT cycles without either it sends a CS frame and starts to
+  listen again.
+* TENTATIVE. It sends IN frames. A CP in its own time base with at least
+  SYNC_THRESH members makes it enter SYNC. A further CA makes it step again.
+  After TENTATIVE_TIMEOUT cycles without either it returns to INTEGRATE.
+* SYNC. It sends IN frames and follows the clique rules of section 9.5.
+
+The compression master behaves as follows:
+
+* INTEGRATE. IN frames of at least INTEGRATE_THRESH masters that agree on one
+  time base make it step to that time base, enter SYNC and send a CP. After
+  LISTEN_TIMEOUT cycles without them it enters COLDSTART.
+* COLDSTART. The first CS frame opens a window of CS_WINDOW cycles. CS frames
+  of at least COLDSTART_THRESH distinct masters (distinct VLs) in that window
+  make it send a CA, which sets a new time base, and enter TENTATIVE. A window
+  that closes short of the threshold is discarded. One faulty master can
+  therefore never start a cluster alone.
+* TENTATIVE. It sends no CP. IN frames of at least SYNC_THRESH masters in its
+  own time base make it enter SYNC and send a CP. After TENTATIVE_TIMEOUT
+  cycles without them it returns to COLDSTART.
+* SYNC. It forms the midpoint and sends a CP every cycle, and follows the
+  clique rules.
+
+A client switch is in INTEGRATE or SYNC. In INTEGRATE, a CP with at least
+INTEGRATE_THRESH members makes it step and enter SYNC. In SYNC it follows the
+clique rules.
+
+A node reports itself synchronized (SYNC_STATUS.SYNCED) only while it is in
+SYNC and its last CP (for the CM, its last midpoint) had at least SYNC_THRESH
+members. TT dispatch and sync windows need SYNCED unless CTRL.FREE_RUN is
+set. Every change of state sets IRQ_CAUSE.SYNC.
 
 9.5 Clique detection
 --------------------
 
-Clique detection runs once per integration cycle. When the members of the
-last CP (or midpoint) stay below SYNC_THRESH for CLIQUE_CYCLES consecutive
-cycles, the node returns to INTEGRATE. A CP outside the acceptance window
-that carries more members than the local clique makes the node return to
-INTEGRATE, so it joins the larger clique. Each return counts REINTEGRATIONS.
+A node in SYNC counts, once per integration cycle, the members of the CP it
+takes inside its acceptance window (for the CM, the IN frames used for the
+midpoint). A cycle without such a CP counts zero members. The failure count
+is cleared by a cycle with at least SYNC_THRESH members and incremented by
+any other cycle. When it reaches CLIQUE_CYCLES the node returns to INTEGRATE,
+and the CM sends no CP in that cycle. Each return counts REINTEGRATIONS.
+
+A CP outside the acceptance window whose membership is larger than the
+node's own count and at least INTEGRATE_THRESH makes the node step to the
+CP's time base and stay in SYNC, so it joins the larger clique. The CM does
+the same for IN frames outside its window that agree on one time base.
+
+These rules are checked by the startup model (``make model``) with four
+masters, one of them faulty, a CM and a client. The faulty master may send
+any frame type with any time base on its own VL. The model shows that the
+synchronized nodes never split once they agree, that a node reports SYNCED
+only with SYNC_THRESH members of which at most one is faulty, and that the
+cluster can always reach synchronization.
 
 10 Schedules
 ============
@@ -1159,18 +1191,20 @@ Offset Name            Access Reset      Description
 ====== =============== ====== ========== =============================================
 0x300  SYNC_CTRL       RW     0          [0] ENABLE, [1] CM (0 client), [2] RATE_EN.
 0x304  SYNC_STATUS     RO     0          [1:0] state (0 INTEGRATE, 1 COLDSTART,
-                                         2 TENTATIVE, 3 SYNC), [11:8] members of the
-                                         last CP or midpoint, [23:16] its membership.
+                                         2 TENTATIVE, 3 SYNC), [2] SYNCED, [11:8]
+                                         members of the last CP or midpoint, [23:16]
+                                         its membership.
 0x308  SYNC_PERIOD     RW     20000      Integration cycle in ns.
 0x30C  SYNC_K          RW     0          [1:0] k, 0 to 2. A value of 3 is refused
                                          with SLVERR.
-0x310  SYNC_THRESH     RW     0x00030221 [3:0] INTEGRATE_THRESH, [7:4]
-                                         COLDSTART_THRESH, [11:8] SYNC_THRESH,
-                                         [23:16] CLIQUE_CYCLES.
+0x310  SYNC_THRESH     RW     0x00000222 [3:0] INTEGRATE_THRESH, [7:4]
+                                         COLDSTART_THRESH, [11:8] SYNC_THRESH.
 0x314  MAX_TX_DELAY    RW     0          Maximum transmission delay in ns.
 0x318  ACC_WINDOW      RW     0          Acceptance window half-width in ns.
 0x31C  COMP_DELAY      RW     0          Compression delay in ns.
-0x320  LISTEN_TIMEOUT  RW     0          CM listen time before cold start, ns.
+0x320  SYNC_TIMERS     RW     0x02020302 In integration cycles, [7:0]
+                                         LISTEN_TIMEOUT, [15:8] CS_WINDOW, [23:16]
+                                         TENTATIVE_TIMEOUT, [31:24] CLIQUE_CYCLES.
 0x324  SYNC_PORTS      RW     0          [7:0] ports on which the CM sends its CP.
 0x328  CP_VL           RW     0          [11:0] VL of the CM's CP.
 0x32C  SRC_MAC_LO      RW     0          SA of generated frames [31:0].
