@@ -28,17 +28,16 @@ level interrupt is provided.
 1.1 Conventions
 ---------------
 
-Byte 0 of a frame is the first destination address (DA) byte on the wire.
-The DA as a 48-bit value is {byte 0, byte 1, ..., byte 5}, so DA[47:40] is
-byte 0. Multi-byte fields inside frames are big-endian. Registers are 32 bits
-wide and little-endian on the AXI4-Lite bus.
+Byte 0 of a frame is the first destination address (DA) byte on the wire. The
+DA as a 48-bit value is {byte 0, byte 1, ..., byte 5}, and byte 0 is
+DA[47:40]. Multi-byte fields inside frames are big-endian. Registers are 32
+bits wide and little-endian on the AXI4-Lite bus.
 
-The frame length L of a frame is its length from the first DA byte to the
-last FCS byte. A stored frame has no preamble, SFD or FCS, so it holds L - 4
-bytes. The wire time of a frame is the time of its preamble and SFD (8
-bytes), its L bytes and the largest inter-packet gap of the port (15 bytes on
-XGMII, 12 bytes on GMII), at 0.8 ns per byte on XGMII and 8 ns per byte on
-GMII.
+The frame length L of a frame is its length from the first DA byte to the last
+FCS byte. A stored frame has no preamble, SFD or FCS and holds L - 4 bytes.
+The wire time of a frame is the time of its preamble and SFD (8 bytes), its L
+bytes and the largest inter-packet gap of the port (15 bytes on XGMII, 12
+bytes on GMII), at 0.8 ns per byte on XGMII and 8 ns per byte on GMII.
 
 Times are given in nanoseconds (ns). Local time is 64 bits of ns and 32 bits
 of fraction. Timestamps and the transparent clock of sync frames are 80-bit
@@ -91,12 +90,12 @@ Switch at 0    Effect
 EN_LEARNING    No source address is learned and no entry is aged. The BE table
                holds only the static entries written by the host. LEARN_CTRL
                and LEARN_FAIL read as zero.
-EN_HOSTPORT    Port 8 is permanently link down, so it is removed from every
-               egress mask at commit and counted CNT_DROP_LINK there. The AXI4
-               master issues nothing and holds BREADY and RREADY high. BLK_HOST
-               reads as zero.
+EN_HOSTPORT    Port 8 is permanently link down. It is removed from every
+               egress mask at commit and counted CNT_DROP_LINK there. The
+               AXI4 master issues nothing and holds BREADY and RREADY high.
+               BLK_HOST reads as zero.
 EN_RC_POLICING RC frames are accepted without a gap or jitter check.
-               TBL_POLICE reads as zero and CNT_DROP_POLICE never counts. The
+               TBL_POLICE reads as zero and CNT_DROP_POLICE does not count. The
                rc_gap and rc_jitter fields of the VL table are still stored.
 EN_RESIDENCE   Forwarded sync frames leave with their transparent clock as
                received. The receiving node still adds its own ingress cable
@@ -173,17 +172,17 @@ every access are these:
 * Read and write channels are independent. A read and a write that are
   outstanding at the same time may complete in either order. Software that
   needs the write first waits for BVALID.
-* An access to a unit table can wait. AWREADY, WREADY and ARREADY stay low
-  until the owning unit takes it.
+* An access to a unit register or table can wait, and its response is
+  given when the owning unit has served it.
 
 3.4 DMA master
 --------------
 
 The host port moves frames and descriptors through an AXI4 master with 4-bit
 IDs, 48-bit addresses and 128-bit data (pins o_axi_* and i_axi_*). It issues
-INCR bursts of 16-byte beats (AxSIZE = 4) that never cross a 4 KiB boundary,
+INCR bursts of 16-byte beats (AxSIZE = 4) that do not cross a 4 KiB boundary,
 keeps several reads and writes outstanding, and accepts responses with any
-delay. Any response other than OKAY stops the ring concerned (section 6.8).
+delay. Any response other than OKAY stops the ring concerned (section 6.9).
 
 3.5 Interrupt
 -------------
@@ -199,7 +198,7 @@ bits of IRQ_CAUSE that are also set in IRQ_MASK.
 
 A frame of 64 to 9,216 bytes (L, FCS included) with a correct FCS and no
 code error is a good frame. Every frame is checked by the receive MAC as
-shown in the table below. A frame that fails is never forwarded, and any
+shown in the table below. A frame that fails is not forwarded, and any
 cells it used are freed.
 
 =================================== ================= ==========================
@@ -218,8 +217,8 @@ Cut by link down or port RX reset   CNT_RX_CODE_ERR   Section 12.
 =================================== ================= ==========================
 
 Exactly one of these counters counts each frame whose SFD was received. The
-ingress holds its side of the crossing ready except for a few cycles, so an
-overflow does not occur at line rate.
+ingress holds its side of the crossing ready except for a few cycles, and an
+overflow therefore does not occur at line rate.
 
 4.2 Classification
 ------------------
@@ -231,9 +230,9 @@ removed, and only the transparent clock of a sync frame is changed in
 transit (section 9.2).
 
 A frame is critical when DA[47:16] equals CT_MARKER. Its VL is DA[11:0]. All
-other frames are BE frames. Note that CT_MARKER resets to 0, so a frame with a
-DA of 00:00:00:00:xx:xx is critical after reset and is dropped as an unknown
-VL until the VL table is written.
+other frames are BE frames. Note that CT_MARKER resets to 0. A frame with a DA
+of 00:00:00:00:xx:xx is therefore critical after reset and is dropped as an
+unknown VL until the VL table is written.
 
 Frames whose first word reaches the ingress before STATUS.INIT_DONE is set
 are dropped and counted CNT_DROP_NOT_READY.
@@ -302,8 +301,8 @@ until the MAC end status of the frame is known. It is applied before the next
 classification request of the same ingress port, and it is discarded if the
 frame ends with an error. A frame dropped by policing does not change N. A
 frame that is accepted by the policer and dropped later (quota, backlog, no
-destination) still updates N. The monotonic count is used because it is never
-stepped or slewed, so a clock correction neither admits a burst nor drops a
+destination) still updates N. The monotonic count is used because it is not
+stepped or slewed. A clock correction then neither admits a burst nor drops a
 conforming frame.
 
 4.6 BE frames
@@ -348,7 +347,7 @@ When the aging period in LEARN_CTRL is not 0, every set is swept once per
 period. The sweep removes each dynamic entry whose age is 3 and increments the
 age of every other dynamic entry. An entry that sees no traffic is therefore
 removed between three and four periods after its last refresh. Static entries
-are never aged or moved by learning.
+are not aged, and learning does not move them.
 
 The BE set index is the XOR of the log2(BE_TABLE_SETS)-bit slices of the
 60-bit key {VID, MAC}, starting at bit 0, with the last slice padded with
@@ -361,10 +360,10 @@ zeros. For 2,048 sets, the key {VID 1, MAC 00:11:22:33:44:55} falls in set
 5.1 Quotas
 ----------
 
-Each frame belongs to one quota class: TT (which includes sync frames), RC
-or BE. A frame of c bytes stored occupies ceil(c / 64) cells. A cell is
-allocated only while the cells held by its quota class are below that class's
-quota (QUOTA_TT, QUOTA_RC, QUOTA_BE), so BE can never take a TT or RC cell.
+Each frame belongs to one quota class: TT (which includes sync frames), RC or
+BE. A frame of c bytes stored occupies ceil(c / 64) cells. A cell is allocated
+only while the cells held by its quota class are below that class's quota
+(QUOTA_TT, QUOTA_RC, QUOTA_BE), and BE therefore cannot take a TT or RC cell.
 A quota may be lowered below the cells in use, and no cell of that class is
 then allocated until the use falls below the quota.
 
@@ -391,8 +390,9 @@ Step Rule                                                Counter at port p
      plus the frame's cells, exceed p's backlog limit
      for that class.
 4    The frame is TT and p's queue of its VL already     CNT_DROP_TT_LIMIT
-     holds tt_limit frames (a tt_limit of 0 counts as
-     1). FAULT_TT_LIMIT is logged.
+     holds tt_limit frames not yet taken for staging
+     (a tt_limit of 0 counts as 1). FAULT_TT_LIMIT is
+     logged.
 ==== =================================================== ==================
 
 The cells held by a port for a class are the cells of every frame of that
@@ -436,10 +436,12 @@ frame is being written.
 5.5 Frame order
 ---------------
 
-Frames of one class from one ingress port leave every egress port in the
-order in which they were received, except that a frame may be dropped. No
-order is kept between classes or between ingress ports, and BE frames of
-different queues may overtake each other.
+Frames from one ingress port are committed in the order in which they were
+received, and every queue sends its frames in commit order. Frames of one
+ingress port that share a queue (one TT VL, one RC queue, one BE queue, or
+the sync queue) therefore leave each egress port in their order of arrival,
+although any of them may be dropped. No order is kept between queues, so
+frames of one class but of different queues may overtake each other.
 
 6 Transmission
 ==============
@@ -453,7 +455,7 @@ Each egress port chooses its next frame in the order below.
    window's VL queue is launched at the window start (section 6.2).
 2. Sync. Once the node is synchronized, the sync queue is served only inside
    sync windows. Before that, sync frames are sent as soon as the wire is
-   free, ahead of RC and BE.
+   free, ahead of RC and BE (section 6.3).
 3. RC. Frame-based round robin over the eight RC queues. After a frame from
    queue q is chosen, the search starts at queue q + 1 (mod 8).
 4. BE. Strict queues (BE_STRICT bit set) first, higher queue number first.
@@ -462,7 +464,7 @@ Each egress port chooses its next frame in the order below.
    becomes empty loses its deficit, and a head passed over by the guard band
    keeps it.
 
-Every frame chosen under 2 to 4 must also pass the guard band of section 6.3.
+Every frame chosen under 2 to 4 must also pass the guard band of section 6.4.
 An RC head that has been skipped by the guard band through a whole schedule
 cycle is chosen ahead of every other RC and BE head at the start of the first
 gap long enough for it.
@@ -471,15 +473,16 @@ gap long enough for it.
 ---------------
 
 A TT window is a schedule entry whose SYNC bit is clear. It reserves the wire
-from its start for its length whether or not its queue holds a frame, so no
-frame is ever on the wire during another class's TT window.
+from its start for its length whether or not its queue holds a frame. This
+keeps every frame of another class off the wire during a TT window.
 
 At the staging instant, the TT lead time L_TT = 1,000 ns before the window
 start, the egress examines the head of the window's VL queue. A head is
 dropped when it is older than one cycle at the window (the window start minus
 its SFD timestamp exceeds the cycle length), counted CNT_DROP_TT_LATE and
-logged as FAULT_TT_STALE. A head whose wire time exceeds the window length is
-dropped, counted CNT_DROP_TT_LATE and logged as FAULT_TT_LONG. Dropped heads
+logged as FAULT_TT_STALE. A head whose wire time W, with the margin W >> 10
+of section 6.4, exceeds the window length is dropped, counted
+CNT_DROP_TT_LATE and logged as FAULT_TT_LONG. Dropped heads
 are released and the next head is examined. The first head that passes is
 staged and launched at the window start, and an empty queue leaves the window
 idle. A frame committed less than L_TT before the window start may be sent in
@@ -489,7 +492,20 @@ A staged timed frame is always launched at its instant, whatever happens to
 the synchronization state afterwards. A clock step waits until no port holds
 a staged timed frame.
 
-6.3 Guard band
+6.3 Sync frames
+---------------
+
+Sync frames are timed frames. Each is staged in the timed transmit FIFO and
+launched at an instant chosen by the egress, and its transparent clock is
+patched for that instant (section 9.2). A sync frame generated by the node
+itself carries its own launch instant, which the configuration places inside
+a sync window. A forwarded sync frame is launched no earlier than L_TT after
+it reaches the head of the sync queue, at the first instant at which the
+wire is free. Once the node is synchronized, the whole frame must also fit in
+a sync window, and otherwise it waits for the next one. Before
+synchronization it needs only to pass the guard band.
+
+6.4 Guard band
 --------------
 
 The guard band keeps untimed traffic out of the TT and sync windows. The
@@ -507,15 +523,15 @@ port clock tolerance (100 ppm). A head that fails is passed over and another
 queue may be served. With no running schedule there is no next window and
 every head passes.
 
-A head whose W + (W >> 10) exceeds the longest gap between consecutive
-windows of the active bank (the gap across the cycle boundary included) can
-never fit. It is dropped, counted CNT_DROP_GUARD at the egress port, and
+A head whose W + (W >> 10) exceeds the longest gap between consecutive windows
+of the active bank (the gap across the cycle boundary included) cannot fit in
+any gap. It is dropped, counted CNT_DROP_GUARD at the egress port, and
 released. No other head is dropped by the guard band.
 
-When the clock is stepped by D ns, D is added to F, so the wire-free instant
-keeps its place in the new time.
+When the clock is stepped by D ns, D is added to F to keep the wire-free
+instant in its place in the new time.
 
-6.4 Launch latency and timestamps
+6.5 Launch latency and timestamps
 ---------------------------------
 
 Every timestamp of the chip, received or sent, refers to the SFD on the wire.
@@ -529,7 +545,7 @@ value for each port type is measured by ``make test-dispatch`` and is
 entered here from that measurement. The SFD of a sent frame leaves 7 byte
 times after its first word (5.6 ns on XGMII, 56 ns on GMII).
 
-6.5 Link down and TT stop
+6.6 Link down and TT stop
 -------------------------
 
 When a port goes link down, its egress ends the frame in flight with an
@@ -546,7 +562,7 @@ When TT dispatch becomes inactive on a network port, every TT queue of that
 port is drained the same way, counted CNT_DROP_DRAIN, and TT frames are
 pruned at commit (CNT_DROP_TT_STOP) until dispatch restarts.
 
-6.6 Double errors
+6.7 Double errors
 -----------------
 
 A SECDED double error in a word read for transmission poisons the frame. The
@@ -556,14 +572,14 @@ IRQ_CAUSE.ECC_DOUBLE and logs FAULT_ECC_DOUBLE with the egress port and the
 frame's VL (0 for BE). Each port that reads the poisoned frame reports it. A
 corrected single error increments ECC_CORRECTED.
 
-6.7 Sent frames
+6.8 Sent frames
 ---------------
 
 A frame that leaves without error counts CNT_TX_FRAMES, and its L is added to
 the TX byte count of the egress port. A TT frame launched at window start T
 has its SFD on the wire at T + T_FIX + 7 byte times.
 
-6.8 Host port
+6.9 Host port
 -------------
 
 Port 8 sends frames from host memory into the ingress and writes received
@@ -579,12 +595,14 @@ first, then RC, then BE. A host frame must be 60 to 9,212 bytes (FCS
 excluded). The FCS is added on every network port that sends it.
 
 On receive, frames are taken from port 8's queues in the order of section 6.1
-without any schedule or guard band. Each is written to the buffer of the next
-free descriptor of its class's receive ring, and the descriptor is written
-back with the frame length, the ingress port, the VL and the SFD timestamp.
+without any schedule or guard band. Each is written to the buffer of the
+next free descriptor of its class's receive ring, and the descriptor is
+written back with the frame length, the ingress port, the VL and the SFD
+timestamp. Port 8 counts such a frame as sent (CNT_TX_FRAMES), with L taken
+as its stored length plus 4.
 While a class's receive ring is stopped or has no free descriptor, port 8
 releases that class's frames as it takes them and counts them
-CNT_DROP_HOST_RING, so the host never blocks the switch.
+CNT_DROP_HOST_RING. A stalled host therefore does not block the switch.
 
 An AXI response other than OKAY stops the ring concerned, logs FAULT_AXI_ERROR
 (port 8, VL 0), and sets IRQ_CAUSE.HOST through HOST_IRQ_CAUSE.
@@ -661,6 +679,11 @@ E29 Quota write would sum      Write refused with SLVERR,      none             
     above NUM_CELLS            QUOTA_STATUS[0] set.                               0x0E
 === ========================== =============================== ================== ======================
 
+The port of a fault record is the port at which the case is counted (the
+schedule's port for E26, the ingress port for E27, port 8 for E28, port 0
+for E29). Its VL is the frame's VL, or 0 for a BE frame or a case without a
+VL (the entry's VL for E26).
+
 Counter numbers not listed are CNT_RX_FRAMES (0) and CNT_TX_FRAMES (18). A
 frame dropped at the ingress (E1 to E13 at verdict, E25) is counted once, at
 the ingress port. A committed frame is counted once at every port that
@@ -687,15 +710,15 @@ beyond the limit is saturated to it.
 -----------------
 
 An offset correction is slewed. The remaining offset R (signed) is moved into
-local time by at most SLEW_LIMIT (2^-32 ns per cycle) each cycle, so local
-time never jumps while synchronized. A new correction replaces R. SLEW_LIMIT
+local time by at most SLEW_LIMIT (2^-32 ns per cycle) each cycle, and local
+time does not jump while synchronized. A new correction replaces R. SLEW_LIMIT
 is at most 0x1AAAAA (244 ppm), the value that the guard band margin assumes,
 and a larger write is saturated to it.
 
 A step adds a signed number of ns to local time in one cycle, leaving the
-fraction unchanged. It is used only when the node integrates (section 9.4)
-or when the host writes STEP_HI. A step waits until no port holds a staged
-timed frame, so a launch instant never moves under a staged frame, and
+fraction unchanged. It is used only when the node integrates (section 9.4) or
+when the host writes STEP_HI. A step waits until no port holds a staged timed
+frame, because a launch instant must not move under a staged frame.
 TIME_STATUS.STEP_PENDING is set while it waits. After a step the schedules
 catch up as described in section 10.4.
 
@@ -703,7 +726,7 @@ catch up as described in section 10.4.
 -------------------
 
 The monotonic count advances by the nominal increment plus RATE every cycle,
-and is never slewed or stepped. It resets to 0. Every received frame is
+and is not slewed or stepped. It resets to 0. Every received frame is
 stamped with both local time and the monotonic count. RC policing and the
 residence time of sync frames use the monotonic count.
 
@@ -747,14 +770,15 @@ The sender sets the transparent clock to 0.
 9.2 Virtual links, checks and transparent clock
 -----------------------------------------------
 
-Each master sends on a VL of its own, and the CM sends its CP on another.
-These VLs have class SYNC in the VL table of every switch, with the expected
-ingress port and egress mask of the network's tree, so sync frames never
-loop. A sync frame is dropped (E8) when its VL entry's sync_master differs
-from the master index byte, when the bit of its type is clear in sync_types
-([0] IN, [1] CS, [2] CA, [3] CP), when the type is not 1 to 4, when it is
-tagged, or when its EtherType is not 0x88B5. A faulty master can therefore
-speak only on its own VL and only with its allowed types.
+Each master sends on a VL of its own. The CM sends its CA and CP frames on
+another VL (CP_VL), with master index 0, and the sync_master field of that VL
+is 0. These VLs have class SYNC in the VL table of every switch, with the
+expected ingress port and egress mask of the network's tree, which keeps sync
+frames from looping. A sync frame is dropped (E8) when its VL entry's
+sync_master differs from the master index byte, when the bit of its type is
+clear in sync_types ([0] IN, [1] CS, [2] CA, [3] CP), when the type is not 1
+to 4, when it is tagged, or when its EtherType is not 0x88B5. A faulty master
+can therefore speak only on its own VL and only with its allowed types.
 
 A node that receives a sync frame adds its ingress port's CABLE_DELAY to the
 transparent clock before it uses or forwards the frame. A switch that forwards
@@ -773,12 +797,12 @@ sent at one instant become permanent at one instant whatever their path.
 
 The CM expects the IN frames of an integration cycle at E = cycle start +
 MAX_TX_DELAY. It takes every IN permanence point p_i within ACC_WINDOW of E,
-one per master, and sorts the deviations d_i = p_i - E. With n values and k
-from SYNC_K, the midpoint is the mean of the (k+1)-th smallest and the
-(k+1)-th largest deviation. The midpoint is formed only when n >= 2k + 1.
-The CM launches its CP at local time E + midpoint + COMP_DELAY, with the
-membership vector naming the masters used, and then slews its own clock by
-minus the midpoint.
+the first one of each master, and sorts the deviations d_i = p_i - E. With n
+values and k from SYNC_K, the midpoint is the mean of the (k+1)-th smallest
+and the (k+1)-th largest deviation. The midpoint is formed only when n is at
+least 2k + 1. The CM launches its CP at local time E + midpoint + COMP_DELAY,
+with the membership vector naming the masters used, and then slews its own
+clock by minus the midpoint.
 
 A client expects the CP at E_cp = cycle start + 2 x MAX_TX_DELAY +
 COMP_DELAY and slews its clock by E_cp minus the CP permanence point, when
@@ -793,8 +817,8 @@ Every node is in one of the states INTEGRATE, COLDSTART (CM only), TENTATIVE
 below are integration cycles, and the thresholds and timeouts are the fields
 of SYNC_THRESH and SYNC_TIMERS. A step below moves local time so that the
 permanence point of the frame taken falls where a frame of that type is
-expected. CA and CP frames are sent at the same point of the cycle, so both
-are expected at E_cp.
+expected, and takes the frame's integration cycle number. CA and CP frames are
+sent at the same point of the cycle and are both expected at E_cp.
 
 A master (an end system, modelled by the testbench) behaves as follows:
 
@@ -815,8 +839,8 @@ The compression master behaves as follows:
 * COLDSTART. The first CS frame opens a window of CS_WINDOW cycles. CS frames
   of at least COLDSTART_THRESH distinct masters (distinct VLs) in that window
   make it send a CA, which sets a new time base, and enter TENTATIVE. A window
-  that closes short of the threshold is discarded. One faulty master can
-  therefore never start a cluster alone.
+  that closes short of the threshold is discarded. One faulty master therefore
+  cannot start a cluster alone.
 * TENTATIVE. It sends no CP. IN frames of at least SYNC_THRESH masters in its
   own time base make it enter SYNC and send a CP. After TENTATIVE_TIMEOUT
   cycles without them it returns to COLDSTART.
@@ -842,17 +866,18 @@ is cleared by a cycle with at least SYNC_THRESH members and incremented by
 any other cycle. When it reaches CLIQUE_CYCLES the node returns to INTEGRATE,
 and the CM sends no CP in that cycle. Each return counts REINTEGRATIONS.
 
-A CP outside the acceptance window whose membership is larger than the
-node's own count and at least INTEGRATE_THRESH makes the node step to the
-CP's time base and stay in SYNC, so it joins the larger clique. The CM does
+A CP outside the acceptance window whose membership is larger than the node's
+own count and at least INTEGRATE_THRESH makes the node step to the CP's time
+base and stay in SYNC. The node thereby joins the larger clique. The CM does
 the same for IN frames outside its window that agree on one time base.
 
 These rules are checked by the startup model (``make model``) with four
-masters, one of them faulty, a CM and a client. The faulty master may send
-any frame type with any time base on its own VL. The model shows that the
-synchronized nodes never split once they agree, that a node reports SYNCED
-only with SYNC_THRESH members of which at most one is faulty, and that the
-cluster can always reach synchronization.
+masters, one of them faulty, a CM and a client, and with every threshold and
+timeout at 2 or 3. The faulty master may send any frame type with any time
+base on its own VL. The model checks that synchronized nodes do not split once
+they agree, that a node reports SYNCED only with SYNC_THRESH members of which
+at most one is faulty, and that the whole cluster can always still reach
+synchronization.
 
 10 Schedules
 ============
@@ -872,11 +897,14 @@ FAULT_SCHED_ORDER is logged once per swap or start. Windows must not overlap.
 ------------------------
 
 The schedule starts at START when SCHED_CTRL.ENABLE is set, and each cycle
-starts where the previous one ended. A window fires once, when local time
-reaches its start, and each entry is consumed once per cycle. A slewed
-correction that moves local time across a window start therefore neither
-misses nor repeats a frame. The scheduler looks ahead across the cycle
-boundary and into the next bank, so an entry at offset 0 launches on time.
+starts where the previous one ended. If START has already passed, the
+scheduler catches up as after a step (section 10.4). While the schedule is
+stopped, SCHED_SWAP changes the active bank at once. A window fires once, when
+local time reaches its start, and each entry is consumed once per cycle. A
+slewed correction that moves local time across a window start therefore
+neither misses nor repeats a frame. The scheduler looks ahead across the cycle
+boundary and into the next bank, and an entry at offset 0 therefore launches
+on time.
 
 10.3 Swap
 ---------
@@ -904,9 +932,9 @@ time. Windows in the skipped cycles are not sent.
 11.1 Address map
 ----------------
 
-The address map is listed in the table below. Registers of nk_csr answer
-with a fixed latency, and registers and tables of the other units answer
-when the unit has served the access.
+The address map is listed in the table below. Registers held in nk_csr are
+answered by nk_csr itself, and the registers and tables of the other units
+are answered when the owning unit has served the access.
 
 =================== ================ ===========================
 Range               Block            Owner
@@ -975,8 +1003,8 @@ Offset Name         Access Reset       Description
 ====== ============ ====== =========== ==============================================
 0x100  QUOTA_TT     RW     NUM_CELLS/8 Cells for TT and sync frames.
 0x104  QUOTA_RC     RW     NUM_CELLS/4 Cells for RC frames.
-0x108  QUOTA_BE     RW     5/8 x       Cells for BE frames (the rest).
-                           NUM_CELLS
+0x108  QUOTA_BE     RW     5/8 x       Cells for BE frames (the rest, 10,240 at
+                           NUM_CELLS   full size).
 0x10C  QUOTA_STATUS W1C    0           [0] a quota write was refused.
 0x110  FREE_CELLS   RO     -           Cells on the free list, NUM_CELLS once idle
                                        after INIT_DONE.
@@ -1093,10 +1121,10 @@ Word Bits    Field        Description
 A multi-word entry is written atomically. Writes of words 0 to 6 go into one
 staging register in the owning unit, and the write of word 7 writes the staged
 words 0 to 6 and word 7 into the entry in one RAM write. The staging register
-is shared by all entries and is not cleared by the commit, so software writes
-the eight words of one entry in order before it starts another. A read
-returns the word of the entry in the table, never a staged word. A lookup sees
-the whole old entry or the whole new one.
+is shared by all entries and is not cleared by the commit. Software must
+therefore write the eight words of one entry in order before it starts
+another. A read returns the word of the entry in the table, not a staged word.
+A lookup sees the whole old entry or the whole new one.
 
 11.7 VLAN table
 ---------------
@@ -1346,7 +1374,8 @@ MACs drop incoming frames and the transmit MACs send idle. A frame being sent
 when the reset starts is cut short on the wire.
 
 After the reset ends, the AXI4-Lite slave accepts a transfer from the first
-core cycle. Accesses to a table whose initial sweep is still running are held
+core cycle. The AXI4 master issues nothing until HOST_CTRL.ENABLE and a ring
+are enabled. Accesses to a table whose initial sweep is still running are held
 until its sweep ends. The VL, VLAN, BE, policing, per-VL statistics and queue
 tables are swept, and the free list is built, before STATUS.INIT_DONE is set.
 INIT_DONE is set within 2 x NUM_CELLS + 1,024 core cycles of the end of the
@@ -1357,7 +1386,7 @@ schedule table is not swept, because ENTRIES0 and ENTRIES1 reset to 0.
 -----------------------
 
 A reset of one port's receive domain alone makes the port link down to the
-core, so its egress drains as in section 6.5. The receive crossing FIFO
+core, and its egress drains as in section 6.6. The receive crossing FIFO
 empties as a whole. A frame partly through the crossing is ended with an
 error and counted CNT_RX_CODE_ERR, and frames that already reached the core
 are not affected. After the reset ends, the port is link up again once the
@@ -1370,8 +1399,8 @@ ignored.
 
 A reset of one port's transmit domain alone makes the port link down to the
 core. Its egress aborts the frame in flight, flushes both transmit FIFOs and
-drains every queue (section 6.5). The pins send idle during the reset, so a
-frame on the wire is cut short. The receive side of the port keeps receiving.
+drains every queue (section 6.6). The pins send idle during the reset, which
+cuts short a frame on the wire. The receive side of the port keeps receiving.
 After the reset ends, the port is link up again once the reset has passed the
 synchronizers, and frames committed from then on are sent.
 
@@ -1397,17 +1426,17 @@ request of the same key          with the host's port in both orders.
 Host BE delete and a learning    Order free. The key is absent, or present as learned.
 request of the same key
 Host BE command and a lookup of  The lookup sees the set before or after the command,
-the same key                     never a partial entry.
+the same key                     not a partial entry.
 Aging sweep and a learning       Applied in either order. A learned entry has age 0 or 1
 request of the same set          afterwards.
 Enqueue and dequeue of one       Exact in any cycle offset. A frame enqueued to an empty
 queue                            queue can be dequeued from the next cycle, and the count
                                  stays exact.
-Two releases of one frame in     Each decrements the count once. The frame is freed exactly
-adjacent cycles                  once, by the last release.
+Two releases of one frame in     Each decrements the count once. The frame is freed once,
+adjacent cycles                  by the last release.
 Commit and link down of a port   The port either prunes the frame (CNT_DROP_LINK) or
-in the same cycle                enqueues and drains it (CNT_DROP_DRAIN). It counts exactly
-                                 one of them and releases the frame exactly once.
+in the same cycle                enqueues and drains it (CNT_DROP_DRAIN). It counts one of
+                                 them and releases the frame once.
 Quota write and a cell           The allocation is checked against the old or the new
 allocation                       quota.
 W1C write and a hardware set of  The bit stays set.
