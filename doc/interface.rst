@@ -545,6 +545,11 @@ value for each port type is measured by ``make test-dispatch`` and is
 entered here from that measurement. The SFD of a sent frame leaves 7 byte
 times after its first word (5.6 ns on XGMII, 56 ns on GMII).
 
+On XGMII an untimed frame starts in lane 0 or lane 4, and a deficit idle
+count keeps the mean inter-packet gap at 12 bytes, so back-to-back frames
+leave at line rate. A timed frame always starts in lane 0. On GMII every gap
+is at least 12 bytes.
+
 6.6 Link down and TT stop
 -------------------------
 
@@ -840,16 +845,29 @@ The compression master behaves as follows:
   of at least COLDSTART_THRESH distinct masters (distinct VLs) in that window
   make it send a CA, which sets a new time base, and enter TENTATIVE. A window
   that closes short of the threshold is discarded. One faulty master therefore
-  cannot start a cluster alone.
+  cannot start a cluster alone. IN frames of a running cluster are still taken
+  as in INTEGRATE.
 * TENTATIVE. It sends no CP. IN frames of at least SYNC_THRESH masters in its
   own time base make it enter SYNC and send a CP. After TENTATIVE_TIMEOUT
   cycles without them it returns to COLDSTART.
 * SYNC. It forms the midpoint and sends a CP every cycle, and follows the
   clique rules.
 
-A client switch is in INTEGRATE or SYNC. In INTEGRATE, a CP with at least
-INTEGRATE_THRESH members makes it step and enter SYNC. In SYNC it follows the
-clique rules.
+A client switch behaves as a master that sends nothing and ignores CA
+frames. It is therefore only in INTEGRATE or SYNC.
+
+The masters' VLs carry IN and CS frames, and the CP VL carries CA and CP
+frames. The VL table sets sync_types to match, and any other type on a VL is
+dropped (E8).
+
+Three rules on the settings keep one faulty master from starting or joining a
+cluster alone, and keep correct masters from missing each other. They are
+enforced on writes to SYNC_THRESH and SYNC_TIMERS, and a write that breaks
+one is refused with SLVERR and leaves the register unchanged:
+
+* COLDSTART_THRESH is at least 2.
+* INTEGRATE_THRESH is at least 2.
+* CS_WINDOW is at least LISTEN_TIMEOUT + 1.
 
 A node reports itself synchronized (SYNC_STATUS.SYNCED) only while it is in
 SYNC and its last CP (for the CM, its last midpoint) had at least SYNC_THRESH
@@ -871,13 +889,34 @@ own count and at least INTEGRATE_THRESH makes the node step to the CP's time
 base and stay in SYNC. The node thereby joins the larger clique. The CM does
 the same for IN frames outside its window that agree on one time base.
 
-These rules are checked by the startup model (``make model``) with four
-masters, one of them faulty, a CM and a client, and with every threshold and
-timeout at 2 or 3. The faulty master may send any frame type with any time
-base on its own VL. The model checks that synchronized nodes do not split once
-they agree, that a node reports SYNCED only with SYNC_THRESH members of which
-at most one is faulty, and that the whole cluster can always still reach
-synchronization.
+9.6 Startup model
+-----------------
+
+The rules of sections 9.4 and 9.5 are checked by the startup model, run by
+``make model``. It has three correct masters, one faulty master, a CM and a
+client, with the reset values of SYNC_THRESH and SYNC_TIMERS. The faulty
+master may send IN, CS, CA or CP frames with any time base on its own VL in
+any cycle, or stay silent for a whole run. The model checks the properties
+below.
+
+* Once the synchronized nodes agree on one time base, they do not split.
+* A node reports SYNCED only with at least SYNC_THRESH members in its last CP
+  (for the CM, its last midpoint), of which at least SYNC_THRESH - 1 are
+  correct.
+* No cluster is started, and no node integrates, on frames of the faulty
+  master alone.
+* From every reachable state all correct nodes can still reach
+  synchronization on one time base, also when the faulty master is silent.
+* No state is stuck, other than a synchronized cluster that repeats itself.
+
+Each of the three rules on the settings has a variant of the model that
+breaks it and must fail, and each becomes a directed test of the
+synchronization unit. The model abstracts time to integration cycles and a
+time base to a phase number, and a frame is inside the acceptance window when
+sender and receiver share the phase. It leaves out clock values and the
+midpoint arithmetic, frame loss, more than one faulty node, a faulty CM, more
+than one switch between the masters and the CM, and the order of frames
+within one cycle.
 
 10 Schedules
 ============
@@ -1227,12 +1266,14 @@ Offset Name            Access Reset      Description
                                          with SLVERR.
 0x310  SYNC_THRESH     RW     0x00000222 [3:0] INTEGRATE_THRESH, [7:4]
                                          COLDSTART_THRESH, [11:8] SYNC_THRESH.
+                                         Checked as in section 9.4.
 0x314  MAX_TX_DELAY    RW     0          Maximum transmission delay in ns.
 0x318  ACC_WINDOW      RW     0          Acceptance window half-width in ns.
 0x31C  COMP_DELAY      RW     0          Compression delay in ns.
 0x320  SYNC_TIMERS     RW     0x02020302 In integration cycles, [7:0]
                                          LISTEN_TIMEOUT, [15:8] CS_WINDOW, [23:16]
                                          TENTATIVE_TIMEOUT, [31:24] CLIQUE_CYCLES.
+                                         Checked as in section 9.4.
 0x324  SYNC_PORTS      RW     0          [7:0] ports on which the CM sends its CP.
 0x328  CP_VL           RW     0          [11:0] VL of the CM's CP.
 0x32C  SRC_MAC_LO      RW     0          SA of generated frames [31:0].
