@@ -25,7 +25,33 @@ rings in host memory over an AXI4 master, and is otherwise handled like a
 network port. Registers are reached through one AXI4-Lite slave, and one
 level interrupt is provided.
 
-1.1 Conventions
+1.1 Performance
+---------------
+
+The chip meets the targets listed in the table below. The test conditions are
+part of each target.
+
+=================== ========================================================
+Quantity            Target
+=================== ========================================================
+TT dispatch         The first word of every TT frame is on the pins within
+                    one port clock (6.4 ns on XGMII, 8 ns on GMII) of its
+                    scheduled time plus T_FIX, over 10,000 TT frames with
+                    every port under full BE and RC load.
+Precision           The worst pairwise difference of local time over 200
+                    rounds after integration is 100 ns or less, in a network
+                    of three switches in a line and five end systems, with
+                    oscillators up to +/-100 ppm apart and drifting, cable
+                    delays from 5 to 500 ns and a 20 us integration cycle.
+Critical traffic    No TT or RC frame is lost and no TT window is violated
+                    under any BE overload.
+BE throughput       BE runs at line rate with no loss when no egress port is
+                    oversubscribed.
+Buffer bandwidth    153.6 Gb/s each way, enough for eight 10G ports and the
+                    host port at any frame length.
+=================== ========================================================
+
+1.2 Conventions
 ---------------
 
 Byte 0 of a frame is the first destination address (DA) byte on the wire. The
@@ -538,9 +564,11 @@ Every timestamp of the chip, received or sent, refers to the SFD on the wire.
 Receive timestamps are within +/-0.84 ns of the true SFD instant.
 
 A timed frame launched at local time T has its first XGMII word (or first
-GMII preamble byte) on the pins at T + T_FIX, within +/-4.1 ns on XGMII and
-+/-4.9 ns on GMII. T_FIX is the fixed dispatch latency, the middle of the
-range from one core cycle plus one port cycle of launch uncertainty. Its
+GMII preamble byte) on the pins at T + T_FIX, within the dispatch target of
+section 1.1. T_FIX is the fixed dispatch latency. The launch varies by one
+core cycle plus one port cycle (8.07 ns on XGMII, 9.67 ns on GMII), and T_FIX
+is the middle of that range, which leaves an error of +/-4.1 ns on XGMII and
++/-4.9 ns on GMII. Its
 value for each port type is measured by ``make test-dispatch`` and is
 entered here from that measurement. The SFD of a sent frame leaves 7 byte
 times after its first word (5.6 ns on XGMII, 56 ns on GMII).
