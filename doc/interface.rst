@@ -415,10 +415,10 @@ Step Rule                                                Counter at port p
 3    The cells held by p for the frame's quota class,    CNT_DROP_BACKLOG
      plus the frame's cells, exceed p's backlog limit
      for that class.
-4    The frame is TT and p's queue of its VL already     CNT_DROP_TT_LIMIT
-     holds tt_limit frames not yet taken for staging
-     (a tt_limit of 0 counts as 1). FAULT_TT_LIMIT is
-     logged.
+4    The frame is TT, p is a network port, and p's       CNT_DROP_TT_LIMIT
+     queue of its VL already holds tt_limit frames not
+     yet taken for staging (a tt_limit of 0 counts as
+     1). FAULT_TT_LIMIT is logged.
 ==== =================================================== ==================
 
 The cells held by a port for a class are the cells of every frame of that
@@ -535,19 +535,23 @@ synchronization it needs only to pass the guard band.
 --------------
 
 The guard band keeps untimed traffic out of the TT and sync windows. The
-egress keeps the instant F at which its wire becomes free. A head frame with
-wire time W is taken to start at S = max(F, now + D_START), where D_START =
-100 ns is the worst delay from choice to the first word on the wire. It may
-be chosen only if
+egress keeps the instant F at which its wire becomes free, in local time of
+the first word on the pins. A head frame with wire time W is taken to start at
+S = max(F, now + D_START), where D_START = 100 ns is the worst delay from
+choice to the first word on the wire. It may be chosen only if
 
-    S + W + (W >> 10) <= the start of the next window of the port
+    S + W + (W >> 10) <= T_next
 
-where the next window is the next TT or sync window, except that a sync frame
-may use a sync window. The margin W >> 10 (977 ppm) covers the largest rate
-correction (500 ppm), the largest slew (SLEW_LIMIT, at most 244 ppm) and the
-port clock tolerance (100 ppm). A head that fails is passed over and another
-queue may be served. With no running schedule there is no next window and
-every head passes.
+where T_next is the start of the port's next window. For RC and BE frames that
+is the next TT or sync window. For a sync frame it is the next TT window.
+After an untimed frame is chosen, F becomes S + W + (W >> 10). After a timed
+frame launched at T, F becomes T + T_FIX + W + (W >> 10). Comparing with the
+window start rather than with its first word on the pins (T_next + T_FIX)
+leaves a further margin of T_FIX. The margin W >> 10 (977 ppm) covers the
+largest rate correction (500 ppm), the largest slew (SLEW_LIMIT, at most 244
+ppm) and the port clock tolerance (100 ppm). A head that fails is passed over
+and another queue may be served. With no running schedule there is no next
+window and every head passes.
 
 A head whose W + (W >> 10) exceeds the longest gap between consecutive windows
 of the active bank (the gap across the cycle boundary included) cannot fit in
@@ -628,14 +632,15 @@ first, then RC, then BE. A host frame must be 60 to 9,212 bytes (FCS
 excluded). The FCS is added on every network port that sends it.
 
 On receive, frames are taken from port 8's queues in the order of section 6.1
-without any schedule or guard band. Each is written to the buffer of the
-next free descriptor of its class's receive ring, and the descriptor is
-written back with the frame length, the ingress port, the VL and the SFD
-timestamp. Port 8 counts such a frame as sent (CNT_TX_FRAMES), with L taken
-as its stored length plus 4.
-While a class's receive ring is stopped or has no free descriptor, port 8
-releases that class's frames as it takes them and counts them
-CNT_DROP_HOST_RING. A stalled host therefore does not block the switch.
+without any schedule or guard band. The TT queue limit and the staleness and
+length checks of TT frames do not apply at port 8. Each frame is written to
+the buffer of the next free descriptor of its class's receive ring, and the
+descriptor is written back with the frame length, the ingress port, the VL and
+the SFD timestamp. Port 8 counts such a frame as sent (CNT_TX_FRAMES), with L
+taken as its stored length plus 4. While a class's receive ring is stopped or
+has no free descriptor, port 8 releases that class's frames as it takes them
+and counts them CNT_DROP_HOST_RING. A stalled host therefore does not block
+the switch.
 
 An AXI response other than OKAY stops the ring concerned, logs FAULT_AXI_ERROR
 (port 8, VL 0), and sets IRQ_CAUSE.HOST through HOST_IRQ_CAUSE.
