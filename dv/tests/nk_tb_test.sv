@@ -1,0 +1,838 @@
+// ============================================================================
+// nk_tb_test.sv : top-level test programs
+// ============================================================================
+
+`timescale 1ns / 1fs
+
+module nk_tb_test
+  import nk_pkg::*;
+  import nk_model_pkg::*;
+  import nk_tb_pkg::*;
+#(
+  parameter logic [NUM_NET_PORTS-1:0] PORT_GMII      = DEFAULT_PORT_GMII,
+  parameter bit                       EN_LEARNING    = 1'b1,
+  parameter bit                       EN_HOSTPORT    = 1'b1,
+  parameter bit                       EN_RC_POLICING = 1'b1,
+  parameter bit                       EN_RESIDENCE   = 1'b1,
+  parameter bit                       EN_STATISTICS  = 1'b1
+) ();
+
+  // ==========================================================================
+  // Addressing plan, shared with the frame generator
+  // ==========================================================================
+
+  localparam logic [31:0] CT_MARKER  = 32'h0A4E_4B00;
+  localparam int          VID_ALL    = 1;
+  localparam int          VID_FAST   = 20;
+  localparam int          VID_SLOW   = 21;
+  localparam int          VID_CLOSED = 30;
+  localparam int          NUM_CELLS  = DEFAULT_NUM_CELLS;
+
+  localparam logic [CSR_ADDR_W-1:0] REG_BE_CMD     = BLK_LOOKUP + 24'h00;
+  localparam logic [CSR_ADDR_W-1:0] REG_BE_MAC_LO  = BLK_LOOKUP + 24'h04;
+  localparam logic [CSR_ADDR_W-1:0] REG_BE_MAC_HI  = BLK_LOOKUP + 24'h08;
+  localparam logic [CSR_ADDR_W-1:0] REG_BE_PORT    = BLK_LOOKUP + 24'h0C;
+  localparam logic [CSR_ADDR_W-1:0] REG_BE_STATUS  = BLK_LOOKUP + 24'h10;
+  localparam logic [CSR_ADDR_W-1:0] REG_LEARN_CTRL = BLK_LOOKUP + 24'h18;
+
+  localparam int CASE_WORDS = 1 << 19;
+  localparam int MAX_WAIT_US = 400;
+
+  nk_model     ref_model;
+  string       test_name;
+  string       out_folder;
+  int          case_phases;
+  nk_frame     case_frames[$];
+  logic [31:0] case_mem[CASE_WORDS];
+
+  function automatic logic [47:0] station(int port, int host);
+    return {8'h02, 8'h00, 8'h00, 8'h00, 8'(port), 8'(host)};
+  endfunction
+
+  function automatic int rc_vl(int port);
+    return 'h100 + port;
+  endfunction
+
+  function automatic int partner(int port);
+    return port ^ 1;
+  endfunction
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  task automatic wr(logic [CSR_ADDR_W-1:0] addr, logic [31:0] data);
+    nk_tb_top.u_axil.write_ok(addr, data);
+  endtask
+
+  task automatic wr_resp(logic [CSR_ADDR_W-1:0] addr, logic [31:0] data, output logic [1:0] resp);
+    nk_tb_top.u_axil.write(addr, data, resp);
+  endtask
+
+  task automatic rd(logic [CSR_ADDR_W-1:0] addr, output logic [31:0] data);
+    nk_tb_top.u_axil.read_ok(addr, data);
+  endtask
+
+  task automatic rd_resp(logic [CSR_ADDR_W-1:0] addr, output logic [31:0] data,
+                         output logic [1:0] resp);
+    nk_tb_top.u_axil.read(addr, data, resp);
+  endtask
+
+  task automatic expect_reg(logic [CSR_ADDR_W-1:0] addr, logic [31:0] value, logic [31:0] care,
+                            string name);
+    nk_tb_top.u_axil.read_expect(addr, value, care, name);
+  endtask
+
+  function automatic logic [CSR_ADDR_W-1:0] port_reg(int port, logic [7:0] offset);
+    return BLK_PORT + CSR_ADDR_W'(port * PORT_STRIDE) + CSR_ADDR_W'(offset);
+  endfunction
+
+  function automatic logic [CSR_ADDR_W-1:0] counter_reg(int port, int counter);
+    return port_reg(port, 8'(PORT_STATS_OFFSET + 4 * counter));
+  endfunction
+
+  // ==========================================================================
+  // Configuration, written to the chip and to the model
+  // ==========================================================================
+
+  task automatic set_marker(logic [31:0] marker);
+    wr(REG_CT_MARKER, marker);
+    ref_model.ct_marker = marker;
+  endtask
+
+  task automatic set_vl(int vl, nk_vl_entry_t entry);
+    logic [255:0] bits = entry;
+    for (int w = 0; w < 8; w++) begin
+      wr(TBL_VL + CSR_ADDR_W'(vl * TBL_VL_STRIDE + 4 * w), bits[32*w+:32]);
+    end
+    ref_model.vl_table[vl] = entry;
+  endtask
+
+  function automatic nk_vl_entry_t rc_entry(int in_port, logic [NUM_PORTS-1:0] mask, int queue,
+                                            int gap_ns, int jitter_ns);
+    nk_vl_entry_t entry = '0;
+    entry.valid     = 1'b1;
+    entry.cls       = CLASS_RC;
+    entry.in_port   = 4'(in_port);
+    entry.mask      = mask;
+    entry.rc_queue  = QUEUE_W'(queue);
+    entry.rc_gap    = 32'(gap_ns);
+    entry.rc_jitter = 32'(jitter_ns);
+    return entry;
+  endfunction
+
+  task automatic set_vlan(int vid, logic [NUM_PORTS-1:0] members);
+    wr(TBL_VLAN + CSR_ADDR_W'(vid * 4), 32'(members));
+    ref_model.vlan[vid] = members;
+  endtask
+
+  task automatic be_command(int op, int vid, logic [47:0] mac, int port, bit expect_ok);
+    logic [31:0] status;
+    int          polls = 0;
+    wr(REG_BE_MAC_LO, mac[31:0]);
+    wr(REG_BE_MAC_HI, {4'd0, 12'(vid), mac[47:32]});
+    wr(REG_BE_PORT, 32'(port));
+    wr(REG_BE_CMD, 32'(op));
+    do begin
+      rd(REG_BE_STATUS, status);
+      polls++;
+    end while (status[0] && polls < 1000);
+    check(!status[0], "BE command finished");
+    check(status[1] == !expect_ok, $sformatf("BE command %0d for %012h VID %0d failed flag %0d",
+                                             op, mac, vid, status[1]));
+  endtask
+
+  task automatic add_static(int vid, logic [47:0] mac, int port);
+    bit ok = ref_model.be_insert(12'(vid), mac, port);
+    be_command(1, vid, mac, port, ok);
+  endtask
+
+  task automatic set_port(int port, logic [7:0] offset, logic [31:0] value);
+    wr(port_reg(port, offset), value);
+    case (offset)
+      PREG_PCP_MAP: for (int i = 0; i < 8; i++) ref_model.pcp_map[port][i] = value[3*i+:3];
+      PREG_VLAN: begin
+        ref_model.pvid[port]        = value[11:0];
+        ref_model.default_pcp[port] = value[14:12];
+      end
+      PREG_BACKLOG_TT: ref_model.backlog_limit[port][QCLASS_TT] = int'(value[CELL_CNT_W-1:0]);
+      PREG_BACKLOG_RC: ref_model.backlog_limit[port][QCLASS_RC] = int'(value[CELL_CNT_W-1:0]);
+      PREG_BACKLOG_BE: ref_model.backlog_limit[port][QCLASS_BE] = int'(value[CELL_CNT_W-1:0]);
+      PREG_BE_STRICT:  ref_model.be_strict[port] = value[7:0];
+      default: ;
+    endcase
+  endtask
+
+  task automatic set_quota(nk_qclass_e qclass, int value);
+    logic [1:0] resp;
+    bit         ok = ref_model.quota_write(qclass, value);
+    wr_resp(REG_QUOTA_TT + CSR_ADDR_W'(4 * int'(qclass)), 32'(value), resp);
+    check(resp == (ok ? 2'b00 : 2'b10), $sformatf("quota %0d write of %0d answered %0d", qclass,
+                                                   value, resp));
+  endtask
+
+  // Addressing plan of every test: static stations, VLANs and one RC link per port
+  task automatic configure_standard();
+    logic [1:0] resp;
+    set_marker(CT_MARKER);
+    wr_resp(REG_LEARN_CTRL, 32'd0, resp);
+    set_vlan(VID_ALL, 9'h0FF);
+    set_vlan(VID_FAST, 9'h03F);
+    set_vlan(VID_SLOW, 9'h0C0);
+    set_vlan(VID_CLOSED, 9'h00F);
+    for (int p = 0; p < NUM_NET_PORTS; p++) add_static(VID_ALL, station(p, 1), p);
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      set_vl(rc_vl(p), rc_entry(p, NUM_PORTS'(1) << partner(p), p % 8, 0, 0));
+    end
+  endtask
+
+  // ==========================================================================
+  // Start-up
+  // ==========================================================================
+
+  task automatic wait_init_done();
+    logic [31:0] status;
+    int          polls = 0;
+    do begin
+      nk_tb_top.u_axil.idle_cycles(200);
+      rd(REG_STATUS, status);
+      polls++;
+    end while (!status[0] && polls < 500);
+    check(status[0] == 1'b1, "STATUS.INIT_DONE set after reset");
+  endtask
+
+  task automatic wait_link(logic [NUM_PORTS-1:0] expected);
+    logic [31:0] status;
+    int          polls = 0;
+    do begin
+      nk_tb_top.u_axil.idle_cycles(100);
+      rd(REG_LINK_STATUS, status);
+      polls++;
+    end while (status[NUM_NET_PORTS-1:0] != expected[NUM_NET_PORTS-1:0] && polls < 200);
+    check(status[NUM_NET_PORTS-1:0] == expected[NUM_NET_PORTS-1:0],
+          $sformatf("LINK_STATUS %03h, expected %03h", status[8:0], expected));
+  endtask
+
+  task automatic start();
+    ref_model = new(EN_LEARNING, EN_HOSTPORT, EN_RC_POLICING, EN_RESIDENCE, EN_STATISTICS,
+                    PORT_GMII, NUM_CELLS, DEFAULT_BE_TABLE_SETS);
+    env_init(ref_model);
+    for (int p = 0; p < NUM_NET_PORTS; p++) ref_model.link_up[p] = 1'b1;
+    ref_model.link_up[HOST_PORT] = 1'b0;
+
+    // Oscillators up to 100 ppm apart
+    nk_tb_top.u_core_clock.ppm = 0.0;
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      set_port_ppm(p, real'($urandom_range(0, 200)) - 100.0, real'($urandom_range(0, 200)) - 100.0);
+    end
+
+    // Port domains leave reset first, then the core
+    #(100ns);
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      fork
+        automatic int port = p;
+        begin
+          nk_tb_top.reset_rx(port, 8);
+          nk_tb_top.reset_tx(port, 8);
+        end
+      join_none
+    end
+    nk_tb_top.reset_core(32);
+    wait fork;
+    wait_init_done();
+    pcap_open(out_folder);
+  endtask
+
+  task automatic set_port_ppm(int port, real rx_ppm, real tx_ppm);
+    case (port)
+      0: begin nk_tb_top.g_clock[0].u_rx_clock.ppm = rx_ppm; nk_tb_top.g_clock[0].u_tx_clock.ppm = tx_ppm; end
+      1: begin nk_tb_top.g_clock[1].u_rx_clock.ppm = rx_ppm; nk_tb_top.g_clock[1].u_tx_clock.ppm = tx_ppm; end
+      2: begin nk_tb_top.g_clock[2].u_rx_clock.ppm = rx_ppm; nk_tb_top.g_clock[2].u_tx_clock.ppm = tx_ppm; end
+      3: begin nk_tb_top.g_clock[3].u_rx_clock.ppm = rx_ppm; nk_tb_top.g_clock[3].u_tx_clock.ppm = tx_ppm; end
+      4: begin nk_tb_top.g_clock[4].u_rx_clock.ppm = rx_ppm; nk_tb_top.g_clock[4].u_tx_clock.ppm = tx_ppm; end
+      5: begin nk_tb_top.g_clock[5].u_rx_clock.ppm = rx_ppm; nk_tb_top.g_clock[5].u_tx_clock.ppm = tx_ppm; end
+      6: begin nk_tb_top.g_clock[6].u_rx_clock.ppm = rx_ppm; nk_tb_top.g_clock[6].u_tx_clock.ppm = tx_ppm; end
+      default: begin nk_tb_top.g_clock[7].u_rx_clock.ppm = rx_ppm; nk_tb_top.g_clock[7].u_tx_clock.ppm = tx_ppm; end
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Frames from the generator
+  // ==========================================================================
+
+  task automatic load_case(string name);
+    string path = $sformatf("dv/tests/cases/%s.hex", name);
+    int    index = 0;
+    void'($value$plusargs("CASES=%s", path));
+    if (path.substr(path.len() - 4, path.len() - 1) != ".hex") path = {path, "/", name, ".hex"};
+    for (int i = 0; i < CASE_WORDS; i++) case_mem[i] = 'x;
+    $readmemh(path, case_mem);
+    case_frames.delete();
+    case_phases = 0;
+    while (index < CASE_WORDS && case_mem[index][31:16] == 16'h4E4B) begin
+      nk_frame frame = new();
+      int      length = int'(case_mem[index+1]);
+      frame.id          = case_frames.size();
+      frame.in_port     = int'(case_mem[index][3:0]);
+      frame.inject      = nk_inject_e'(case_mem[index+2]);
+      frame.inject_pos  = int'(case_mem[index+3]);
+      frame.idle_before = int'(case_mem[index+4]);
+      frame.seq         = case_mem[index+5];
+      index += 6;
+      for (int i = 0; i < length; i++) begin
+        frame.data.push_back(case_mem[index + i / 4][8*(i%4)+:8]);
+      end
+      index += (length + 3) / 4;
+      if (int'(frame.seq) >= case_phases) case_phases = int'(frame.seq) + 1;
+      case_frames.push_back(frame);
+    end
+    check(case_frames.size() > 0 && case_mem[index] == 32'hFFFF_FFFF,
+          $sformatf("read %0d frames from %s", case_frames.size(), path));
+  endtask
+
+  // Frames of one phase go to their PHY models at once, which send them back
+  // to back at line rate.
+  task automatic send_phase(int phase);
+    foreach (case_frames[i]) begin
+      nk_frame frame = case_frames[i];
+      if (int'(frame.seq) != phase) continue;
+      frame.t_start = $realtime;
+      send_mbx[frame.in_port].put(frame);
+    end
+  endtask
+
+  function automatic bit phys_idle();
+    for (int p = 0; p < NUM_NET_PORTS; p++) if (send_mbx[p].num() != 0) return 0;
+    return 1;
+  endfunction
+
+  // Waits until the PHYs sent everything and every copy that must arrive did
+  task automatic wait_done(int max_us = MAX_WAIT_US);
+    realtime limit = $realtime + max_us * 1us;
+    while (!phys_idle() && $realtime < limit) #(1us);
+    while (scoreboard.waiting(1'b1) != 0 && $realtime < limit) #(1us);
+    #(20us);
+    check(phys_idle() && scoreboard.waiting(1'b1) == 0,
+          $sformatf("traffic finished within %0d us (%0d copies still expected)", max_us,
+                    scoreboard.waiting(1'b1)));
+  endtask
+
+  // ==========================================================================
+  // End-of-test checks
+  // ==========================================================================
+
+  task automatic check_counters();
+    logic [31:0] value;
+    logic [31:0] high;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint unsigned group_hw = 0;
+      longint unsigned group_model = 0;
+      for (int c = 0; c < NUM_CNT; c++) begin
+        longint unsigned expected = EN_STATISTICS ? ref_model.cnt[p][c] : 0;
+        rd(counter_reg(p, c), value);
+        if (EN_STATISTICS && ref_model.uncertain_cnt[p][c]) begin
+          group_hw    += value;
+          group_model += expected;
+          check(value >= 32'(expected), $sformatf("port %0d counter %s is %0d, at least %0d",
+                                                  p, nk_cnt_e'(c), value, expected));
+        end else begin
+          check(value == 32'(expected), $sformatf("port %0d counter %s is %0d, expected %0d",
+                                                  p, nk_cnt_e'(c), value, expected));
+        end
+      end
+      if (EN_STATISTICS && ref_model.uncertain_cnt[p] != 0) begin
+        check(group_hw == group_model + ref_model.uncertain_extra[p],
+              $sformatf("port %0d counters %06h sum to %0d, expected %0d", p,
+                        ref_model.uncertain_cnt[p], group_hw,
+                        group_model + ref_model.uncertain_extra[p]));
+      end
+
+      // Byte counters
+      rd(port_reg(p, 8'hE0), value);
+      rd(port_reg(p, 8'hE4), high);
+      if (!(ref_model.uncertain_cnt[p] & (NUM_CNT'(1) << CNT_RX_FRAMES))) begin
+        check({high, value} == (EN_STATISTICS ? ref_model.rx_bytes[p] : 0),
+              $sformatf("port %0d RX_BYTES %0d, expected %0d", p, {high, value},
+                        EN_STATISTICS ? ref_model.rx_bytes[p] : 0));
+      end
+      rd(port_reg(p, 8'hE8), value);
+      rd(port_reg(p, 8'hEC), high);
+      if (!(ref_model.uncertain_cnt[p] & (NUM_CNT'(1) << CNT_TX_FRAMES))) begin
+        check({high, value} == (EN_STATISTICS ? ref_model.tx_bytes[p] : 0),
+              $sformatf("port %0d TX_BYTES %0d, expected %0d", p, {high, value},
+                        EN_STATISTICS ? ref_model.tx_bytes[p] : 0));
+      end
+    end
+  endtask
+
+  // Records are compared as a multiset, because sources may log in any order
+  task automatic check_faults();
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] time_low;
+    logic [31:0] time_high;
+    nk_fault_t   expected[$] = ref_model.faults;
+    int          records;
+    int          total = expected.size();
+
+    rd(REG_FAULT_STATUS, status);
+    records = int'(status[4:0]);
+    if (ref_model.faults_may == 0) begin
+      check(records == ((total > 16) ? 16 : total),
+            $sformatf("fault log holds %0d records, expected %0d", records, total));
+      check(status[16] == (total > 16), $sformatf("fault log overflow flag %0d", status[16]));
+    end else begin
+      check(records >= ((total > 16) ? 16 : total) &&
+            records <= ((total + ref_model.faults_may > 16) ? 16 : total + ref_model.faults_may),
+            $sformatf("fault log holds %0d records, expected %0d to %0d", records, total,
+                      total + ref_model.faults_may));
+    end
+
+    for (int i = 0; i < records; i++) begin
+      nk_fault_t fault;
+      int        found = -1;
+      rd(REG_FAULT_INFO, info);
+      rd(REG_FAULT_TIME_LO, time_low);
+      rd(REG_FAULT_TIME_HI, time_high);
+      fault.code = nk_fault_e'(info[7:0]);
+      fault.port = info[11:8];
+      fault.vl   = info[27:16];
+      foreach (expected[j]) begin
+        if (expected[j] == fault) begin
+          found = j;
+          break;
+        end
+      end
+      if (found >= 0) begin
+        expected.delete(found);
+        check(1, "fault record expected");
+      end else begin
+        check(ref_model.faults_may > 0 && fault.code inside {FAULT_QUOTA_RC, FAULT_QUOTA_TT},
+              $sformatf("unexpected fault record: code %02h port %0d VL %03h", fault.code,
+                        fault.port, fault.vl));
+      end
+      check({time_high, time_low} != 0 && real'({time_high, time_low}) <
+            ($realtime - time_origin) / 1ns + 1.0,
+            $sformatf("fault time %0d ns is in the past", {time_high, time_low}));
+      wr(REG_FAULT_POP, 32'd1);
+    end
+    if (total <= 16) begin
+      foreach (expected[j]) begin
+        check(0, $sformatf("missing fault record: code %02h port %0d VL %03h", expected[j].code,
+                           expected[j].port, expected[j].vl));
+      end
+    end
+    rd(REG_FAULT_STATUS, status);
+    check(status[4:0] == 0, "fault log empty after popping every record");
+    ref_model.faults.delete();
+    ref_model.faults_may = 0;
+  endtask
+
+  task automatic check_host_idle();
+    if (!EN_HOSTPORT || 1) begin
+      check(nk_tb_top.u_host_mem.active_cycles == 0,
+            $sformatf("AXI4 master active in %0d cycles with no host port",
+                      nk_tb_top.u_host_mem.active_cycles));
+    end
+  endtask
+
+  task automatic check_wire();
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      check(wire_errors[p] == 0, $sformatf("port %0d had %0d wire errors", p, wire_errors[p]));
+    end
+  endtask
+
+  task automatic finish_test();
+    scoreboard.finish();
+    check_counters();
+    check_faults();
+    check_wire();
+    check_host_idle();
+    pcap_close(out_folder);
+    $display("%s: %0d frames sent, %0d received, %0d aborted on the wire", test_name,
+             scoreboard.frames.size(), scoreboard.total_received(), total_aborted());
+    end_run();
+  endtask
+
+  function automatic int unsigned total_aborted();
+    int unsigned total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) total += scoreboard.aborted[p];
+    return total;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // Smoke: one BE and one RC frame
+  task automatic test_smoke();
+    load_case("smoke");
+    start();
+    configure_standard();
+    send_phase(0);
+    wait_done();
+    check(scoreboard.received[1] == 1 && scoreboard.received[3] == 1,
+          "one BE frame on port 1 and one RC frame on port 3");
+  endtask
+
+  // Full load on every port with the throughput written to a results file
+  task automatic test_full_load();
+    int          fd;
+    real         total_in = 0;
+    real         total_out = 0;
+    realtime     in_first[NUM_NET_PORTS];
+    realtime     in_last[NUM_NET_PORTS];
+    longint unsigned in_bytes[NUM_NET_PORTS];
+
+    load_case("full_load");
+    start();
+    configure_standard();
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      int neighbour = (p < 6) ? (p + 2) % 6 : (p == 6 ? 0 : 1);
+      set_vl(rc_vl(p), rc_entry(p, (NUM_PORTS'(1) << partner(p)) | (NUM_PORTS'(1) << neighbour),
+                                p % 8, 0, 0));
+    end
+    send_phase(0);
+    wait_done();
+
+    // Throughput, counting preamble, SFD and the 12-byte gap of every frame
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      in_first[p] = -1;
+      in_last[p]  = 0;
+      in_bytes[p] = 0;
+    end
+    foreach (scoreboard.frames[i]) begin
+      nk_frame frame = scoreboard.frames[i];
+      if (in_first[frame.in_port] < 0 || frame.t_start < in_first[frame.in_port])
+        in_first[frame.in_port] = frame.t_start;
+      if (frame.t_end > in_last[frame.in_port]) in_last[frame.in_port] = frame.t_end;
+      in_bytes[frame.in_port] += frame.len() + 20;
+    end
+    fd = $fopen({out_folder, "/results.txt"}, "w");
+    $fwrite(fd, "port  line_gbps  in_gbps  out_gbps  frames_out  model\n");
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      real line = PORT_GMII[p] ? 1.0 : 10.0;
+      real in_rate = real'(in_bytes[p]) * 8.0 / ((in_last[p] - in_first[p]) / 1ns);
+      real out_bytes = real'(scoreboard.wire_bytes[p] + 20 * scoreboard.received[p]);
+      real out_rate = out_bytes * 8.0 / ((scoreboard.last_end[p] - scoreboard.first_start[p]) / 1ns);
+      total_in  += in_rate;
+      total_out += out_rate;
+      $fwrite(fd, "%4d  %9.1f  %7.3f  %8.3f  %10d  %s\n", p, line, in_rate, out_rate,
+              scoreboard.received[p], scoreboard.waiting(1'b0) == 0 ? "match" : "pending");
+      check(in_rate > 0.98 * line, $sformatf("port %0d offered %.3f Gb/s", p, in_rate));
+      check(out_rate > 0.97 * line, $sformatf("port %0d sent %.3f Gb/s", p, out_rate));
+    end
+    $fwrite(fd, "total %9.1f  %7.3f  %8.3f\n", 62.0, total_in, total_out);
+    $fclose(fd);
+  endtask
+
+  // Drop reasons of the error table, each with its counter and fault record
+  task automatic test_drops();
+    load_case("drops");
+    start();
+    configure_standard();
+    set_vl(rc_vl(5), rc_entry(5, NUM_PORTS'(1) << 4, 5, 10000, 0));
+    set_vl(rc_vl(2), rc_entry(2, NUM_PORTS'(1) << 3, 2, 0, 0));
+
+    // Receive, VL, VLAN and destination errors
+    send_phase(0);
+    wait_done();
+
+    // RC policing: 10 us gap, frames back to back and then 24 us later
+    send_phase(1);
+    wait_done();
+
+    // RC quota of zero cells
+    set_quota(QCLASS_RC, 0);
+    send_phase(2);
+    wait_done();
+    set_quota(QCLASS_RC, NUM_CELLS / 4);
+
+    // BE backlog limit of zero cells on port 1
+    set_port(1, PREG_BACKLOG_BE, 32'd0);
+    send_phase(3);
+    wait_done();
+    set_port(1, PREG_BACKLOG_BE, 32'(NUM_CELLS));
+
+    // Link of port 3 down at commit
+    link_cmd[3] = 1'b0;
+    ref_model.set_link(3, 1'b0, $realtime);
+    scoreboard.link_down(3);
+    wait_link(9'h0F7);
+    #(5us);
+    send_phase(4);
+    wait_done();
+    link_cmd[3] = 1'b1;
+    ref_model.set_link(3, 1'b1, $realtime);
+    wait_link(9'h0FF);
+  endtask
+
+  // Link down on one destination in the middle of multicast frames
+  task automatic test_link_mc();
+    load_case("link_mc");
+    start();
+    configure_standard();
+    set_vl(rc_vl(0), rc_entry(0, 9'h00E, 0, 0, 0));
+    send_phase(0);
+
+    // Drop the link while port 2 is sending
+    #(30us);
+    link_cmd[2] = 1'b0;
+    ref_model.set_link(2, 1'b0, $realtime);
+    scoreboard.link_down(2);
+    wait_link(9'h0FB);
+    wait_done();
+    link_cmd[2] = 1'b1;
+    ref_model.set_link(2, 1'b1, $realtime);
+    wait_link(9'h0FF);
+    #(5us);
+    send_phase(1);
+    wait_done();
+    check(scoreboard.received[1] == 24 && scoreboard.received[3] == 24,
+          $sformatf("ports 1 and 3 received every multicast frame (%0d, %0d)",
+                    scoreboard.received[1], scoreboard.received[3]));
+  endtask
+
+  // Reset of one clock domain at a time in the middle of traffic
+  task automatic test_reset();
+    logic [31:0] data;
+    logic [1:0]  resp;
+
+    load_case("reset");
+    start();
+    configure_standard();
+
+    // Core reset: the chip loses every frame and its configuration
+    send_phase(0);
+    #(10us);
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      void'(flush_port(p));
+      tx_lossy[p] = 1'b1;
+    end
+    scoreboard.core_reset();
+    @(negedge nk_tb_top.core_clk);
+    nk_tb_top.core_rst_n = 1'b0;
+    #(20us);
+    @(negedge nk_tb_top.core_clk);
+    nk_tb_top.core_rst_n = 1'b1;
+    time_origin = $realtime + 0.8333ns;
+    nk_tb_top.u_axil.read_first(REG_ID, data, resp);
+    check(resp == 2'b00 && data == 32'h4E4B_5454,
+          $sformatf("first read after core reset: ID %08h resp %0d", data, resp));
+    ref_model.reset();
+    wait_init_done();
+    for (int p = 0; p < NUM_NET_PORTS; p++) tx_lossy[p] = 1'b0;
+    configure_standard();
+    send_phase(1);
+    wait_done();
+
+    // Receive domain of port 0, then a frame in its first cycle after reset
+    send_phase(2);
+    #(3us);
+    rx_lossy[0] = 1'b1;
+    ref_model.set_link(0, 1'b0, $realtime);
+    scoreboard.link_down(0);
+    reset_rx_then_frame(0, 40);
+    ref_model.set_link(0, 1'b1, $realtime);
+    #(2us);
+    rx_lossy[0] = 1'b0;
+    wait_done();
+
+    // Transmit domain of port 2 while port 3 sends to it
+    send_phase(3);
+    #(3us);
+    tx_lossy[2] = 1'b1;
+    ref_model.set_link(2, 1'b0, $realtime);
+    scoreboard.link_down(2);
+    nk_tb_top.reset_tx(2, 40);
+    ref_model.set_link(2, 1'b1, $realtime);
+    #(2us);
+    tx_lossy[2] = 1'b0;
+    wait_done();
+  endtask
+
+  function automatic int flush_port(int port);
+    nk_frame frame;
+    int      count = 0;
+    while (send_mbx[port].try_get(frame)) count++;
+    return count;
+  endfunction
+
+  // Holds the receive domain in reset and hands the PHY a frame on the last
+  // reset edge, so its first word reaches the MAC in the first cycle after.
+  task automatic reset_rx_then_frame(int port, int cycles);
+    nk_frame frame = new();
+    frame.in_port = port;
+    frame.data    = case_frames[0].data;
+    frame.data[40] = 8'hA5;
+    frame.data[41] = 8'h5A;
+    frame.id      = case_frames.size();
+    frame.t_start = 0;
+    void'(flush_port(port));
+    nk_tb_top.wait_rx_edge(port, 1'b0);
+    nk_tb_top.rx_rst_n[port] = 1'b0;
+    repeat (cycles - 1) nk_tb_top.wait_rx_edge(port, 1'b0);
+    send_mbx[port].put(frame);
+    nk_tb_top.wait_rx_edge(port, 1'b0);
+    nk_tb_top.rx_rst_n[port] = 1'b1;
+  endtask
+
+  // Register map: reset values, access types, SLVERR and the quota refusal
+  task automatic test_regmap();
+    logic [31:0] data;
+    logic [1:0]  resp;
+    logic [31:0] build;
+    logic [CSR_ADDR_W-1:0] unmapped[] = '{24'h000040, 24'h0000FC, 24'h000120, 24'h0001FC,
+                                           24'h000600, 24'h0007FC, 24'h001040, 24'h001900,
+                                           24'h003000, 24'h0FFFFC, 24'h140000, 24'h170000,
+                                           24'h300000, 24'hFFFFFC};
+
+    start();
+    build = {8'd0, 8'($clog2(NUM_CELLS)), 8'(PORT_GMII), 3'd0, EN_STATISTICS, EN_RESIDENCE,
+             EN_RC_POLICING, EN_HOSTPORT, EN_LEARNING};
+
+    // Reset values of the global block
+    expect_reg(REG_ID, 32'h4E4B_5454, '1, "ID");
+    expect_reg(REG_BUILD, build, 32'h00FF_FF1F, "BUILD");
+    expect_reg(REG_CTRL, 0, 32'h1, "CTRL");
+    expect_reg(REG_STATUS, 1, 32'h1, "STATUS");
+    expect_reg(REG_CT_MARKER, 0, '1, "CT_MARKER");
+    expect_reg(REG_IRQ_CAUSE, 0, 32'h7F, "IRQ_CAUSE");
+    expect_reg(REG_IRQ_MASK, 0, 32'h7F, "IRQ_MASK");
+    expect_reg(REG_LINK_STATUS, 32'h0FF, 32'h0FF, "LINK_STATUS");
+    expect_reg(REG_FAULT_STATUS, 0, 32'h1_001F, "FAULT_STATUS");
+    expect_reg(REG_FAULT_TIME_LO, 0, '1, "FAULT_TIME_LO");
+    expect_reg(REG_FAULT_TIME_HI, 0, '1, "FAULT_TIME_HI");
+    expect_reg(REG_FAULT_INFO, 0, '1, "FAULT_INFO");
+    expect_reg(REG_ECC_CORRECTED, 0, '1, "ECC_CORRECTED");
+    expect_reg(REG_ECC_DOUBLE, 0, '1, "ECC_DOUBLE");
+    expect_reg(REG_QUOTA_TT, NUM_CELLS / 8, '1, "QUOTA_TT");
+    expect_reg(REG_QUOTA_RC, NUM_CELLS / 4, '1, "QUOTA_RC");
+    expect_reg(REG_QUOTA_BE, NUM_CELLS - NUM_CELLS / 8 - NUM_CELLS / 4, '1, "QUOTA_BE");
+    expect_reg(REG_QUOTA_STATUS, 0, 32'h1, "QUOTA_STATUS");
+    expect_reg(REG_FREE_CELLS, NUM_CELLS, '1, "FREE_CELLS");
+    expect_reg(REG_USED_TT, 0, '1, "USED_TT");
+    expect_reg(REG_USED_RC, 0, '1, "USED_RC");
+    expect_reg(REG_USED_BE, 0, '1, "USED_BE");
+
+    // Reset values of every port block
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      expect_reg(port_reg(p, PREG_PCP_MAP), 32'h00FA_C688, 32'h00FF_FFFF, $sformatf("port %0d PCP_MAP", p));
+      expect_reg(port_reg(p, PREG_VLAN), 32'h1, 32'h7FFF, $sformatf("port %0d VLAN", p));
+      expect_reg(port_reg(p, PREG_BACKLOG_TT), NUM_CELLS, 32'h7FFF, $sformatf("port %0d BACKLOG_TT", p));
+      expect_reg(port_reg(p, PREG_BACKLOG_RC), NUM_CELLS, 32'h7FFF, $sformatf("port %0d BACKLOG_RC", p));
+      expect_reg(port_reg(p, PREG_BACKLOG_BE), NUM_CELLS, 32'h7FFF, $sformatf("port %0d BACKLOG_BE", p));
+      expect_reg(port_reg(p, PREG_BE_STRICT), 32'hFF, 32'hFF, $sformatf("port %0d BE_STRICT", p));
+      expect_reg(port_reg(p, PREG_CABLE_DELAY), 0, 32'hFFFF, $sformatf("port %0d CABLE_DELAY", p));
+      for (int q = 0; q < 8; q++) begin
+        expect_reg(port_reg(p, 8'(PREG_BE_QUANTUM0 + 4 * q)), 2048, 32'hFFFF,
+                   $sformatf("port %0d BE_QUANTUM%0d", p, q));
+      end
+      for (int c = 0; c < NUM_CNT; c++) begin
+        expect_reg(counter_reg(p, c), 0, '1, $sformatf("port %0d counter %s", p, nk_cnt_e'(c)));
+      end
+    end
+
+    // Read and write registers keep what was written
+    for (int round = 0; round < 4; round++) begin
+      logic [31:0] value = $urandom;
+      int          p = $urandom_range(0, NUM_PORTS - 1);
+      wr(REG_CT_MARKER, value);
+      expect_reg(REG_CT_MARKER, value, '1, "CT_MARKER written");
+      wr(REG_IRQ_MASK, value);
+      expect_reg(REG_IRQ_MASK, value, 32'h7F, "IRQ_MASK written");
+      wr(port_reg(p, PREG_PCP_MAP), value);
+      expect_reg(port_reg(p, PREG_PCP_MAP), value, 32'h00FF_FFFF, "PCP_MAP written");
+      wr(port_reg(p, PREG_VLAN), value);
+      expect_reg(port_reg(p, PREG_VLAN), value, 32'h7FFF, "VLAN written");
+      wr(port_reg(p, PREG_BACKLOG_BE), value & 32'h3FFF);
+      expect_reg(port_reg(p, PREG_BACKLOG_BE), value & 32'h3FFF, 32'h3FFF, "BACKLOG_BE written");
+      wr(port_reg(p, PREG_BE_STRICT), value);
+      expect_reg(port_reg(p, PREG_BE_STRICT), value, 32'hFF, "BE_STRICT written");
+      wr(port_reg(p, PREG_CABLE_DELAY), value);
+      expect_reg(port_reg(p, PREG_CABLE_DELAY), value, 32'hFFFF, "CABLE_DELAY written");
+      wr(port_reg(p, 8'(PREG_BE_QUANTUM0 + 4 * (round % 8))), value);
+      expect_reg(port_reg(p, 8'(PREG_BE_QUANTUM0 + 4 * (round % 8))), value, 32'hFFFF,
+                 "BE_QUANTUM written");
+    end
+    wr(REG_IRQ_MASK, 0);
+
+    // Read-only registers ignore writes
+    wr_resp(REG_ID, 32'h1234_5678, resp);
+    expect_reg(REG_ID, 32'h4E4B_5454, '1, "ID after a write");
+    wr_resp(REG_FREE_CELLS, 32'h0, resp);
+    expect_reg(REG_FREE_CELLS, NUM_CELLS, '1, "FREE_CELLS after a write");
+
+    // Unmapped addresses answer SLVERR on reads and writes
+    foreach (unmapped[i]) begin
+      rd_resp(unmapped[i], data, resp);
+      check(resp == 2'b10, $sformatf("read of unmapped %06h answered %0d", unmapped[i], resp));
+      wr_resp(unmapped[i], $urandom, resp);
+      check(resp == 2'b10, $sformatf("write of unmapped %06h answered %0d", unmapped[i], resp));
+    end
+
+    // Quota refusal, its status bit, fault record and the W1C clear
+    set_quota(QCLASS_BE, NUM_CELLS);
+    expect_reg(REG_QUOTA_BE, NUM_CELLS - NUM_CELLS / 8 - NUM_CELLS / 4, '1, "QUOTA_BE kept");
+    expect_reg(REG_QUOTA_STATUS, 1, 32'h1, "QUOTA_STATUS after refusal");
+    wr(REG_QUOTA_STATUS, 32'h1);
+    expect_reg(REG_QUOTA_STATUS, 0, 32'h1, "QUOTA_STATUS after W1C");
+    set_quota(QCLASS_TT, NUM_CELLS / 8 - 16);
+    set_quota(QCLASS_BE, NUM_CELLS - NUM_CELLS / 8 - NUM_CELLS / 4 + 16);
+    expect_reg(REG_QUOTA_BE, NUM_CELLS - NUM_CELLS / 8 - NUM_CELLS / 4 + 16, '1, "QUOTA_BE moved");
+
+    // Fault interrupt, IRQ_CAUSE W1C, then an overflowing fault log
+    wr(REG_IRQ_MASK, 32'(1 << IRQ_FAULT));
+    check(nk_tb_top.irq == 1'b1, "fault from the quota refusal raises o_irq");
+    expect_reg(REG_IRQ_CAUSE, 32'(1 << IRQ_FAULT), 32'(1 << IRQ_FAULT), "IRQ_CAUSE fault bit");
+    wr(REG_IRQ_CAUSE, 32'(1 << IRQ_FAULT));
+    expect_reg(REG_IRQ_CAUSE, 0, 32'(1 << IRQ_FAULT), "IRQ_CAUSE after W1C");
+    check(nk_tb_top.irq == 1'b0, "o_irq low after the cause is cleared");
+    wr(REG_IRQ_MASK, 0);
+    for (int i = 0; i < 17; i++) set_quota(QCLASS_RC, NUM_CELLS);
+    expect_reg(REG_FAULT_STATUS, 32'h1_0010, 32'h1_001F, "FAULT_STATUS full with overflow");
+    check_faults();
+    wr(REG_FAULT_STATUS, 32'h1_0000);
+    expect_reg(REG_FAULT_STATUS, 0, 32'h1_001F, "FAULT_STATUS after W1C of the overflow");
+    wr(REG_QUOTA_STATUS, 32'h1);
+
+    // Every per-port counter clears on STATS_CLEAR
+    wr(REG_STATS_CLEAR, 32'h1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      expect_reg(counter_reg(p, CNT_RX_FRAMES), 0, '1, "RX_FRAMES after STATS_CLEAR");
+    end
+  endtask
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+
+  initial begin
+    int unsigned seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("OUT=%s", out_folder)) out_folder = ".";
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    $display("test %s, seed %0d, PORT_GMII %02h, learning %0d, host port %0d, policing %0d, residence %0d, statistics %0d",
+             test_name, seed, PORT_GMII, EN_LEARNING, EN_HOSTPORT, EN_RC_POLICING, EN_RESIDENCE,
+             EN_STATISTICS);
+    case (test_name)
+      "smoke":     test_smoke();
+      "full_load": test_full_load();
+      "drops":     test_drops();
+      "link_mc":   test_link_mc();
+      "reset":     test_reset();
+      "regmap":    test_regmap();
+      default:     check(0, $sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+  // Hard limit on simulated time so a hang fails rather than runs on
+  initial begin
+    #(3ms);
+    check(0, "simulation time limit reached");
+    end_run();
+  end
+
+endmodule
