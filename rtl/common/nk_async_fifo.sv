@@ -175,38 +175,47 @@ module nk_async_fifo #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // The raw resets also disable the checks, because an edge-triggered model of
+  // the reset synchronizer is not cleared before its first clock edge when the
+  // reset is low from time zero
+  logic wr_active;
+  logic rd_active;
+
+  assign wr_active = wr_rst_n && both_rst_n;
+  assign rd_active = rd_rst_n && both_rst_n;
+
   a_wr_no_overflow :
-  assert property (@(posedge i_wr_clk) disable iff (!wr_rst_n) o_wr_count <= PTR_W'(DEPTH))
+  assert property (@(posedge i_wr_clk) disable iff (!wr_active) o_wr_count <= PTR_W'(DEPTH))
   else $error("nk_async_fifo: write side sees more than DEPTH entries");
 
   a_wr_full_blocks :
-  assert property (@(posedge i_wr_clk) disable iff (!wr_rst_n)
+  assert property (@(posedge i_wr_clk) disable iff (!wr_active)
                    o_wr_count == PTR_W'(DEPTH) |-> !o_wr_ready)
   else $error("nk_async_fifo: ready while full");
 
   a_rd_no_underflow :
-  assert property (@(posedge i_rd_clk) disable iff (!rd_rst_n) o_rd_count <= PTR_W'(DEPTH))
+  assert property (@(posedge i_rd_clk) disable iff (!rd_active) o_rd_count <= PTR_W'(DEPTH))
   else $error("nk_async_fifo: read side count wrapped");
 
   a_rd_valid_count :
-  assert property (@(posedge i_rd_clk) disable iff (!rd_rst_n) o_rd_valid |-> o_rd_count != '0)
+  assert property (@(posedge i_rd_clk) disable iff (!rd_active) o_rd_valid |-> o_rd_count != '0)
   else $error("nk_async_fifo: valid with no entry");
 
   a_rd_stable :
-  assert property (@(posedge i_rd_clk) disable iff (!rd_rst_n)
+  assert property (@(posedge i_rd_clk) disable iff (!rd_active)
                    o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
       o_rd_data
   ))
   else $error("nk_async_fifo: read data changed while stalled");
 
   a_wr_gray_one_bit :
-  assert property (@(posedge i_wr_clk) disable iff (!wr_rst_n) $onehot0(
+  assert property (@(posedge i_wr_clk) disable iff (!wr_active) $onehot0(
       wr_gray_r ^ $past(wr_gray_r)
   ))
   else $error("nk_async_fifo: write Gray pointer moved more than one bit");
 
   a_rd_gray_one_bit :
-  assert property (@(posedge i_rd_clk) disable iff (!rd_rst_n) $onehot0(
+  assert property (@(posedge i_rd_clk) disable iff (!rd_active) $onehot0(
       rd_gray_r ^ $past(rd_gray_r)
   ))
   else $error("nk_async_fifo: read Gray pointer moved more than one bit");

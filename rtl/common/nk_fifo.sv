@@ -29,7 +29,7 @@ module nk_fifo
 
   assign push       = i_wr_valid && o_wr_ready;
   assign pop        = o_rd_valid && i_rd_ready;
-  assign o_wr_ready = (count_r < COUNT_W'(DEPTH));
+  assign o_wr_ready = i_rst_n && (count_r < COUNT_W'(DEPTH));
   assign o_count    = count_r;
 
   // ==========================================================================
@@ -74,7 +74,7 @@ module nk_fifo
       end
     end
 
-    assign o_rd_valid = (count_r != '0);
+    assign o_rd_valid = i_rst_n && (count_r != '0);
     assign o_rd_data  = mem_r[rd_ptr_r];
 
   end else begin : g_ram
@@ -150,7 +150,7 @@ module nk_fifo
         .o_rdata(ram_rdata)
     );
 
-    assign o_rd_valid = (stage_count_r != '0);
+    assign o_rd_valid = i_rst_n && (stage_count_r != '0);
     assign o_rd_data  = stage_r[stage_head_r];
 
   end
@@ -161,7 +161,7 @@ module nk_fifo
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH)
   else $error("nk_fifo: overflow");
 
   a_no_underflow :

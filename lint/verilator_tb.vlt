@@ -1,0 +1,4 @@
+`verilator_config
+
+// The ASAP7 memory models keep the platform cell names, twelve to a file
+lint_off -rule DECLFILENAME -file "*dv/unit/common/tb_macro_models.sv"
