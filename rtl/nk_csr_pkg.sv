@@ -1,0 +1,87 @@
+// ============================================================================
+// nk_csr_pkg.sv : register block internal types
+// ============================================================================
+
+package nk_csr_pkg;
+
+  import nk_pkg::*;
+
+  // ==========================================================================
+  // Internal access bus
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                  write;
+    logic [CSR_ADDR_W-1:0] addr;
+    logic [31:0]           wdata;
+    logic [3:0]            wstrb;
+  } nk_csr_acc_t;
+
+  typedef struct packed {
+    logic        hit;
+    logic        err;
+    logic [31:0] rdata;
+  } nk_csr_acc_rsp_t;
+
+  // Cycles from an access on the internal bus to its registered response
+  localparam int ACC_LATENCY = 3;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+
+  // ==========================================================================
+  // Unit windows, sized for the largest build
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [CSR_ADDR_W-1:0] base;
+    logic [CSR_ADDR_W:0]   size;
+    nk_unit_e              unit;
+  } nk_csr_window_t;
+
+  localparam int NUM_WINDOWS = 11;
+
+  localparam nk_csr_window_t UNIT_WINDOWS[NUM_WINDOWS] = '{
+      '{BLK_TIME, 25'(BLK_REGS_SIZE), UNIT_TIME},
+      '{BLK_SYNC, 25'(BLK_REGS_SIZE), UNIT_SYNC},
+      '{BLK_LOOKUP, 25'(BLK_REGS_SIZE), UNIT_LOOKUP},
+      '{BLK_HOST, 25'(BLK_REGS_SIZE), UNIT_HOST},
+      '{BLK_SCHED, 25'(BLK_SCHED_SIZE), UNIT_SCHED},
+      '{TBL_VL, 25'(DEFAULT_NUM_VLS * TBL_VL_STRIDE), UNIT_LOOKUP},
+      '{TBL_VLAN, 25'(DEFAULT_NUM_VLS * 4), UNIT_LOOKUP},
+      '{TBL_BE, 25'(DEFAULT_BE_TABLE_SETS * BE_WAYS * TBL_BE_STRIDE), UNIT_LOOKUP},
+      '{TBL_POLICE, 25'(DEFAULT_NUM_VLS * 8), UNIT_INGRESS},
+      '{TBL_VL_STATS, 25'(DEFAULT_NUM_VLS * 16), UNIT_INGRESS},
+      '{TBL_SCHED, 25'('h10_0000), UNIT_SCHED}
+  };
+
+  // ==========================================================================
+  // Per-port block layout
+  // ==========================================================================
+
+  localparam int PORT_STATS_WORDS = 32;
+
+  // Word index from PORT_STATS_OFFSET
+  localparam int STAT_RX_BYTES_LO = 24;
+  localparam int STAT_RX_BYTES_HI = 25;
+  localparam int STAT_TX_BYTES_LO = 26;
+  localparam int STAT_TX_BYTES_HI = 27;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic [31:0] byte_mask(input logic [3:0] wstrb);
+    for (int b = 0; b < 4; b++) begin
+      byte_mask[8*b+:8] = {8{wstrb[b]}};
+    end
+  endfunction
+
+  function automatic logic [31:0] merge_bytes(input logic [31:0] old_value,
+                                              input logic [31:0] wdata, input logic [3:0] wstrb);
+    logic [31:0] mask;
+    mask        = byte_mask(wstrb);
+    merge_bytes = (old_value & ~mask) | (wdata & mask);
+  endfunction
+
+endpackage

@@ -1,0 +1,215 @@
+// ============================================================================
+// nk_csr_stats.sv : per-port frame, drop and byte counters
+// ============================================================================
+
+module nk_csr_stats
+  import nk_pkg::*;
+  import nk_csr_pkg::*;
+#(
+    parameter bit EN_STATISTICS = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Register access
+    input  logic            i_acc_valid,
+    input  nk_csr_acc_t     i_acc,
+    output nk_csr_acc_rsp_t o_acc_rsp,
+
+    // Events
+    input nk_cnt_ev_t [NUM_PORTS-1:0] i_cnt_ev,
+    input nk_len_ev_t [NUM_PORTS-1:0] i_rx_len_ev,
+    input nk_len_ev_t [NUM_PORTS-1:0] i_tx_len_ev
+);
+
+  localparam int STAT_IDX_W = $clog2(PORT_STATS_WORDS);
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  logic                  stats_hit;
+  logic                  clear_hit;
+  logic [STAT_IDX_W-1:0] stats_idx;
+
+  assign stats_idx = i_acc.addr[STAT_IDX_W+1:2];
+
+  assign stats_hit = (i_acc.addr[CSR_ADDR_W-1:12] == BLK_PORT[CSR_ADDR_W-1:12])
+                  && (i_acc.addr[11:8] < PORT_W'(NUM_PORTS))
+                  && (i_acc.addr[7:0] >= 8'(PORT_STATS_OFFSET))
+                  && ((stats_idx < STAT_IDX_W'(NUM_CNT))
+                      || (stats_idx >= STAT_IDX_W'(STAT_RX_BYTES_LO)
+                          && stats_idx <= STAT_IDX_W'(STAT_TX_BYTES_HI)));
+
+  assign clear_hit = {i_acc.addr[CSR_ADDR_W-1:2], 2'b00} == REG_STATS_CLEAR;
+
+  logic                  acc_d1;
+  logic                  acc_d2;
+  logic                  write_d1;
+  logic                  hit_d1;
+  logic                  hit_d2;
+  logic                  stats_hit_d1;
+  logic                  stats_hit_d2;
+  logic                  clear_d1;
+  logic [    PORT_W-1:0] port_d1;
+  logic [    PORT_W-1:0] port_d2;
+  logic [STAT_IDX_W-1:0] idx_d1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_d1   <= 1'b0;
+      acc_d2   <= 1'b0;
+      clear_d1 <= 1'b0;
+    end else begin
+      acc_d1   <= i_acc_valid;
+      acc_d2   <= acc_d1;
+      clear_d1 <= i_acc_valid && clear_hit && i_acc.write && i_acc.wstrb[0] && i_acc.wdata[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_d1     <= i_acc.write;
+    hit_d1       <= stats_hit || clear_hit;
+    hit_d2       <= hit_d1;
+    stats_hit_d1 <= stats_hit;
+    stats_hit_d2 <= stats_hit_d1;
+    port_d1      <= i_acc.addr[11:8];
+    port_d2      <= port_d1;
+    idx_d1       <= stats_idx;
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  logic [NUM_PORTS-1:0][31:0] port_word_d2;
+
+  if (EN_STATISTICS) begin : g_counters
+    logic                                          read_d1;
+    nk_cnt_ev_t [NUM_PORTS-1:0]                    cnt_ev_r;
+    logic       [NUM_PORTS-1:0][NUM_CNT-1:0][31:0] count_r;
+
+    assign read_d1 = acc_d1 && stats_hit_d1 && !write_d1;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      nk_len_ev_t        rx_len_r;
+      nk_len_ev_t        tx_len_r;
+      logic       [31:0] rx_lo_r;
+      logic              rx_carry_r;
+      logic       [31:0] rx_hi_r;
+      logic       [31:0] rx_hi_snap_r;
+      logic       [31:0] tx_lo_r;
+      logic              tx_carry_r;
+      logic       [31:0] tx_hi_r;
+      logic       [31:0] tx_hi_snap_r;
+      logic              port_read;
+
+      assign port_read = read_d1 && (port_d1 == PORT_W'(p));
+
+      // Event inputs
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          cnt_ev_r[p] <= '0;
+          rx_len_r    <= '0;
+          tx_len_r    <= '0;
+        end else begin
+          cnt_ev_r[p] <= i_cnt_ev[p];
+          rx_len_r    <= i_rx_len_ev[p];
+          tx_len_r    <= i_tx_len_ev[p];
+        end
+      end
+
+      // Event counters
+      for (genvar c = 0; c < NUM_CNT; c++) begin : g_cnt
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            count_r[p][c] <= '0;
+          end else if (clear_d1) begin
+            count_r[p][c] <= 32'(cnt_ev_r[p][c]);
+          end else begin
+            count_r[p][c] <= count_r[p][c] + 32'(cnt_ev_r[p][c]);
+          end
+        end
+      end
+
+      // Byte counters carry into the high word one cycle later so that each
+      // stage holds a single 32-bit add.
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          rx_lo_r      <= '0;
+          rx_carry_r   <= 1'b0;
+          rx_hi_r      <= '0;
+          rx_hi_snap_r <= '0;
+          tx_lo_r      <= '0;
+          tx_carry_r   <= 1'b0;
+          tx_hi_r      <= '0;
+          tx_hi_snap_r <= '0;
+        end else if (clear_d1) begin
+          rx_lo_r      <= rx_len_r.valid ? 32'(rx_len_r.len) : '0;
+          rx_carry_r   <= 1'b0;
+          rx_hi_r      <= '0;
+          rx_hi_snap_r <= '0;
+          tx_lo_r      <= tx_len_r.valid ? 32'(tx_len_r.len) : '0;
+          tx_carry_r   <= 1'b0;
+          tx_hi_r      <= '0;
+          tx_hi_snap_r <= '0;
+        end else begin
+          if (rx_len_r.valid) begin
+            {rx_carry_r, rx_lo_r} <= {1'b0, rx_lo_r} + 33'(rx_len_r.len);
+          end else begin
+            rx_carry_r <= 1'b0;
+          end
+          rx_hi_r <= rx_hi_r + 32'(rx_carry_r);
+
+          if (tx_len_r.valid) begin
+            {tx_carry_r, tx_lo_r} <= {1'b0, tx_lo_r} + 33'(tx_len_r.len);
+          end else begin
+            tx_carry_r <= 1'b0;
+          end
+          tx_hi_r <= tx_hi_r + 32'(tx_carry_r);
+
+          if (port_read && idx_d1 == STAT_IDX_W'(STAT_RX_BYTES_LO)) begin
+            rx_hi_snap_r <= rx_hi_r + 32'(rx_carry_r);
+          end
+          if (port_read && idx_d1 == STAT_IDX_W'(STAT_TX_BYTES_LO)) begin
+            tx_hi_snap_r <= tx_hi_r + 32'(tx_carry_r);
+          end
+        end
+      end
+
+      // Word select
+      always_ff @(posedge i_clk) begin
+        port_word_d2[p] <= '0;
+        if (idx_d1 < STAT_IDX_W'(NUM_CNT)) begin
+          port_word_d2[p] <= count_r[p][idx_d1];
+        end else begin
+          case (idx_d1)
+            STAT_IDX_W'(STAT_RX_BYTES_LO): port_word_d2[p] <= rx_lo_r;
+            STAT_IDX_W'(STAT_RX_BYTES_HI): port_word_d2[p] <= rx_hi_snap_r;
+            STAT_IDX_W'(STAT_TX_BYTES_LO): port_word_d2[p] <= tx_lo_r;
+            STAT_IDX_W'(STAT_TX_BYTES_HI): port_word_d2[p] <= tx_hi_snap_r;
+            default:                       port_word_d2[p] <= '0;
+          endcase
+        end
+      end
+    end
+  end else begin : g_no_counters
+    logic unused_events;
+    logic unused_access;
+
+    assign port_word_d2  = '0;
+    assign unused_events = ^{i_cnt_ev, i_rx_len_ev, i_tx_len_ev};
+    assign unused_access = ^{write_d1, clear_d1, idx_d1};
+  end
+
+  // ==========================================================================
+  // Read response
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    o_acc_rsp.hit   <= acc_d2 && hit_d2;
+    o_acc_rsp.err   <= 1'b0;
+    o_acc_rsp.rdata <= stats_hit_d2 ? port_word_d2[port_d2] : '0;
+  end
+
+endmodule
