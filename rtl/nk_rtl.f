@@ -9,10 +9,12 @@ rtl/common/nk_reset_sync.sv
 rtl/common/nk_sync_pulse.sv
 rtl/common/nk_async_fifo.sv
 rtl/nk_pkg.sv
+rtl/nk_queue_pkg.sv
 rtl/nk_csr_pkg.sv
 rtl/nk_csr_axil.sv
 rtl/nk_csr_regs.sv
 rtl/nk_csr_stats.sv
 rtl/nk_csr_fault.sv
 rtl/nk_csr.sv
+rtl/nk_queue.sv
 rtl/nk_top.sv

@@ -1,0 +1,501 @@
+// ============================================================================
+// nk_queue.sv : per-port TT, RC, BE and sync frame queues
+// ============================================================================
+
+module nk_queue
+  import nk_pkg::*;
+  import nk_queue_pkg::*;
+#(
+    parameter int PORT_ID   = 0,
+    parameter int NUM_VLS   = DEFAULT_NUM_VLS,
+    parameter int NUM_CELLS = DEFAULT_NUM_CELLS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic    i_enq_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The ingress port of a frame plays no part in queueing
+    input nk_enq_t i_enq,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic      [NUM_REG_QUEUES-1:0] o_rq_nonempty,
+    output logic      [NUM_REG_QUEUES-1:0] o_rq_ready,
+    output nk_qhead_t [NUM_REG_QUEUES-1:0] o_rq_head,
+    input  logic                           i_deq_valid,
+    input  logic      [   REG_QUEUE_W-1:0] i_deq_qid,
+
+    input  logic       i_tt_req_valid,
+    input  nk_tt_req_t i_tt_req,
+    output logic       o_tt_req_ready,
+    output logic       o_tt_rsp_valid,
+    output nk_tt_rsp_t o_tt_rsp,
+    output logic       o_tt_nonempty,
+
+    output logic       o_refuse_valid,
+    output nk_refuse_t o_refuse,
+
+    output logic o_init_done
+);
+
+  localparam bit IS_HOST = (PORT_ID == HOST_PORT);
+  localparam int TT_QUEUES = IS_HOST ? 1 : NUM_VLS;
+  localparam int TT_INDEX_W = (TT_QUEUES > 1) ? $clog2(TT_QUEUES) : 1;
+  localparam int TT_COUNT_W = IS_HOST ? QCOUNT_W : TT_LIMIT_W;
+  localparam int CELL_ADDR_W = $clog2(NUM_CELLS);
+  localparam int LINK_W = CELL_IDX_W + LEN_W;
+  localparam int ENTRY_W = 2 * CELL_IDX_W + LEN_W + TT_COUNT_W;
+
+  typedef struct packed {
+    logic [CELL_IDX_W-1:0] head;
+    logic [LEN_W-1:0]      len;
+    logic [CELL_IDX_W-1:0] tail;
+    logic [TT_COUNT_W-1:0] count;
+  } tt_entry_t;
+
+  typedef struct packed {
+    logic [CELL_IDX_W-1:0] head;
+    logic [LEN_W-1:0]      len;
+    logic [VL_W-1:0]       vl;
+    logic [TT_LIMIT_W-1:0] tt_limit;
+  } frame_t;
+
+  typedef struct packed {
+    nk_class_e          cls;
+    logic [QUEUE_W-1:0] class_queue;
+    frame_t             frame;
+  } enq_t;
+
+  typedef enum logic [1:0] {
+    OP_INIT = 2'd0,
+    OP_ENQ  = 2'd1,
+    OP_PEEK = 2'd2,
+    OP_POP  = 2'd3
+  } tt_op_e;
+
+  // ==========================================================================
+  // Enqueue capture
+  // ==========================================================================
+
+  logic                     e0_valid_r;
+  enq_t                     e0_enq_r;
+  logic                     e0_tt;
+  logic                     e1_valid_r;
+  logic                     e1_reg_r;
+  frame_t                   e1_enq_r;
+  logic   [REG_QUEUE_W-1:0] e1_qid_r;
+  logic   [REG_QUEUE_W-1:0] e0_qid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e0_valid_r <= 1'b0;
+      e1_valid_r <= 1'b0;
+    end else begin
+      e0_valid_r <= i_enq_valid && i_enq.mask[PORT_ID];
+      e1_valid_r <= e0_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e0_enq_r <= '{
+        cls: i_enq.cls,
+        class_queue: i_enq.queue,
+        frame: '{head: i_enq.head, len: i_enq.len, vl: i_enq.vl, tt_limit: i_enq.tt_limit}
+    };
+    e1_enq_r <= e0_enq_r.frame;
+    e1_reg_r <= !e0_tt;
+    e1_qid_r <= e0_qid;
+  end
+
+  assign e0_tt = (e0_enq_r.cls == CLASS_TT);
+
+  always_comb begin
+    case (e0_enq_r.cls)
+      CLASS_RC: e0_qid = QID_RC0 + REG_QUEUE_W'(e0_enq_r.class_queue);
+      CLASS_BE: e0_qid = QID_BE0 + REG_QUEUE_W'(e0_enq_r.class_queue);
+      default:  e0_qid = QID_SYNC;
+    endcase
+  end
+
+  // ==========================================================================
+  // Next-frame RAM
+  // ==========================================================================
+
+  logic                        link_we;
+  logic      [CELL_ADDR_W-1:0] link_waddr;
+  nk_qhead_t                   link_wdata;
+  logic                        link_re;
+  logic      [CELL_ADDR_W-1:0] link_raddr;
+  nk_qhead_t                   link_rdata;
+
+  logic                        reg_link_we;
+  logic      [CELL_ADDR_W-1:0] reg_link_waddr;
+  logic                        tt_link_we;
+  logic      [CELL_ADDR_W-1:0] tt_link_waddr;
+  logic                        deq_link_re;
+  logic      [CELL_ADDR_W-1:0] deq_link_raddr;
+  logic                        tt_link_re;
+  logic      [CELL_ADDR_W-1:0] tt_link_raddr;
+
+  // One enqueue per cycle, so at most one of the two writers is active
+  assign link_we    = reg_link_we || tt_link_we;
+  assign link_waddr = reg_link_we ? reg_link_waddr : tt_link_waddr;
+  assign link_wdata = '{head: e1_enq_r.head, len: e1_enq_r.len};
+  assign link_re    = deq_link_re || tt_link_re;
+  assign link_raddr = deq_link_re ? deq_link_raddr : tt_link_raddr;
+
+  nk_ram_1r1w #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(LINK_W)
+  ) u_link_ram (
+      .i_clk  (i_clk),
+      .i_we   (link_we),
+      .i_waddr(link_waddr),
+      .i_wdata(link_wdata),
+      .i_re   (link_re),
+      .i_raddr(link_raddr),
+      .o_rdata(link_rdata)
+  );
+
+  // ==========================================================================
+  // Register-held queues
+  // ==========================================================================
+
+  logic      [NUM_REG_QUEUES-1:0][CELL_IDX_W-1:0] rq_tail_r;
+  logic      [NUM_REG_QUEUES-1:0][  QCOUNT_W-1:0] rq_count_r;
+  nk_qhead_t [NUM_REG_QUEUES-1:0]                 rq_head_r;
+  logic                                           pend_valid_r;
+  logic      [   REG_QUEUE_W-1:0]                 pend_qid_r;
+  logic      [NUM_REG_QUEUES-1:0]                 enq_hit;
+  logic      [NUM_REG_QUEUES-1:0]                 deq_hit;
+  logic      [NUM_REG_QUEUES-1:0]                 pend_hit;
+  logic      [NUM_REG_QUEUES-1:0]                 link_append;
+  logic      [      QCOUNT_W-1:0]                 deq_count;
+
+  for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_rq
+    logic count_zero;
+    logic count_one;
+    logic takes_head;
+
+    assign enq_hit[q]     = e1_valid_r && e1_reg_r && (e1_qid_r == REG_QUEUE_W'(q));
+    assign deq_hit[q]     = i_deq_valid && (i_deq_qid == REG_QUEUE_W'(q));
+    assign pend_hit[q]    = pend_valid_r && (pend_qid_r == REG_QUEUE_W'(q));
+    assign count_zero     = (rq_count_r[q] == '0);
+    assign count_one      = (rq_count_r[q] == QCOUNT_W'(1));
+
+    // An enqueue that meets the dequeue of a single frame becomes the head
+    assign takes_head     = enq_hit[q] && (count_zero || (deq_hit[q] && count_one));
+    assign link_append[q] = enq_hit[q] && !takes_head;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rq_count_r[q] <= '0;
+      end else if (enq_hit[q] != deq_hit[q]) begin
+        rq_count_r[q] <= enq_hit[q] ? rq_count_r[q] + 1'b1 : rq_count_r[q] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (pend_hit[q]) begin
+        rq_head_r[q] <= link_rdata;
+      end else if (takes_head) begin
+        rq_head_r[q] <= '{head: e1_enq_r.head, len: e1_enq_r.len};
+      end
+      if (enq_hit[q]) begin
+        rq_tail_r[q] <= e1_enq_r.head;
+      end
+    end
+
+    assign o_rq_nonempty[q] = !count_zero;
+    assign o_rq_ready[q]    = !count_zero && !pend_hit[q];
+  end
+
+  assign o_rq_head = rq_head_r;
+
+  // Append to the tail of a register-held queue
+  always_comb begin
+    reg_link_we    = 1'b0;
+    reg_link_waddr = '0;
+    for (int q = 0; q < NUM_REG_QUEUES; q++) begin
+      if (link_append[q]) begin
+        reg_link_we    = 1'b1;
+        reg_link_waddr = CELL_ADDR_W'(rq_tail_r[q]);
+      end
+    end
+  end
+
+  // Dequeue: a queue left with frames reads its successor link
+  assign deq_count      = rq_count_r[i_deq_qid];
+  assign deq_link_re    = i_deq_valid && (deq_count > QCOUNT_W'(1));
+  assign deq_link_raddr = CELL_ADDR_W'(rq_head_r[i_deq_qid].head);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+    end else begin
+      pend_valid_r <= deq_link_re;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pend_qid_r <= i_deq_qid;
+  end
+
+  // ==========================================================================
+  // TT queue table: issue
+  // ==========================================================================
+
+  logic                    init_active_r;
+  logic   [TT_INDEX_W-1:0] init_index_r;
+  logic                    init_done_r;
+  logic                    s0_valid;
+  tt_op_e                  s0_op;
+  logic   [TT_INDEX_W-1:0] s0_index;
+  logic                    egress_take;
+
+  // Enqueues own the slot, then the sweep, then the egress
+  assign egress_take    = i_tt_req_valid && o_tt_req_ready;
+  assign o_tt_req_ready = init_done_r && !(e0_valid_r && e0_tt) && !i_deq_valid;
+
+  always_comb begin
+    s0_valid = 1'b1;
+    s0_op    = OP_ENQ;
+    s0_index = IS_HOST ? '0 : TT_INDEX_W'(e0_enq_r.frame.vl);
+    if (e0_valid_r && e0_tt) begin
+      s0_op = OP_ENQ;
+    end else if (init_active_r) begin
+      s0_op    = OP_INIT;
+      s0_index = init_index_r;
+    end else if (egress_take) begin
+      s0_op    = (i_tt_req.op == TT_POP) ? OP_POP : OP_PEEK;
+      s0_index = IS_HOST ? '0 : TT_INDEX_W'(i_tt_req.vl);
+    end else begin
+      s0_valid = 1'b0;
+    end
+  end
+
+  // Pops read the successor link alongside the table
+  assign tt_link_re    = egress_take && (i_tt_req.op == TT_POP);
+  assign tt_link_raddr = CELL_ADDR_W'(i_tt_req.head);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_active_r <= 1'b1;
+      init_index_r  <= '0;
+      init_done_r   <= 1'b0;
+    end else if (init_active_r && !(e0_valid_r && e0_tt)) begin
+      init_index_r <= init_index_r + 1'b1;
+      if (init_index_r == TT_INDEX_W'(TT_QUEUES - 1)) begin
+        init_active_r <= 1'b0;
+        init_done_r   <= 1'b1;
+      end
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // ==========================================================================
+  // TT queue table: read-modify-write
+  // ==========================================================================
+
+  logic                        s1_valid_r;
+  tt_op_e                      s1_op_r;
+  logic      [ TT_INDEX_W-1:0] s1_index_r;
+  logic      [       VL_W-1:0] s1_vl_r;
+  logic      [ CELL_IDX_W-1:0] s1_pop_head_r;
+  logic                        s1_same_r;
+  tt_entry_t                   last_entry_r;
+  logic                        last_link_valid_r;
+  logic      [CELL_ADDR_W-1:0] last_link_addr_r;
+  nk_qhead_t                   last_link_data_r;
+  tt_entry_t                   table_rdata;
+  tt_entry_t                   entry;
+  tt_entry_t                   entry_nxt;
+  nk_qhead_t                   successor;
+  logic      [ TT_LIMIT_W-1:0] limit;
+  logic                        refuse;
+  logic                        tt_accept;
+  logic      [   QCOUNT_W-1:0] tt_total_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= s0_valid;
+    end
+  end
+
+  // The entry written in the cycle of the read is not in the RAM yet
+  always_ff @(posedge i_clk) begin
+    s1_op_r       <= s0_op;
+    s1_index_r    <= s0_index;
+    s1_vl_r       <= (s0_op == OP_ENQ) ? e0_enq_r.frame.vl : i_tt_req.vl;
+    s1_pop_head_r <= i_tt_req.head;
+    s1_same_r     <= s1_valid_r && (s1_index_r == s0_index);
+    last_entry_r  <= entry_nxt;
+  end
+
+  nk_ram_1r1w #(
+      .DEPTH(TT_QUEUES),
+      .WIDTH(ENTRY_W)
+  ) u_table_ram (
+      .i_clk  (i_clk),
+      .i_we   (s1_valid_r),
+      .i_waddr(s1_index_r),
+      .i_wdata(entry_nxt),
+      .i_re   (s0_valid),
+      .i_raddr(s0_index),
+      .o_rdata(table_rdata)
+  );
+
+  assign entry = s1_same_r ? last_entry_r : table_rdata;
+
+  // Link written by the enqueue of the previous cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_link_valid_r <= 1'b0;
+    end else begin
+      last_link_valid_r <= link_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_link_addr_r <= link_waddr;
+    last_link_data_r <= link_wdata;
+  end
+
+  assign successor = (last_link_valid_r && (last_link_addr_r == CELL_ADDR_W'(s1_pop_head_r)))
+                   ? last_link_data_r : link_rdata;
+
+  // A limit of zero admits one frame
+  assign limit = (e1_enq_r.tt_limit == '0) ? TT_LIMIT_W'(1) : e1_enq_r.tt_limit;
+  assign refuse = !IS_HOST && (QCOUNT_W'(entry.count) >= QCOUNT_W'(limit));
+  assign tt_accept = s1_valid_r && (s1_op_r == OP_ENQ) && !refuse;
+
+  always_comb begin
+    entry_nxt     = entry;
+    tt_link_we    = 1'b0;
+    tt_link_waddr = CELL_ADDR_W'(entry.tail);
+    case (s1_op_r)
+      OP_INIT: begin
+        entry_nxt = '0;
+      end
+      OP_ENQ: begin
+        if (!refuse) begin
+          entry_nxt.tail  = e1_enq_r.head;
+          entry_nxt.count = entry.count + 1'b1;
+          if (entry.count == '0) begin
+            entry_nxt.head = e1_enq_r.head;
+            entry_nxt.len  = e1_enq_r.len;
+          end else begin
+            tt_link_we = s1_valid_r;
+          end
+        end
+      end
+      OP_POP: begin
+        entry_nxt.count = entry.count - 1'b1;
+        if (entry.count != TT_COUNT_W'(1)) begin
+          entry_nxt.head = successor.head;
+          entry_nxt.len  = successor.len;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ==========================================================================
+  // TT responses and refusals
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tt_rsp_valid <= 1'b0;
+      o_refuse_valid <= 1'b0;
+      tt_total_r     <= '0;
+    end else begin
+      o_tt_rsp_valid <= s1_valid_r && ((s1_op_r == OP_PEEK) || (s1_op_r == OP_POP));
+      o_refuse_valid <= s1_valid_r && (s1_op_r == OP_ENQ) && refuse;
+      if (tt_accept) begin
+        tt_total_r <= tt_total_r + 1'b1;
+      end else if (s1_valid_r && (s1_op_r == OP_POP)) begin
+        tt_total_r <= tt_total_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_tt_rsp.op    <= (s1_op_r == OP_POP) ? TT_POP : TT_PEEK;
+    o_tt_rsp.vl    <= s1_vl_r;
+    o_tt_rsp.count <= QCOUNT_W'(entry_nxt.count);
+    o_tt_rsp.head  <= '{head: entry_nxt.head, len: entry_nxt.len};
+    o_refuse       <= '{head: e1_enq_r.head, vl: e1_enq_r.vl};
+  end
+
+  assign o_tt_nonempty = (tt_total_r != '0);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_deq_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_deq_valid || o_rq_ready[i_deq_qid])
+  else $error("nk_queue: dequeue of a queue that is empty or waiting for its link");
+
+  a_deq_qid_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_deq_valid || (32'(i_deq_qid) < NUM_REG_QUEUES))
+  else $error("nk_queue: dequeue of queue %0d", i_deq_qid);
+
+  a_enq_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_enq_valid && i_enq.mask[PORT_ID]) || init_done_r)
+  else $error("nk_queue: enqueue before the TT table sweep finished");
+
+  a_enq_head_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_enq_valid && i_enq.mask[PORT_ID]) || (32'(i_enq.head) < NUM_CELLS))
+  else $error("nk_queue: enqueue of cell %0d", i_enq.head);
+
+  a_pop_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(s1_valid_r && (s1_op_r == OP_POP)) || (entry.count != '0))
+  else $error("nk_queue: TT pop of an empty queue");
+
+  a_pop_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(s1_valid_r && (s1_op_r == OP_POP)) || (entry.head == s1_pop_head_r))
+  else $error("nk_queue: TT pop names a frame that is not the head");
+
+  a_host_count_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !tt_accept || (entry.count != '1))
+  else $error("nk_queue: TT queue count wraps");
+
+  a_tt_total_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(s1_valid_r && (s1_op_r == OP_POP)) || (tt_total_r != '0))
+  else $error("nk_queue: TT frame total underflows");
+
+  a_one_link_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(reg_link_we && tt_link_we))
+  else $error("nk_queue: two next-frame writes in one cycle");
+
+  a_one_link_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(deq_link_re && tt_link_re))
+  else $error("nk_queue: two next-frame reads in one cycle");
+
+  for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_rq_assert
+    a_count_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !(deq_hit[q] && !enq_hit[q]) || (rq_count_r[q] != '0))
+    else $error("nk_queue: queue %0d count underflows", q);
+
+    a_count_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !(enq_hit[q] && !deq_hit[q]) || (rq_count_r[q] != QCOUNT_W'(NUM_CELLS)))
+    else $error("nk_queue: queue %0d holds more frames than cells", q);
+  end
+`endif
+
+endmodule
