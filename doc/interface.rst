@@ -177,7 +177,10 @@ i_phy_link_up  8        PHY link status, asynchronous, high when up.
 ============== ======== ====================================================
 
 A port is up to the core when i_phy_link_up is high, no XGMII local fault is
-received, and neither of the port's clock domains is in reset. LINK_STATUS
+received, neither of the port's clock domains is in reset, and the port's
+CTRL.ENABLE bit is set. A port with CTRL.ENABLE clear is link down to the
+core. Its MAC still receives and counts frames, and the ingress drops them as
+CNT_DROP_NOT_READY. LINK_STATUS
 shows this state for every port, and bit 8 is the host port (up while
 EN_HOSTPORT is set, HOST_CTRL.ENABLE is set and the core is out of reset).
 
@@ -188,16 +191,20 @@ The register slave is AXI4-Lite with 24-bit byte addresses and 32-bit data.
 Its pins are i_axil_* and o_axil_* of ``nk_top``. The rules that apply to
 every access are these:
 
-* Address bits [1:0] are ignored. WSTRB is ignored and every write writes all
-  32 bits.
+* Address bits [1:0] are ignored.
+* A write to a register held in nk_csr applies per byte lane. A lane whose
+  WSTRB bit is 0 keeps its bits, and a W1C bit is cleared only when its lane
+  is written. FAULT_POP acts on any write, and STATS_CLEAR needs lane 0. A
+  write to a unit register or table writes the whole word whatever WSTRB
+  holds.
 * AWPROT and ARPROT are ignored.
 * An access to an unmapped address returns SLVERR and has no effect.
 * A write to a read-only register is ignored and answered OKAY. A read of a
   write-only register returns 0.
 * Reserved bits read as zero and ignore writes.
-* Read and write channels are independent. A read and a write that are
-  outstanding at the same time may complete in either order. Software that
-  needs the write first waits for BVALID.
+* One access is served at a time. When a read and a write are both waiting
+  they are served in turn, and either may complete first. Software that needs
+  the write first waits for BVALID.
 * An access to a unit register or table can wait, and its response is
   given when the owning unit has served it.
 
@@ -260,8 +267,9 @@ other frames are BE frames. Note that CT_MARKER resets to 0. A frame with a DA
 of 00:00:00:00:xx:xx is therefore critical after reset and is dropped as an
 unknown VL until the VL table is written.
 
-Frames whose first word reaches the ingress before STATUS.INIT_DONE is set
-are dropped and counted CNT_DROP_NOT_READY.
+Frames whose first word reaches the ingress before STATUS.INIT_DONE is set,
+or on a port whose CTRL.ENABLE is clear, are dropped and counted
+CNT_DROP_NOT_READY.
 
 4.3 Critical frames
 -------------------
@@ -704,8 +712,8 @@ E23 SECDED double error        Frame ended with an error on    TX_ECC_ABORT 19, 
                                the wire.                       out
 E24 Host RX ring stopped or    That class's frames to port 8   DROP_HOST_RING 20, none
     out of descriptors         released.                       out
-E25 Frame before INIT_DONE     Dropped.                        DROP_NOT_READY 21, none
-                                                               in
+E25 Frame before INIT_DONE,    Dropped.                        DROP_NOT_READY 21, none
+    or on a disabled port                                      in
 E26 Schedule entry out of      Entry skipped every cycle.      none               FAULT_SCHED_ORDER
     order                                                                         0x0B
 E27 Sync frame outside its     Counted in SYNC_OUTSIDE, not    none               FAULT_SYNC_WINDOW
@@ -1006,7 +1014,8 @@ time. Windows in the skipped cycles are not sent.
 
 The address map is listed in the table below. Registers held in nk_csr are
 answered by nk_csr itself, and the registers and tables of the other units
-are answered when the owning unit has served the access.
+are answered when the owning unit has served the access. Addresses inside the
+blocks of nk_csr that hold no register are unmapped.
 
 =================== ================ ===========================
 Range               Block            Owner
@@ -1057,12 +1066,17 @@ Offset Name          Access  Reset      Description
                                         byte counter.
 ====== ============= ======= ========== ===================================================
 
-The fault log holds 16 records. A record is stamped with the local time at
-which nk_csr takes it, at most 16 core cycles after the event. When the log
-is empty, FAULT_TIME_LO, FAULT_TIME_HI and FAULT_INFO read as zero and
-FAULT_POP has no effect. A fault that finds the log full is lost and sets
-OVERFLOW. Every record added sets IRQ_CAUSE.FAULT, and OVERFLOW being set
-sets IRQ_CAUSE.FAULT_OVF.
+The fault log holds 16 records. A record is stamped with the local time (ns)
+of the cycle in which its unit reports it, and appears in FAULT_STATUS 3 to
+18 core cycles later. Each of the fault sources (the ingress, the buffer, the
+nine egress ports, the schedules, the synchronization unit, the host port and
+nk_csr itself) has room for one record on its way to the log, and records of
+different sources enter the log in round-robin order. A record is lost, and
+OVERFLOW is set, when its source's place is still occupied or when the log
+holds 16 records as it arrives. When the log is empty, FAULT_TIME_LO,
+FAULT_TIME_HI and FAULT_INFO read as zero and FAULT_POP has no effect. Every
+record added sets IRQ_CAUSE.FAULT, and every record lost sets
+IRQ_CAUSE.FAULT_OVF, also while OVERFLOW is already set.
 
 11.3 Quota registers
 --------------------
@@ -1085,8 +1099,8 @@ Offset Name         Access Reset       Description
 0x11C  USED_BE      RO     0           Cells held by BE frames.
 ====== ============ ====== =========== ==============================================
 
-A quota write that would make the three quotas sum above NUM_CELLS is
-refused. The register keeps its value, the response is SLVERR,
+A quota write that would make the three quotas sum above NUM_CELLS, or that
+sets any bit above bit 14, is refused. The register keeps its value, the response is SLVERR,
 QUOTA_STATUS[0] is set and FAULT_QUOTA_CONFIG is logged (port 0, VL 0).
 
 11.4 Per-port registers
@@ -1098,6 +1112,8 @@ below. The counters count only while EN_STATISTICS is set.
 =========== ============== ====== ========== ===============================================
 Offset      Name           Access Reset      Description
 =========== ============== ====== ========== ===============================================
+0x00        CTRL           RW     0x00000001 [0] ENABLE. A clear bit makes the port link down
+                                             to the core.
 0x04        PCP_MAP        RW     0x00FAC688 BE queue of PCP i in bits [3i+2:3i] (identity).
 0x08        VLAN           RW     0x00000001 [11:0] PVID, [14:12] default PCP.
 0x0C        BACKLOG_TT     RW     NUM_CELLS  Limit in cells for TT and sync, [14:0].
@@ -1111,12 +1127,17 @@ Offset      Name           Access Reset      Description
                                              bits, wraps.
 0xE0        RX_BYTES_LO    RO     0          Received bytes [31:0]. Reading latches
                                              RX_BYTES_HI.
-0xE4        RX_BYTES_HI    RO     0          Latched received bytes [63:32].
+0xE4        RX_BYTES_HI    RO     0          Latched received bytes [63:32], 0 before the
+                                             first read of RX_BYTES_LO.
 0xE8        TX_BYTES_LO    RO     0          Sent bytes [31:0]. Reading latches TX_BYTES_HI.
-0xEC        TX_BYTES_HI    RO     0          Latched sent bytes [63:32].
+0xEC        TX_BYTES_HI    RO     0          Latched sent bytes [63:32], 0 before the first
+                                             read of TX_BYTES_LO.
 =========== ============== ====== ========== ===============================================
 
-The counters of nk_cnt_e are listed below with their numbers. Byte counts
+Offsets 0x40 to 0x7C, 0xD8, 0xDC and 0xF0 to 0xFC are unmapped, and so are
+the blocks of ports 9 to 15 (0x1900 to 0x1FFF). STATS_CLEAR also clears the
+latched high words. The counters of nk_cnt_e are listed below with their
+numbers. Byte counts
 include the FCS and exclude the preamble.
 
 == ================== == ==================
@@ -1425,7 +1446,7 @@ is set by the event shown and cleared by writing 1.
 Bit Name           Set by
 === ============== ==================================================
 0   FAULT          A record added to the fault log.
-1   FAULT_OVF      The fault log OVERFLOW flag being set.
+1   FAULT_OVF      A fault record lost.
 2   LINK           A change of any LINK_STATUS bit.
 3   ECC_DOUBLE     A double error.
 4   SYNC           A change of the synchronization state.
@@ -1523,10 +1544,10 @@ Step request and a staged timed  The step waits until no timed frame is staged.
 frame
 Swap request and a cycle         The swap rule of section 10.3 decides the boundary.
 boundary
-Two faults in one cycle          Both are logged while the log has room, in either order
-                                 and possibly with the same time.
-FAULT_POP and a new fault in     Both take effect.
-one cycle
+Two faults of different sources Both are logged while the log has room and each source's
+in one cycle                     place is free, in either order and with the same time.
+FAULT_POP and a new record       Both take effect. If the log is full, the pop does not
+reaching the log in one cycle    make room and the record is lost.
 AXI4-Lite read and write         Order free (section 3.3).
 outstanding together
 ================================ =========================================================
