@@ -1544,8 +1544,8 @@ Step request and a staged timed  The step waits until no timed frame is staged.
 frame
 Swap request and a cycle         The swap rule of section 10.3 decides the boundary.
 boundary
-Two faults of different sources Both are logged while the log has room and each source's
-in one cycle                     place is free, in either order and with the same time.
+Two faults in one cycle from     Both are logged while the log has room and each source's
+different sources                place is free, in either order and with the same time.
 FAULT_POP and a new record       Both take effect. If the log is full, the pop does not
 reaching the log in one cycle    make room and the record is lost.
 AXI4-Lite read and write         Order free (section 3.3).
