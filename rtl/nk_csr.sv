@@ -223,7 +223,7 @@ module nk_csr
     if (!i_rst_n) begin
       unit_state_r <= UNIT_IDLE;
     end else begin
-      unique case (unit_state_r)
+      case (unit_state_r)
         UNIT_IDLE: begin
           if (acc_valid && unit_hit) begin
             unit_state_r <= UNIT_REQUEST;

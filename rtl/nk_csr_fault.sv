@@ -190,7 +190,7 @@ module nk_csr_fault
   always_comb begin
     reg_hit = 1'b1;
     reg_sel = F_STATUS;
-    unique case (word_addr)
+    case (word_addr)
       REG_FAULT_STATUS:  reg_sel = F_STATUS;
       REG_FAULT_POP:     reg_sel = F_POP;
       REG_FAULT_TIME_LO: reg_sel = F_TIME_LO;
@@ -232,7 +232,7 @@ module nk_csr_fault
 
   always_ff @(posedge i_clk) begin
     word_d2 <= '0;
-    unique case (sel_d1)
+    case (sel_d1)
       F_STATUS: begin
         word_d2[COUNT_W-1:0] <= log_count;
         word_d2[16]          <= overflow_r;

@@ -104,7 +104,7 @@ module nk_csr_regs
   always_comb begin
     global_hit = 1'b1;
     global_sel = G_ID;
-    unique case (word_addr)
+    case (word_addr)
       REG_ID:            global_sel = G_ID;
       REG_BUILD:         global_sel = G_BUILD;
       REG_CTRL:          global_sel = G_CTRL;
@@ -230,7 +230,7 @@ module nk_csr_regs
 
   function automatic logic [31:0] global_word(input nk_csr_greg_e sel);
     global_word = '0;
-    unique case (sel)
+    case (sel)
       G_ID:            global_word = ID_VALUE;
       G_BUILD: begin
         global_word[0]     = EN_LEARNING;
@@ -238,7 +238,7 @@ module nk_csr_regs
         global_word[2]     = EN_RC_POLICING;
         global_word[3]     = EN_RESIDENCE;
         global_word[4]     = EN_STATISTICS;
-        global_word[15:8]  = 8'(PORT_GMII);
+        global_word[15:8]  = PORT_GMII;
         global_word[23:16] = 8'(CELLS_LOG2);
       end
       G_CTRL:          global_word[0] = free_run_r;
@@ -288,7 +288,7 @@ module nk_csr_regs
       o_irq          <= 1'b0;
     end else begin
       if (global_wr) begin
-        unique case (global_sel_d1)
+        case (global_sel_d1)
           G_CTRL:      free_run_r <= global_merged[0];
           G_CT_MARKER: ct_marker_r <= global_merged;
           G_IRQ_MASK:  irq_mask_r <= global_merged[NUM_IRQ-1:0];
@@ -331,7 +331,7 @@ module nk_csr_regs
     for (int q = 0; q < NUM_QCLASSES; q++) begin
       quota_candidate_d2[q] <= 32'(quota_r[q]);
     end
-    unique case (global_sel_d1)
+    case (global_sel_d1)
       G_QUOTA_TT: quota_candidate_d2[QCLASS_TT] <= global_merged;
       G_QUOTA_RC: quota_candidate_d2[QCLASS_RC] <= global_merged;
       G_QUOTA_BE: quota_candidate_d2[QCLASS_BE] <= global_merged;
@@ -502,7 +502,7 @@ module nk_csr_regs
   a_quota_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(quota_r[QCLASS_TT]) + 32'(quota_r[QCLASS_RC]) + 32'(quota_r[QCLASS_BE])
-      <= 32'(NUM_CELLS));
+      <= NUM_CELLS);
   a_decode_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(global_hit_d1 && port_hit_d1));
 `endif
