@@ -64,6 +64,7 @@ package nk_model_pkg;
 
     // Filled by the model
     bit                   predicted;
+    bit                   rx_lossy;
     int                   arrived_copies;
     bit                   dropped;
     bit                   may_drop;
@@ -150,12 +151,12 @@ package nk_model_pkg;
     int                   be_port[logic [59:0]];
     int                   be_set_used[int];
     bit                   learning;
+    bit                   init_done;
     bit                   link_up[NUM_PORTS];
     realtime              link_change[NUM_PORTS];
 
     // RC policing state, earliest next arrival in ns
     real                  police_next[int];
-    bit                   police_uncertain[int];
 
     // Forced outcomes for overload tests
     bit                   quota_uncertain[NUM_QCLASSES];
@@ -165,8 +166,10 @@ package nk_model_pkg;
     longint unsigned      cnt[NUM_PORTS][NUM_CNT];
     longint unsigned      rx_bytes[NUM_PORTS];
     longint unsigned      tx_bytes[NUM_PORTS];
-    logic [NUM_CNT-1:0]   uncertain_cnt[NUM_PORTS];
-    longint unsigned      uncertain_extra[NUM_PORTS];
+    // Outcomes left to timing: group 0 at the ingress, group 1 at the egress
+    logic [NUM_CNT-1:0]   group_cnt[NUM_PORTS][2];
+    longint unsigned      group_min[NUM_PORTS][2];
+    longint unsigned      group_max[NUM_PORTS][2];
     nk_fault_t            faults[$];
     int                   faults_may;
 
@@ -212,8 +215,8 @@ package nk_model_pkg;
       be_port.delete();
       be_set_used.delete();
       police_next.delete();
-      police_uncertain.delete();
-      learning = 0;
+      learning  = 0;
+      init_done = 0;
       clear_counters();
       faults.delete();
       faults_may = 0;
@@ -224,8 +227,11 @@ package nk_model_pkg;
         for (int c = 0; c < NUM_CNT; c++) cnt[p][c] = 0;
         rx_bytes[p]        = 0;
         tx_bytes[p]        = 0;
-        uncertain_cnt[p]   = '0;
-        uncertain_extra[p] = 0;
+        for (int g = 0; g < 2; g++) begin
+          group_cnt[p][g] = '0;
+          group_min[p][g] = 0;
+          group_max[p][g] = 0;
+        end
       end
     endfunction
 
@@ -301,15 +307,17 @@ package nk_model_pkg;
       faults.push_back(fault);
     endfunction
 
-    // A copy or frame that may be lost to timing adds one to the sum of a
-    // group of counters at that port rather than to one counter.
-    function void add_uncertain(int port, logic [NUM_CNT-1:0] counters);
-      uncertain_cnt[port]   |= counters;
-      uncertain_extra[port] += 1;
+    // A copy or frame that may be lost to timing adds to the sum of a group
+    // of counters at that port rather than to one counter.
+    function void add_uncertain(int port, int group, logic [NUM_CNT-1:0] counters,
+                                int low, int high);
+      group_cnt[port][group] |= counters;
+      group_min[port][group] += low;
+      group_max[port][group] += high;
     endfunction
 
-    function void allow_uncertain(int port, logic [NUM_CNT-1:0] counters);
-      uncertain_cnt[port] |= counters;
+    function bit uncertain(int port, nk_cnt_e counter);
+      return group_cnt[port][0][counter] || group_cnt[port][1][counter];
     endfunction
 
     function nk_qclass_e qclass_of(nk_class_e cls);
@@ -344,7 +352,7 @@ package nk_model_pkg;
       frame.mask      = '0;
       frame.may_mask  = '0;
 
-      // MAC receive checks
+      // MAC receive checks, exactly one receive counter per frame
       if (len < MIN_FRAME_BYTES || len > MAX_FRAME_BYTES) begin
         drop(frame, port, CNT_RX_LEN_ERR);
         return;
@@ -357,22 +365,25 @@ package nk_model_pkg;
         drop(frame, port, CNT_RX_FCS_ERR);
         return;
       end
-      count(port, CNT_RX_FRAMES);
-      rx_bytes[port] += len;
+      if (frame.rx_lossy) begin
+        frame.may_drop = 1;
+      end else begin
+        count(port, CNT_RX_FRAMES);
+        rx_bytes[port] += len;
+      end
 
-      // Classification
+      if (!init_done) begin
+        drop(frame, port, CNT_DROP_NOT_READY);
+        return;
+      end
+
+      // Classification and verdict
       da = frame.da();
       if (da[47:16] == ct_marker) predict_critical(frame, da);
       else predict_be(frame, da);
       if (frame.dropped) return;
 
       // Quota, decided per frame at the ingress port
-      mask = frame.mask & ~(NUM_PORTS'(1) << port);
-      frame.mask = mask;
-      if (mask == '0) begin
-        drop(frame, port, CNT_DROP_NO_DEST);
-        return;
-      end
       if (quota[qclass_of(frame.cls)] == 0) begin
         drop(frame, port, CNT_DROP_QUOTA);
         if (frame.cls == CLASS_RC) add_fault(FAULT_QUOTA_RC, port, frame.vl);
@@ -381,22 +392,23 @@ package nk_model_pkg;
       end
       if (quota_uncertain[qclass_of(frame.cls)]) frame.may_drop = 1;
 
-      // Commit pruning
+      // Commit pruning, first rule that applies
+      mask = frame.mask;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!mask[p]) continue;
-        if (!link_up[p] && (frame.t_end - link_change[p]) > link_settle_ns * 1ns) begin
+        if (frame.t_end - link_change[p] <= link_settle_ns * 1ns) begin
+          frame.may_mask[p] = 1;
+        end else if (!link_up[p]) begin
           mask[p] = 0;
           count(p, CNT_DROP_LINK);
-        end else if (frame.t_end - link_change[p] <= link_settle_ns * 1ns) begin
-          frame.may_mask[p] = 1;
+        end else if (frame.cls == CLASS_TT && p < NUM_NET_PORTS) begin
+          mask[p] = 0;
+          count(p, CNT_DROP_TT_STOP);
         end else if (backlog_limit[p][qclass_of(frame.cls)] == 0) begin
           mask[p] = 0;
           count(p, CNT_DROP_BACKLOG);
         end else if (backlog_uncertain[p]) begin
           frame.may_mask[p] = 1;
-        end else if (frame.cls == CLASS_TT) begin
-          mask[p] = 0;
-          count(p, CNT_DROP_TT_STOP);
         end
       end
       frame.mask = mask;
@@ -410,10 +422,17 @@ package nk_model_pkg;
     function void predict_critical(nk_frame frame, logic [47:0] da);
       logic [VL_W-1:0] vl = da[11:0];
       nk_vl_entry_t    entry;
+      real             arrival;
       real             earliest;
 
+      // Checks in the order of the specification
       frame.vl = vl;
       entry = vl_table.exists(int'(vl)) ? vl_table[int'(vl)] : '0;
+      if (da[15:12] != 0) begin
+        drop(frame, frame.in_port, CNT_DROP_VL);
+        add_fault(FAULT_VL_DA, frame.in_port, vl);
+        return;
+      end
       if (!entry.valid || entry.cls == CLASS_BE) begin
         drop(frame, frame.in_port, CNT_DROP_VL);
         add_fault(FAULT_VL_UNKNOWN, frame.in_port, vl);
@@ -424,33 +443,28 @@ package nk_model_pkg;
         add_fault(FAULT_VL_PORT, frame.in_port, vl);
         return;
       end
-      if (da[15:12] != 0) begin
-        drop(frame, frame.in_port, CNT_DROP_VL);
-        add_fault(FAULT_VL_DA, frame.in_port, vl);
+      frame.cls   = entry.cls;
+      frame.mask  = entry.mask & ~(NUM_PORTS'(1) << frame.in_port);
+      frame.queue = (entry.cls == CLASS_RC) ? entry.rc_queue : '0;
+      if (frame.mask == '0) begin
+        drop(frame, frame.in_port, CNT_DROP_NO_DEST);
         return;
       end
-      frame.cls   = entry.cls;
-      frame.mask  = entry.mask;
-      frame.queue = (entry.cls == CLASS_RC) ? entry.rc_queue : '0;
 
-      // RC policing by gap and jitter
+      // RC policing on the monotonic count, N starts at 0
       if (entry.cls == CLASS_RC && en_policing) begin
-        if (police_next.exists(int'(vl))) begin
-          earliest = police_next[int'(vl)] - real'(entry.rc_jitter);
-          if (frame.ts_local < earliest - police_margin_ns) begin
-            drop(frame, frame.in_port, CNT_DROP_POLICE);
-            return;
-          end
-          if (frame.ts_local < earliest + police_margin_ns) begin
-            police_uncertain[int'(vl)] = 1;
-            frame.may_drop = 1;
-            allow_uncertain(frame.in_port, NUM_CNT'(1) << CNT_DROP_POLICE);
-          end
-          police_next[int'(vl)] = ((frame.ts_local > police_next[int'(vl)]) ?
-                                   frame.ts_local : police_next[int'(vl)]) + real'(entry.rc_gap);
-        end else begin
-          police_next[int'(vl)] = frame.ts_local + real'(entry.rc_gap);
+        arrival  = frame.ts_local;
+        earliest = (police_next.exists(int'(vl)) ? police_next[int'(vl)] : 0.0) -
+                   real'(entry.rc_jitter);
+        if (arrival < earliest - police_margin_ns) begin
+          drop(frame, frame.in_port, CNT_DROP_POLICE);
+          return;
         end
+        if (arrival < earliest + police_margin_ns) frame.may_drop = 1;
+        if (!police_next.exists(int'(vl)) || arrival > police_next[int'(vl)]) begin
+          police_next[int'(vl)] = arrival;
+        end
+        police_next[int'(vl)] += real'(entry.rc_gap);
       end
     endfunction
 
@@ -478,6 +492,8 @@ package nk_model_pkg;
       key = {vid, da};
       if (!da[40] && be_port.exists(key)) frame.mask = NUM_PORTS'(1) << be_port[key];
       else frame.mask = members;
+      frame.mask &= ~(NUM_PORTS'(1) << port);
+      if (frame.mask == '0) drop(frame, port, CNT_DROP_NO_DEST);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -623,10 +639,9 @@ package nk_model_pkg;
             check(copy.frame.arrived_copies == 0,
                   $sformatf("port %0d lost one copy of %s", p, copy.frame.describe()));
           end else if (copy.may) begin
-            model.add_uncertain(p, (NUM_CNT'(1) << CNT_DROP_LINK) |
-                                   (NUM_CNT'(1) << CNT_DROP_DRAIN) |
-                                   (NUM_CNT'(1) << CNT_DROP_BACKLOG) |
-                                   (NUM_CNT'(1) << CNT_TX_FRAMES));
+            model.add_uncertain(p, 1, (NUM_CNT'(1) << CNT_DROP_LINK) |
+                                      (NUM_CNT'(1) << CNT_DROP_DRAIN) |
+                                      (NUM_CNT'(1) << CNT_TX_FRAMES), 1, 1);
           end else begin
             check(0, $sformatf("port %0d never sent %s", p, copy.frame.describe()));
           end
@@ -635,15 +650,22 @@ package nk_model_pkg;
                                             unexpected[p]));
       end
 
-      // Frames that may have been dropped whole at the ingress
+      // Frames that may have been lost whole in the MAC or at the ingress
       foreach (frames[i]) begin
         nk_frame frame = frames[i];
-        if (frame.dropped || !frame.may_drop) continue;
-        if (frame.arrived_copies == 0) begin
-          model.add_uncertain(frame.in_port, (NUM_CNT'(1) << CNT_DROP_QUOTA) |
-                                             (NUM_CNT'(1) << CNT_DROP_POLICE) |
-                                             (NUM_CNT'(1) << CNT_DROP_NO_DEST));
-          if (frame.cls == CLASS_RC) model.faults_may++;
+        if (frame.dropped) continue;
+        if (frame.rx_lossy) begin
+          if (frame.arrived_copies != 0) begin
+            model.count(frame.in_port, CNT_RX_FRAMES);
+            model.rx_bytes[frame.in_port] += frame.len();
+          end else begin
+            model.add_uncertain(frame.in_port, 0, (NUM_CNT'(1) << CNT_RX_FRAMES) |
+                                                  (NUM_CNT'(1) << CNT_RX_CODE_ERR), 0, 1);
+          end
+        end else if (frame.may_drop && frame.arrived_copies == 0) begin
+          model.add_uncertain(frame.in_port, 0, (NUM_CNT'(1) << CNT_DROP_QUOTA) |
+                                                (NUM_CNT'(1) << CNT_DROP_POLICE), 1, 1);
+          if (frame.cls == CLASS_RC && model.quota_uncertain[QCLASS_RC]) model.faults_may++;
         end
       end
     endfunction
@@ -657,6 +679,27 @@ package nk_model_pkg;
         end
       end
       frames.delete();
+    endfunction
+
+    // Copies that may or may not be sent, for a frame whose fate the test
+    // cannot decide
+    function void tolerate(nk_frame frame, logic [NUM_PORTS-1:0] mask);
+      frame.dropped  = 0;
+      frame.mask     = mask;
+      frame.may_mask = mask;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        nk_copy copy;
+        if (!mask[p]) continue;
+        copy        = new();
+        copy.frame  = frame;
+        copy.port   = p;
+        copy.may    = 1;
+        copy.stale  = 1;
+        copy.stream = -1;
+        copy.rank   = -1;
+        pending[p].push_back(copy);
+        by_key[frame.key(p)].push_back(copy);
+      end
     endfunction
 
     // Link down drains the port, so every copy still waiting there may be lost

@@ -31,6 +31,7 @@ module nk_tb_axil
   localparam int TIMEOUT_CYCLES = 20000;
 
   int unsigned max_delay = 3;
+  int unsigned address_wait;
   bit          busy;
   int unsigned timeouts;
 
@@ -168,6 +169,7 @@ module nk_tb_axil
       @(negedge i_clk);
       if (++cycles > TIMEOUT_CYCLES) break;
     end
+    address_wait = cycles;
     @(negedge i_clk);
     o_arvalid = 1'b0;
     o_araddr  = CSR_ADDR_W'($urandom);

@@ -87,17 +87,24 @@ module nk_tb_gmii_phy
   int        tx_gap;
   bit        tx_seen_frame;
   realtime   tx_start;
+  int        trace_bytes;
 
   initial begin
     tx_active     = 0;
     tx_gap        = 0;
     tx_seen_frame = 0;
+    trace_bytes = 0;
+    if ($value$plusargs($sformatf("TRACE_PORT%0d=%%d", PORT), trace_bytes)) ;
     forever begin
       if (SAMPLE_FALL) @(negedge i_tx_clk);
       else @(posedge i_tx_clk);
+      if (trace_bytes > 0 && (i_tx_en || i_tx_er)) begin
+        $display("[%t] port %0d tx %02h en %0d er %0d", $realtime, PORT, i_txd, i_tx_en, i_tx_er);
+        trace_bytes--;
+      end
       if (i_tx_en) begin
         if (!tx_active) begin
-          if (tx_seen_frame && link_cmd[PORT] && tx_gap < MIN_IPG) begin
+          if (tx_seen_frame && link_cmd[PORT] && !tx_lossy[PORT] && tx_gap < MIN_IPG) begin
             wire_error(PORT, $sformatf("gap of %0d bytes", tx_gap));
           end
           tx_active         = 1;
@@ -107,7 +114,7 @@ module nk_tb_gmii_phy
           tx_start          = $realtime;
           tx_bytes.delete();
         end
-        if (!link_cmd[PORT]) tx_link_lost = 1;
+        if (!link_cmd[PORT] || tx_lossy[PORT]) tx_link_lost = 1;
         if (i_tx_er) tx_error = 1;
         if (tx_preamble_count < 8) begin
           if (tx_preamble_count < 7 && i_txd != PREAMBLE) wire_error(PORT, "bad preamble");
@@ -121,9 +128,10 @@ module nk_tb_gmii_phy
           tx_active     = 0;
           tx_seen_frame = 1;
           tx_gap        = 0;
+          if (tx_error) error_marked[PORT]++;
           frame_seen(PORT, tx_bytes, tx_error || tx_link_lost, tx_start, $realtime);
         end
-        if (i_tx_er && link_cmd[PORT]) wire_error(PORT, "TX_ER outside a frame");
+        if (i_tx_er && link_cmd[PORT] && !tx_lossy[PORT]) wire_error(PORT, "TX_ER outside a frame");
         tx_gap++;
       end
     end

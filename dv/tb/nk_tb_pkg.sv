@@ -28,6 +28,7 @@ package nk_tb_pkg;
 
   // Wire checks of the PHY models
   int unsigned        wire_errors[NUM_NET_PORTS];
+  int unsigned        error_marked[NUM_NET_PORTS];
   int unsigned        frames_sent[NUM_NET_PORTS];
 
   int                 pcap_fd[NUM_NET_PORTS];
@@ -60,8 +61,8 @@ package nk_tb_pkg;
       scoreboard.add(frame);
       return;
     end
+    frame.rx_lossy = rx_lossy[frame.in_port];
     model.predict(frame);
-    if (rx_lossy[frame.in_port] && !frame.dropped) frame.may_drop = 1;
     scoreboard.add(frame);
   endfunction
 

@@ -338,6 +338,7 @@ module nk_tb_top
   endtask
 
   initial begin
+    $timeformat(-9, 3, " ns", 14);
     core_rst_n = 1'b0;
     rx_rst_n   = '0;
     tx_rst_n   = '0;

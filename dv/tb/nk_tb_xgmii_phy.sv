@@ -120,14 +120,30 @@ module nk_tb_xgmii_phy
   realtime   tx_start;
   bit        tx_seen_frame;
 
+  function automatic void end_frame(bit aborted);
+    if (aborted && tx_error) error_marked[PORT]++;
+    tx_active     = 0;
+    tx_gap        = 1;
+    tx_seen_frame = 1;
+    frame_seen(PORT, tx_bytes, aborted, tx_start, $realtime);
+  endfunction
+
+  int trace_words;
+
   initial begin
     tx_active     = 0;
     tx_gap        = 0;
     tx_deficit    = 0;
     tx_seen_frame = 0;
+    trace_words   = 0;
+    if ($value$plusargs($sformatf("TRACE_PORT%0d=%%d", PORT), trace_words)) ;
     forever begin
       if (SAMPLE_FALL) @(negedge i_tx_clk);
       else @(posedge i_tx_clk);
+      if (trace_words > 0 && !(i_txd == {8{XG_IDLE}} && i_txc == 8'hFF)) begin
+        $display("[%t] port %0d tx %016h %02h", $realtime, PORT, i_txd, i_txc);
+        trace_words--;
+      end
       for (int lane = 0; lane < 8; lane++) begin
         automatic logic [7:0] value = i_txd[8*lane+:8];
         automatic logic       ctrl = i_txc[lane];
@@ -135,7 +151,7 @@ module nk_tb_xgmii_phy
         if (!tx_active) begin
           if (ctrl && value == XG_START) begin
             if (lane != 0 && lane != 4) wire_error(PORT, $sformatf("start in lane %0d", lane));
-            if (tx_seen_frame && link_cmd[PORT]) begin
+            if (tx_seen_frame && link_cmd[PORT] && !tx_lossy[PORT]) begin
               if (tx_gap < MIN_IPG - 3) wire_error(PORT, $sformatf("gap of %0d bytes", tx_gap));
               tx_deficit = (tx_gap < MIN_IPG) ? tx_deficit + MIN_IPG - tx_gap :
                            (tx_deficit > tx_gap - MIN_IPG) ? tx_deficit - (tx_gap - MIN_IPG) : 0;
@@ -151,11 +167,13 @@ module nk_tb_xgmii_phy
             tx_link_lost      = !link_cmd[PORT];
             tx_bytes.delete();
             tx_start          = $realtime;
-          end else if (!(ctrl && value == XG_IDLE) && link_cmd[PORT]) begin
+          end else if (!(ctrl && value == XG_IDLE) && link_cmd[PORT] && !tx_lossy[PORT]) begin
             wire_error(PORT, $sformatf("character %02h (control %0d) between frames", value, ctrl));
           end else begin
             tx_gap++;
           end
+        end else if (tx_preamble && ctrl && (tx_lossy[PORT] || !link_cmd[PORT])) begin
+          end_frame(1'b1);
         end else if (tx_preamble) begin
           tx_preamble_count++;
           if (tx_preamble_count < 7) begin
@@ -165,18 +183,16 @@ module nk_tb_xgmii_phy
             tx_preamble = 0;
           end
         end else if (ctrl) begin
-          if (!link_cmd[PORT]) tx_link_lost = 1;
+          if (!link_cmd[PORT] || tx_lossy[PORT]) tx_link_lost = 1;
           if (value == XG_TERM) begin
-            tx_active     = 0;
-            tx_gap        = 1;
-            tx_seen_frame = 1;
-            if (tx_link_lost) frame_seen(PORT, tx_bytes, 1'b1, tx_start, $realtime);
-            else frame_seen(PORT, tx_bytes, tx_error, tx_start, $realtime);
+            end_frame(tx_link_lost || tx_error);
           end else if (value == XG_ERROR) begin
             tx_error = 1;
+          end else if (tx_error || tx_link_lost) begin
+            end_frame(1'b1);
           end else begin
             wire_error(PORT, $sformatf("control %02h inside a frame", value));
-            tx_error = 1;
+            end_frame(1'b1);
           end
         end else begin
           if (!link_cmd[PORT]) tx_link_lost = 1;

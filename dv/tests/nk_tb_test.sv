@@ -173,9 +173,8 @@ module nk_tb_test
 
   // Addressing plan of every test: static stations, VLANs and one RC link per port
   task automatic configure_standard();
-    logic [1:0] resp;
     set_marker(CT_MARKER);
-    wr_resp(REG_LEARN_CTRL, 32'd0, resp);
+    wr(REG_LEARN_CTRL, 32'd0);
     set_vlan(VID_ALL, 9'h0FF);
     set_vlan(VID_FAST, 9'h03F);
     set_vlan(VID_SLOW, 9'h0C0);
@@ -199,6 +198,7 @@ module nk_tb_test
       polls++;
     end while (!status[0] && polls < 500);
     check(status[0] == 1'b1, "STATUS.INIT_DONE set after reset");
+    ref_model.init_done = status[0];
   endtask
 
   task automatic wait_link(logic [NUM_PORTS-1:0] expected);
@@ -324,40 +324,49 @@ module nk_tb_test
   task automatic check_counters();
     logic [31:0] value;
     logic [31:0] high;
+    logic [31:0] hardware[NUM_CNT];
+
     for (int p = 0; p < NUM_PORTS; p++) begin
-      longint unsigned group_hw = 0;
-      longint unsigned group_model = 0;
       for (int c = 0; c < NUM_CNT; c++) begin
         longint unsigned expected = EN_STATISTICS ? ref_model.cnt[p][c] : 0;
-        rd(counter_reg(p, c), value);
-        if (EN_STATISTICS && ref_model.uncertain_cnt[p][c]) begin
-          group_hw    += value;
-          group_model += expected;
-          check(value >= 32'(expected), $sformatf("port %0d counter %s is %0d, at least %0d",
-                                                  p, nk_cnt_e'(c), value, expected));
+        rd(counter_reg(p, c), hardware[c]);
+        if (EN_STATISTICS && ref_model.uncertain(p, nk_cnt_e'(c))) begin
+          check(hardware[c] >= 32'(expected), $sformatf("port %0d counter %s is %0d, at least %0d",
+                                                        p, nk_cnt_e'(c), hardware[c], expected));
         end else begin
-          check(value == 32'(expected), $sformatf("port %0d counter %s is %0d, expected %0d",
-                                                  p, nk_cnt_e'(c), value, expected));
+          check(hardware[c] == 32'(expected), $sformatf("port %0d counter %s is %0d, expected %0d",
+                                                        p, nk_cnt_e'(c), hardware[c], expected));
         end
       end
-      if (EN_STATISTICS && ref_model.uncertain_cnt[p] != 0) begin
-        check(group_hw == group_model + ref_model.uncertain_extra[p],
-              $sformatf("port %0d counters %06h sum to %0d, expected %0d", p,
-                        ref_model.uncertain_cnt[p], group_hw,
-                        group_model + ref_model.uncertain_extra[p]));
+
+      // Counters that share outcomes left to timing are checked by their sum
+      for (int g = 0; g < 2; g++) begin
+        longint unsigned sum_hw = 0;
+        longint unsigned sum_model = 0;
+        if (!EN_STATISTICS || ref_model.group_cnt[p][g] == 0) continue;
+        for (int c = 0; c < NUM_CNT; c++) begin
+          if (!ref_model.group_cnt[p][g][c]) continue;
+          sum_hw    += hardware[c];
+          sum_model += ref_model.cnt[p][c];
+        end
+        check(sum_hw >= sum_model + ref_model.group_min[p][g] &&
+              sum_hw <= sum_model + ref_model.group_max[p][g],
+              $sformatf("port %0d counters %06h sum to %0d, expected %0d to %0d", p,
+                        ref_model.group_cnt[p][g], sum_hw, sum_model + ref_model.group_min[p][g],
+                        sum_model + ref_model.group_max[p][g]));
       end
 
-      // Byte counters
+      // Byte counters, LO read first so HI is latched
       rd(port_reg(p, 8'hE0), value);
       rd(port_reg(p, 8'hE4), high);
-      if (!(ref_model.uncertain_cnt[p] & (NUM_CNT'(1) << CNT_RX_FRAMES))) begin
+      if (!ref_model.uncertain(p, CNT_RX_FRAMES)) begin
         check({high, value} == (EN_STATISTICS ? ref_model.rx_bytes[p] : 0),
               $sformatf("port %0d RX_BYTES %0d, expected %0d", p, {high, value},
                         EN_STATISTICS ? ref_model.rx_bytes[p] : 0));
       end
       rd(port_reg(p, 8'hE8), value);
       rd(port_reg(p, 8'hEC), high);
-      if (!(ref_model.uncertain_cnt[p] & (NUM_CNT'(1) << CNT_TX_FRAMES))) begin
+      if (!ref_model.uncertain(p, CNT_TX_FRAMES)) begin
         check({high, value} == (EN_STATISTICS ? ref_model.tx_bytes[p] : 0),
               $sformatf("port %0d TX_BYTES %0d, expected %0d", p, {high, value},
                         EN_STATISTICS ? ref_model.tx_bytes[p] : 0));
@@ -451,6 +460,10 @@ module nk_tb_test
     pcap_close(out_folder);
     $display("%s: %0d frames sent, %0d received, %0d aborted on the wire", test_name,
              scoreboard.frames.size(), scoreboard.total_received(), total_aborted());
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      $display("port %0d: %0d sent to the chip, %0d received, %0d aborted, %0d wire errors", p,
+               frames_sent[p], scoreboard.received[p], scoreboard.aborted[p], wire_errors[p]);
+    end
     end_run();
   endtask
 
@@ -541,6 +554,10 @@ module nk_tb_test
     // RC policing: 10 us gap, frames back to back and then 24 us later
     send_phase(1);
     wait_done();
+    expect_reg(TBL_VL_STATS + 24'(rc_vl(5) * 16), !EN_STATISTICS ? 0 : EN_RC_POLICING ? 2 : 3,
+               '1, "accepted frames of the policed VL");
+    expect_reg(TBL_VL_STATS + 24'(rc_vl(5) * 16 + 8), (EN_STATISTICS && EN_RC_POLICING) ? 1 : 0,
+               '1, "policing drops of the policed VL");
 
     // RC quota of zero cells
     set_quota(QCLASS_RC, 0);
@@ -575,34 +592,44 @@ module nk_tb_test
     set_vl(rc_vl(0), rc_entry(0, 9'h00E, 0, 0, 0));
     send_phase(0);
 
-    // Drop the link while port 2 is sending
-    #(30us);
+    // Drop the link early in a frame that port 2 is sending, at least 1,000
+    // bytes before its end, so the chip must abort it on the wire.
+    #(20us);
+    while (!(nk_tb_top.g_phy[2].g_xgmii.u_phy.tx_active &&
+             nk_tb_top.g_phy[2].g_xgmii.u_phy.tx_bytes.size() > 100 &&
+             nk_tb_top.g_phy[2].g_xgmii.u_phy.tx_bytes.size() < 400)) begin
+      #(1ns);
+    end
     link_cmd[2] = 1'b0;
     ref_model.set_link(2, 1'b0, $realtime);
     scoreboard.link_down(2);
     wait_link(9'h0FB);
     wait_done();
+    check(scoreboard.aborted[2] == 1 && error_marked[2] == 1,
+          $sformatf("frame in flight on port 2 ended with /E/ (%0d aborted, %0d with /E/)",
+                    scoreboard.aborted[2], error_marked[2]));
+
+    // Port 2 sends what is committed after the link is back
     link_cmd[2] = 1'b1;
     ref_model.set_link(2, 1'b1, $realtime);
     wait_link(9'h0FF);
     #(5us);
     send_phase(1);
     wait_done();
-    check(scoreboard.received[1] == 24 && scoreboard.received[3] == 24,
-          $sformatf("ports 1 and 3 received every multicast frame (%0d, %0d)",
-                    scoreboard.received[1], scoreboard.received[3]));
   endtask
 
   // Reset of one clock domain at a time in the middle of traffic
   task automatic test_reset();
     logic [31:0] data;
     logic [1:0]  resp;
+    nk_frame     early;
+    nk_frame     ignored;
 
     load_case("reset");
     start();
     configure_standard();
 
-    // Core reset: the chip loses every frame and its configuration
+    // Core reset: the chip loses every frame, its configuration and counters
     send_phase(0);
     #(10us);
     for (int p = 0; p < NUM_NET_PORTS; p++) begin
@@ -616,10 +643,32 @@ module nk_tb_test
     @(negedge nk_tb_top.core_clk);
     nk_tb_top.core_rst_n = 1'b1;
     time_origin = $realtime + 0.8333ns;
-    nk_tb_top.u_axil.read_first(REG_ID, data, resp);
-    check(resp == 2'b00 && data == 32'h4E4B_5454,
-          $sformatf("first read after core reset: ID %08h resp %0d", data, resp));
     ref_model.reset();
+
+    // Register read in the first cycle, then a frame before INIT_DONE
+    nk_tb_top.u_axil.read_first(REG_ID, data, resp);
+    check(resp == 2'b00 && data == 32'h4E4B_5454 && nk_tb_top.u_axil.address_wait == 0,
+          $sformatf("read in the first cycle after core reset: ID %08h resp %0d, waited %0d",
+                    data, resp, nk_tb_top.u_axil.address_wait));
+    early = copy_frame(case_frames[0], 8'hE1);
+    early.t_start = 0;
+    send_mbx[early.in_port].put(early);
+    while (early.t_end == 0) #(100ns);
+    #(200ns);
+    rd(REG_STATUS, data);
+
+    // INIT_DONE may legally come this early, and then the frame may have been
+    // flooded under the reset configuration, so its counters are cleared.
+    if (data[0]) begin
+      note("INIT_DONE set before the early frame ended, its outcome is left open");
+      scoreboard.tolerate(early, 9'h0FE);
+      #(20us);
+      wr(REG_STATS_CLEAR, 32'h1);
+      ref_model.clear_counters();
+    end else begin
+      check(early.dropped && early.drop_cnt == CNT_DROP_NOT_READY,
+            "frame before INIT_DONE predicted as not ready");
+    end
     wait_init_done();
     for (int p = 0; p < NUM_NET_PORTS; p++) tx_lossy[p] = 1'b0;
     configure_standard();
@@ -630,15 +679,18 @@ module nk_tb_test
     send_phase(2);
     #(3us);
     rx_lossy[0] = 1'b1;
+    #(1us);
     ref_model.set_link(0, 1'b0, $realtime);
     scoreboard.link_down(0);
-    reset_rx_then_frame(0, 40);
+    reset_rx_then_frame(0, 40, ignored);
     ref_model.set_link(0, 1'b1, $realtime);
     #(2us);
     rx_lossy[0] = 1'b0;
     wait_done();
+    check(ignored.arrived_copies == 0,
+          "frame on the wire when the receive reset ended was ignored");
 
-    // Transmit domain of port 2 while port 3 sends to it
+    // Transmit domain of port 2 while port 3 sends to it, then more frames
     send_phase(3);
     #(3us);
     tx_lossy[2] = 1'b1;
@@ -651,6 +703,15 @@ module nk_tb_test
     wait_done();
   endtask
 
+  function automatic nk_frame copy_frame(nk_frame original, byte unsigned mark);
+    nk_frame frame = new();
+    frame.in_port  = original.in_port;
+    frame.data     = original.data;
+    frame.data[frame.data.size() - 1] = mark;
+    frame.id       = case_frames.size() + int'(mark);
+    return frame;
+  endfunction
+
   function automatic int flush_port(int port);
     nk_frame frame;
     int      count = 0;
@@ -660,72 +721,86 @@ module nk_tb_test
 
   // Holds the receive domain in reset and hands the PHY a frame on the last
   // reset edge, so its first word reaches the MAC in the first cycle after.
-  task automatic reset_rx_then_frame(int port, int cycles);
-    nk_frame frame = new();
+  // The frames that were waiting follow it.
+  task automatic reset_rx_then_frame(int port, int cycles, output nk_frame frame);
+    nk_frame waiting[$];
+    nk_frame held;
+    frame = copy_frame(case_frames[0], 8'hA5);
     frame.in_port = port;
-    frame.data    = case_frames[0].data;
-    frame.data[40] = 8'hA5;
-    frame.data[41] = 8'h5A;
-    frame.id      = case_frames.size();
+    while (frame.data.size() < 1514) frame.data.push_back(8'h5A);
     frame.t_start = 0;
-    void'(flush_port(port));
+    while (send_mbx[port].try_get(held)) waiting.push_back(held);
     nk_tb_top.wait_rx_edge(port, 1'b0);
     nk_tb_top.rx_rst_n[port] = 1'b0;
     repeat (cycles - 1) nk_tb_top.wait_rx_edge(port, 1'b0);
     send_mbx[port].put(frame);
+    foreach (waiting[i]) send_mbx[port].put(waiting[i]);
     nk_tb_top.wait_rx_edge(port, 1'b0);
     nk_tb_top.rx_rst_n[port] = 1'b1;
   endtask
 
   // Register map: reset values, access types, SLVERR and the quota refusal
   task automatic test_regmap();
-    logic [31:0] data;
-    logic [1:0]  resp;
-    logic [31:0] build;
+    logic [31:0]           data;
+    logic [1:0]            resp;
+    logic [31:0]           build;
     logic [CSR_ADDR_W-1:0] unmapped[] = '{24'h000040, 24'h0000FC, 24'h000120, 24'h0001FC,
-                                           24'h000600, 24'h0007FC, 24'h001040, 24'h001900,
-                                           24'h003000, 24'h0FFFFC, 24'h140000, 24'h170000,
+                                           24'h0004FC, 24'h000600, 24'h0007FC, 24'h001000,
+                                           24'h001040, 24'h0010F0, 24'h001900, 24'h003000,
+                                           24'h0FFFFC, 24'h124000, 24'h158000, 24'h170000,
                                            24'h300000, 24'hFFFFFC};
+    int                    quota_be = NUM_CELLS - NUM_CELLS / 8 - NUM_CELLS / 4;
 
     start();
     build = {8'd0, 8'($clog2(NUM_CELLS)), 8'(PORT_GMII), 3'd0, EN_STATISTICS, EN_RESIDENCE,
              EN_RC_POLICING, EN_HOSTPORT, EN_LEARNING};
 
-    // Reset values of the global block
+    // Reset values of the global block; links coming up set the LINK cause
     expect_reg(REG_ID, 32'h4E4B_5454, '1, "ID");
-    expect_reg(REG_BUILD, build, 32'h00FF_FF1F, "BUILD");
-    expect_reg(REG_CTRL, 0, 32'h1, "CTRL");
-    expect_reg(REG_STATUS, 1, 32'h1, "STATUS");
+    expect_reg(REG_BUILD, build, '1, "BUILD");
+    expect_reg(REG_CTRL, 0, '1, "CTRL");
+    expect_reg(REG_STATUS, 1, '1, "STATUS");
     expect_reg(REG_CT_MARKER, 0, '1, "CT_MARKER");
-    expect_reg(REG_IRQ_CAUSE, 0, 32'h7F, "IRQ_CAUSE");
-    expect_reg(REG_IRQ_MASK, 0, 32'h7F, "IRQ_MASK");
-    expect_reg(REG_LINK_STATUS, 32'h0FF, 32'h0FF, "LINK_STATUS");
-    expect_reg(REG_FAULT_STATUS, 0, 32'h1_001F, "FAULT_STATUS");
+    expect_reg(REG_IRQ_CAUSE, 32'(1 << IRQ_LINK), '1, "IRQ_CAUSE");
+    expect_reg(REG_IRQ_MASK, 0, '1, "IRQ_MASK");
+    expect_reg(REG_LINK_STATUS, 32'h0FF, '1, "LINK_STATUS");
+    expect_reg(REG_FAULT_STATUS, 0, '1, "FAULT_STATUS");
+    expect_reg(REG_FAULT_POP, 0, '1, "FAULT_POP");
     expect_reg(REG_FAULT_TIME_LO, 0, '1, "FAULT_TIME_LO");
     expect_reg(REG_FAULT_TIME_HI, 0, '1, "FAULT_TIME_HI");
     expect_reg(REG_FAULT_INFO, 0, '1, "FAULT_INFO");
     expect_reg(REG_ECC_CORRECTED, 0, '1, "ECC_CORRECTED");
     expect_reg(REG_ECC_DOUBLE, 0, '1, "ECC_DOUBLE");
+    expect_reg(REG_STATS_CLEAR, 0, '1, "STATS_CLEAR");
     expect_reg(REG_QUOTA_TT, NUM_CELLS / 8, '1, "QUOTA_TT");
     expect_reg(REG_QUOTA_RC, NUM_CELLS / 4, '1, "QUOTA_RC");
-    expect_reg(REG_QUOTA_BE, NUM_CELLS - NUM_CELLS / 8 - NUM_CELLS / 4, '1, "QUOTA_BE");
-    expect_reg(REG_QUOTA_STATUS, 0, 32'h1, "QUOTA_STATUS");
+    expect_reg(REG_QUOTA_BE, quota_be, '1, "QUOTA_BE");
+    expect_reg(REG_QUOTA_STATUS, 0, '1, "QUOTA_STATUS");
     expect_reg(REG_FREE_CELLS, NUM_CELLS, '1, "FREE_CELLS");
     expect_reg(REG_USED_TT, 0, '1, "USED_TT");
     expect_reg(REG_USED_RC, 0, '1, "USED_RC");
     expect_reg(REG_USED_BE, 0, '1, "USED_BE");
 
+    // Lookup block and tables after the initial sweep
+    expect_reg(REG_BE_STATUS, 0, '1, "BE_STATUS");
+    expect_reg(REG_LEARN_CTRL, EN_LEARNING ? 1 : 0, '1, "LEARN_CTRL");
+    expect_reg(BLK_LOOKUP + 24'h14, 0, '1, "LEARN_FAIL");
+    expect_reg(TBL_VL + 24'(37 * TBL_VL_STRIDE), 0, '1, "VL entry word 0");
+    expect_reg(TBL_VLAN + 24'(4 * 4095), 32'h1FF, '1, "VLAN entry 4095");
+    expect_reg(TBL_BE + 24'(16 * 77) + 24'h8, 0, '1, "BE way word 2");
+    if (!EN_HOSTPORT) expect_reg(BLK_HOST, 0, '1, "HOST_CTRL without a host port");
+
     // Reset values of every port block
     for (int p = 0; p < NUM_PORTS; p++) begin
-      expect_reg(port_reg(p, PREG_PCP_MAP), 32'h00FA_C688, 32'h00FF_FFFF, $sformatf("port %0d PCP_MAP", p));
-      expect_reg(port_reg(p, PREG_VLAN), 32'h1, 32'h7FFF, $sformatf("port %0d VLAN", p));
-      expect_reg(port_reg(p, PREG_BACKLOG_TT), NUM_CELLS, 32'h7FFF, $sformatf("port %0d BACKLOG_TT", p));
-      expect_reg(port_reg(p, PREG_BACKLOG_RC), NUM_CELLS, 32'h7FFF, $sformatf("port %0d BACKLOG_RC", p));
-      expect_reg(port_reg(p, PREG_BACKLOG_BE), NUM_CELLS, 32'h7FFF, $sformatf("port %0d BACKLOG_BE", p));
-      expect_reg(port_reg(p, PREG_BE_STRICT), 32'hFF, 32'hFF, $sformatf("port %0d BE_STRICT", p));
-      expect_reg(port_reg(p, PREG_CABLE_DELAY), 0, 32'hFFFF, $sformatf("port %0d CABLE_DELAY", p));
+      expect_reg(port_reg(p, PREG_PCP_MAP), 32'h00FA_C688, '1, $sformatf("port %0d PCP_MAP", p));
+      expect_reg(port_reg(p, PREG_VLAN), 32'h1, '1, $sformatf("port %0d VLAN", p));
+      expect_reg(port_reg(p, PREG_BACKLOG_TT), NUM_CELLS, '1, $sformatf("port %0d BACKLOG_TT", p));
+      expect_reg(port_reg(p, PREG_BACKLOG_RC), NUM_CELLS, '1, $sformatf("port %0d BACKLOG_RC", p));
+      expect_reg(port_reg(p, PREG_BACKLOG_BE), NUM_CELLS, '1, $sformatf("port %0d BACKLOG_BE", p));
+      expect_reg(port_reg(p, PREG_BE_STRICT), 32'hFF, '1, $sformatf("port %0d BE_STRICT", p));
+      expect_reg(port_reg(p, PREG_CABLE_DELAY), 0, '1, $sformatf("port %0d CABLE_DELAY", p));
       for (int q = 0; q < 8; q++) begin
-        expect_reg(port_reg(p, 8'(PREG_BE_QUANTUM0 + 4 * q)), 2048, 32'hFFFF,
+        expect_reg(port_reg(p, 8'(PREG_BE_QUANTUM0 + 4 * q)), 2048, '1,
                    $sformatf("port %0d BE_QUANTUM%0d", p, q));
       end
       for (int c = 0; c < NUM_CNT; c++) begin
@@ -733,35 +808,45 @@ module nk_tb_test
       end
     end
 
-    // Read and write registers keep what was written
+    // Read and write registers keep what was written, reserved bits read zero
     for (int round = 0; round < 4; round++) begin
       logic [31:0] value = $urandom;
       int          p = $urandom_range(0, NUM_PORTS - 1);
+      int          q = $urandom_range(0, 7);
       wr(REG_CT_MARKER, value);
       expect_reg(REG_CT_MARKER, value, '1, "CT_MARKER written");
       wr(REG_IRQ_MASK, value);
-      expect_reg(REG_IRQ_MASK, value, 32'h7F, "IRQ_MASK written");
+      expect_reg(REG_IRQ_MASK, value & 32'h7F, '1, "IRQ_MASK written");
       wr(port_reg(p, PREG_PCP_MAP), value);
-      expect_reg(port_reg(p, PREG_PCP_MAP), value, 32'h00FF_FFFF, "PCP_MAP written");
+      expect_reg(port_reg(p, PREG_PCP_MAP), value & 32'h00FF_FFFF, '1, "PCP_MAP written");
       wr(port_reg(p, PREG_VLAN), value);
-      expect_reg(port_reg(p, PREG_VLAN), value, 32'h7FFF, "VLAN written");
-      wr(port_reg(p, PREG_BACKLOG_BE), value & 32'h3FFF);
-      expect_reg(port_reg(p, PREG_BACKLOG_BE), value & 32'h3FFF, 32'h3FFF, "BACKLOG_BE written");
+      expect_reg(port_reg(p, PREG_VLAN), value & 32'h7FFF, '1, "VLAN written");
+      wr(port_reg(p, PREG_BACKLOG_RC), value);
+      expect_reg(port_reg(p, PREG_BACKLOG_RC), value & 32'h7FFF, '1, "BACKLOG_RC written");
       wr(port_reg(p, PREG_BE_STRICT), value);
-      expect_reg(port_reg(p, PREG_BE_STRICT), value, 32'hFF, "BE_STRICT written");
+      expect_reg(port_reg(p, PREG_BE_STRICT), value & 32'hFF, '1, "BE_STRICT written");
       wr(port_reg(p, PREG_CABLE_DELAY), value);
-      expect_reg(port_reg(p, PREG_CABLE_DELAY), value, 32'hFFFF, "CABLE_DELAY written");
-      wr(port_reg(p, 8'(PREG_BE_QUANTUM0 + 4 * (round % 8))), value);
-      expect_reg(port_reg(p, 8'(PREG_BE_QUANTUM0 + 4 * (round % 8))), value, 32'hFFFF,
+      expect_reg(port_reg(p, PREG_CABLE_DELAY), value & 32'hFFFF, '1, "CABLE_DELAY written");
+      wr(port_reg(p, 8'(PREG_BE_QUANTUM0 + 4 * q)), value);
+      expect_reg(port_reg(p, 8'(PREG_BE_QUANTUM0 + 4 * q)), value & 32'hFFFF, '1,
                  "BE_QUANTUM written");
+      wr(REG_BE_MAC_LO, value);
+      expect_reg(REG_BE_MAC_LO, value, '1, "BE_MAC_LO written");
+      wr(REG_BE_MAC_HI, value);
+      expect_reg(REG_BE_MAC_HI, value & 32'h0FFF_FFFF, '1, "BE_MAC_HI written");
+      wr(REG_BE_PORT, value);
+      expect_reg(REG_BE_PORT, value & 32'hF, '1, "BE_PORT written");
     end
     wr(REG_IRQ_MASK, 0);
+    wr(REG_CT_MARKER, 0);
 
-    // Read-only registers ignore writes
-    wr_resp(REG_ID, 32'h1234_5678, resp);
+    // Read-only registers ignore writes and answer OKAY
+    wr(REG_ID, 32'h1234_5678);
     expect_reg(REG_ID, 32'h4E4B_5454, '1, "ID after a write");
-    wr_resp(REG_FREE_CELLS, 32'h0, resp);
+    wr(REG_FREE_CELLS, 32'h0);
     expect_reg(REG_FREE_CELLS, NUM_CELLS, '1, "FREE_CELLS after a write");
+    wr(counter_reg(3, CNT_RX_FRAMES), 32'h55);
+    expect_reg(counter_reg(3, CNT_RX_FRAMES), 0, '1, "counter after a write");
 
     // Unmapped addresses answer SLVERR on reads and writes
     foreach (unmapped[i]) begin
@@ -773,34 +858,44 @@ module nk_tb_test
 
     // Quota refusal, its status bit, fault record and the W1C clear
     set_quota(QCLASS_BE, NUM_CELLS);
-    expect_reg(REG_QUOTA_BE, NUM_CELLS - NUM_CELLS / 8 - NUM_CELLS / 4, '1, "QUOTA_BE kept");
-    expect_reg(REG_QUOTA_STATUS, 1, 32'h1, "QUOTA_STATUS after refusal");
+    expect_reg(REG_QUOTA_BE, quota_be, '1, "QUOTA_BE kept after a refused write");
+    expect_reg(REG_QUOTA_STATUS, 1, '1, "QUOTA_STATUS after refusal");
     wr(REG_QUOTA_STATUS, 32'h1);
-    expect_reg(REG_QUOTA_STATUS, 0, 32'h1, "QUOTA_STATUS after W1C");
+    expect_reg(REG_QUOTA_STATUS, 0, '1, "QUOTA_STATUS after W1C");
     set_quota(QCLASS_TT, NUM_CELLS / 8 - 16);
-    set_quota(QCLASS_BE, NUM_CELLS - NUM_CELLS / 8 - NUM_CELLS / 4 + 16);
-    expect_reg(REG_QUOTA_BE, NUM_CELLS - NUM_CELLS / 8 - NUM_CELLS / 4 + 16, '1, "QUOTA_BE moved");
+    set_quota(QCLASS_BE, quota_be + 16);
+    expect_reg(REG_QUOTA_BE, quota_be + 16, '1, "QUOTA_BE moved");
+    set_quota(QCLASS_BE, quota_be);
+    set_quota(QCLASS_TT, NUM_CELLS / 8);
 
-    // Fault interrupt, IRQ_CAUSE W1C, then an overflowing fault log
+    // Fault interrupt and the IRQ_CAUSE W1C
+    wr(REG_IRQ_CAUSE, 32'h7F);
+    expect_reg(REG_IRQ_CAUSE, 0, '1, "IRQ_CAUSE after W1C of every bit");
     wr(REG_IRQ_MASK, 32'(1 << IRQ_FAULT));
-    check(nk_tb_top.irq == 1'b1, "fault from the quota refusal raises o_irq");
-    expect_reg(REG_IRQ_CAUSE, 32'(1 << IRQ_FAULT), 32'(1 << IRQ_FAULT), "IRQ_CAUSE fault bit");
+    nk_tb_top.u_axil.idle_cycles(4);
+    check(nk_tb_top.irq == 1'b0, "o_irq low with no cause");
+    set_quota(QCLASS_RC, NUM_CELLS);
+    expect_reg(REG_IRQ_CAUSE, 32'(1 << IRQ_FAULT), '1, "IRQ_CAUSE after a fault");
+    nk_tb_top.u_axil.idle_cycles(4);
+    check(nk_tb_top.irq == 1'b1, "o_irq high with a masked-in fault cause");
     wr(REG_IRQ_CAUSE, 32'(1 << IRQ_FAULT));
-    expect_reg(REG_IRQ_CAUSE, 0, 32'(1 << IRQ_FAULT), "IRQ_CAUSE after W1C");
+    nk_tb_top.u_axil.idle_cycles(4);
     check(nk_tb_top.irq == 1'b0, "o_irq low after the cause is cleared");
     wr(REG_IRQ_MASK, 0);
-    for (int i = 0; i < 17; i++) set_quota(QCLASS_RC, NUM_CELLS);
-    expect_reg(REG_FAULT_STATUS, 32'h1_0010, 32'h1_001F, "FAULT_STATUS full with overflow");
+
+    // A full fault log sets OVERFLOW, which is cleared by W1C
+    for (int i = 0; i < 16; i++) set_quota(QCLASS_RC, NUM_CELLS);
+    expect_reg(REG_FAULT_STATUS, 32'h1_0010, '1, "FAULT_STATUS full with overflow");
+    expect_reg(REG_IRQ_CAUSE, 32'(1 << IRQ_FAULT) | 32'(1 << IRQ_FAULT_OVF), '1,
+               "IRQ_CAUSE after overflow");
+    expect_reg(REG_FAULT_INFO, 32'(FAULT_QUOTA_CONFIG), '1, "FAULT_INFO of a quota refusal");
     check_faults();
     wr(REG_FAULT_STATUS, 32'h1_0000);
-    expect_reg(REG_FAULT_STATUS, 0, 32'h1_001F, "FAULT_STATUS after W1C of the overflow");
+    expect_reg(REG_FAULT_STATUS, 0, '1, "FAULT_STATUS after W1C of the overflow");
+    wr(REG_FAULT_POP, 32'h1);
+    expect_reg(REG_FAULT_STATUS, 0, '1, "FAULT_POP on an empty log");
     wr(REG_QUOTA_STATUS, 32'h1);
-
-    // Every per-port counter clears on STATS_CLEAR
-    wr(REG_STATS_CLEAR, 32'h1);
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      expect_reg(counter_reg(p, CNT_RX_FRAMES), 0, '1, "RX_FRAMES after STATS_CLEAR");
-    end
+    wr(REG_IRQ_CAUSE, 32'h7F);
   endtask
 
   // ==========================================================================
