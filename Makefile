@@ -1,0 +1,115 @@
+# ============================================================================
+# Makefile : lint, test, elaboration and implementation targets
+# ============================================================================
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -o pipefail -c
+.DEFAULT_GOAL := ci
+
+RTL_F      ?= rtl/nk_rtl.f
+BUILD      ?= build
+FLOW_HOME  ?= /opt/orfs/flow
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+
+MIN_PARAMS := EN_LEARNING=0 EN_HOSTPORT=0 EN_RC_POLICING=0 EN_RESIDENCE=0 EN_STATISTICS=0
+
+# Fragments append their targets to these lists
+UNIT_TESTS :=
+TOP_TESTS  :=
+
+include $(sort $(wildcard mk/*.mk))
+
+TEST_TARGETS = $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: ci test lint elab synth pnr model mutants clean
+
+# ============================================================================
+# Test and CI
+# ============================================================================
+
+# Every target runs even after a failure. The last line counts targets.
+test:
+	@MAKE="$(MAKE)" scripts/run_targets.sh $(BUILD)/results/test $(TEST_TARGETS)
+
+# The count covers lint, each test target, elab and mutants
+ci:
+	@MAKE="$(MAKE)" scripts/run_targets.sh $(BUILD)/results/ci lint $(TEST_TARGETS) elab mutants
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+LINT_BUILDS := default min
+
+LINT_PARAMS_default :=
+LINT_PARAMS_min     := $(MIN_PARAMS)
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module nk_top lint/verilator_waivers.vlt
+SLANG_LINT     := $(SLANG) -q --top nk_top -Wextra -Werror -f lint/slang_waivers.f
+
+lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+
+lint-verilator-%:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR_LINT) $(addprefix -G,$(LINT_PARAMS_$*)) -f $(RTL_F) \
+	  2>&1 | tee $(BUILD)/lint/verilator-$*.log
+
+lint-slang-%:
+	@mkdir -p $(BUILD)/lint
+	$(SLANG_LINT) $(addprefix -G ,$(LINT_PARAMS_$*)) -f $(RTL_F) \
+	  2>&1 | tee $(BUILD)/lint/slang-$*.log
+
+# ============================================================================
+# Elaboration checks
+# ============================================================================
+
+elab: $(addprefix elab-,$(LINT_BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab/$*
+	@test -d $(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	  || (echo "elab: ASAP7 platform not found under FLOW_HOME=$(FLOW_HOME)"; exit 1)
+	ELAB_DIR=$(BUILD)/elab/$* ELAB_PARAMS="$(LINT_PARAMS_$*)" RTL_F=$(RTL_F) \
+	  FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(BUILD)/elab/$*/elab.log -c scripts/elab.tcl
+	@tail -n 1 $(BUILD)/elab/$*/summary.txt
+
+# ============================================================================
+# Synthesis and layout, outside CI
+# ============================================================================
+
+ORFS_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NK_HOME=$(CURDIR)
+
+# Timing reports land in build/synth
+synth:
+	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
+	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/synth NK_REPORT_DIR=$(CURDIR)/$(BUILD)/synth \
+	  RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=nk_sta run
+	@cat $(BUILD)/synth/summary.txt
+
+pnr:
+	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr NK_REDUCED=1
+
+# ============================================================================
+# Protocol model, outside CI
+# ============================================================================
+
+model:
+	scripts/run_model.sh
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --work $(BUILD)/mutants
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)
+
+clean:
+	rm -rf $(BUILD)/* obj_dir

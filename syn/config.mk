@@ -1,0 +1,58 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration for nk_top on ASAP7
+# ============================================================================
+
+# NK_HOME is the repository root, set by the top-level Makefile
+NK_HOME ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = nk_top
+export DESIGN_NICKNAME = nickeline
+
+export VERILOG_FILES = $(addprefix $(NK_HOME)/,$(shell cat $(NK_HOME)/rtl/nk_rtl.f))
+export SDC_FILE      = $(NK_HOME)/syn/constraint.sdc
+
+# ============================================================================
+# Front end and corners
+# ============================================================================
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Memory macros
+# ============================================================================
+
+NK_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+             fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+             fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(NK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(NK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ============================================================================
+# Sizes
+# ============================================================================
+
+# Layout runs a reduced build: 1,024 cells, 256 virtual links, 128 BE sets and
+# 256 schedule entries. Synthesis and timing use the full default size.
+ifeq ($(NK_REDUCED),1)
+export VERILOG_TOP_PARAMS = NUM_CELLS 1024 NUM_VLS 256 BE_TABLE_SETS 128 SCHED_DEPTH 256
+export FLOW_VARIANT       = reduced
+endif
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
