@@ -337,6 +337,18 @@ module nk_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(own_done && unit_done));
   a_own_decode_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_done || own_hits <= 2'd1);
+
+  // The read data of the three blocks is ORed, so a block that misses must
+  // return zero
+  a_regs_rdata_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !own_done || regs_rsp.hit || regs_rsp.rdata == '0);
+  a_stats_rdata_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !own_done || stats_rsp.hit || stats_rsp.rdata == '0);
+  a_fault_rdata_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !own_done || fault_rsp.hit || fault_rsp.rdata == '0);
 `endif
 
 endmodule

@@ -212,4 +212,16 @@ module nk_csr_stats
     o_acc_rsp.rdata <= stats_hit_d2 ? port_word_d2[port_d2] : '0;
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_decode_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(stats_hit && clear_hit));
+  a_port_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !stats_hit_d2 || port_d2 < PORT_W'(NUM_PORTS));
+`endif
+
 endmodule

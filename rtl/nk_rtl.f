@@ -9,6 +9,7 @@ rtl/common/nk_reset_sync.sv
 rtl/common/nk_sync_pulse.sv
 rtl/common/nk_async_fifo.sv
 rtl/nk_pkg.sv
+rtl/nk_classify_pkg.sv
 rtl/nk_queue_pkg.sv
 rtl/nk_csr_pkg.sv
 rtl/nk_csr_axil.sv
@@ -17,4 +18,7 @@ rtl/nk_csr_stats.sv
 rtl/nk_csr_fault.sv
 rtl/nk_csr.sv
 rtl/nk_queue.sv
+rtl/nk_be_hash.sv
+rtl/nk_lookup_be.sv
+rtl/nk_lookup.sv
 rtl/nk_top.sv
