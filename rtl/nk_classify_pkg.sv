@@ -11,9 +11,9 @@ package nk_classify_pkg;
   // ==========================================================================
 
   localparam int BE_SET_MAX_W = 16;
-  localparam int BE_WAY_W     = 2;
-  localparam int BE_AGE_W     = 2;
-  localparam int NUM_VIDS     = 4096;
+  localparam int BE_WAY_W = 2;
+  localparam int BE_AGE_W = 2;
+  localparam int NUM_VIDS = 4096;
 
   typedef struct packed {
     logic                valid;
@@ -48,11 +48,11 @@ package nk_classify_pkg;
   // Lookup register block offsets
   // ==========================================================================
 
-  localparam logic [7:0] LREG_BE_CMD     = 8'h00;
-  localparam logic [7:0] LREG_BE_MAC_LO  = 8'h04;
-  localparam logic [7:0] LREG_BE_MAC_HI  = 8'h08;
-  localparam logic [7:0] LREG_BE_PORT    = 8'h0C;
-  localparam logic [7:0] LREG_BE_STATUS  = 8'h10;
+  localparam logic [7:0] LREG_BE_CMD = 8'h00;
+  localparam logic [7:0] LREG_BE_MAC_LO = 8'h04;
+  localparam logic [7:0] LREG_BE_MAC_HI = 8'h08;
+  localparam logic [7:0] LREG_BE_PORT = 8'h0C;
+  localparam logic [7:0] LREG_BE_STATUS = 8'h10;
   localparam logic [7:0] LREG_LEARN_FAIL = 8'h14;
   localparam logic [7:0] LREG_LEARN_CTRL = 8'h18;
 

@@ -6,42 +6,42 @@ module nk_lookup_be
   import nk_pkg::*;
   import nk_classify_pkg::*;
 #(
-  parameter  int BE_TABLE_SETS = DEFAULT_BE_TABLE_SETS,
-  parameter  bit EN_LEARNING   = 1'b1,
-  localparam int SET_W         = $clog2(BE_TABLE_SETS)
+    parameter  int BE_TABLE_SETS = DEFAULT_BE_TABLE_SETS,
+    parameter  bit EN_LEARNING   = 1'b1,
+    localparam int SET_W         = $clog2(BE_TABLE_SETS)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_rmw_slot,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_rmw_slot,
 
-  // DA lookups, outside the update slot
-  input  logic             i_lk_re,
-  input  logic [VID_W-1:0] i_lk_vid,
-  input  logic [47:0]      i_lk_mac,
-  output nk_be_row_t       o_lk_row,
+    // DA lookups, outside the update slot
+    input  logic                   i_lk_re,
+    input  logic       [VID_W-1:0] i_lk_vid,
+    input  logic       [     47:0] i_lk_mac,
+    output nk_be_row_t             o_lk_row,
 
-  // Host commands and table reads
-  input  logic             i_op_valid,
-  input  nk_be_op_t        i_op,
-  output logic             o_op_ready,
-  output logic             o_op_done,
-  output logic             o_op_fail,
-  output nk_be_entry_t     o_op_entry,
+    // Host commands and table reads
+    input  logic         i_op_valid,
+    input  nk_be_op_t    i_op,
+    output logic         o_op_ready,
+    output logic         o_op_done,
+    output logic         o_op_fail,
+    output nk_be_entry_t o_op_entry,
 
-  // Learning and aging
-  input  logic             i_learn_valid,
-  input  nk_learn_t        i_learn,
-  input  logic             i_learn_enable,
-  input  logic [23:0]      i_age_period,
-  output logic             o_learn_fail,
+    // Learning and aging
+    input  logic             i_learn_valid,
+    input  nk_learn_t        i_learn,
+    input  logic             i_learn_enable,
+    input  logic      [23:0] i_age_period,
+    output logic             o_learn_fail,
 
-  output logic             o_init_done
+    output logic o_init_done
 );
 
-  localparam int ROW_W       = $bits(nk_be_row_t);
-  localparam int LEARN_W     = $bits(nk_learn_t);
+  localparam int ROW_W = $bits(nk_be_row_t);
+  localparam int LEARN_W = $bits(nk_learn_t);
   localparam int LEARN_DEPTH = 8;
-  localparam int AGE_SHIFT   = (SET_W < 16) ? 16 - SET_W : 1;
+  localparam int AGE_SHIFT = (SET_W < 16) ? 16 - SET_W : 1;
 
   // ==========================================================================
   // Init sweep
@@ -82,18 +82,18 @@ module nk_lookup_be
   // Occupancy is not needed, because a push is simply refused when full
   // verilator lint_off PINCONNECTEMPTY
   nk_fifo #(
-    .WIDTH (LEARN_W),
-    .DEPTH (LEARN_DEPTH)
+      .WIDTH(LEARN_W),
+      .DEPTH(LEARN_DEPTH)
   ) u_learn_fifo (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_wr_valid (learn_push),
-    .i_wr_data  (i_learn),
-    .o_wr_ready (learn_space),
-    .o_rd_valid (learn_pending),
-    .o_rd_data  (learn_head),
-    .i_rd_ready (learn_pop),
-    .o_count    ()
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(learn_push),
+      .i_wr_data (i_learn),
+      .o_wr_ready(learn_space),
+      .o_rd_valid(learn_pending),
+      .o_rd_data (learn_head),
+      .i_rd_ready(learn_pop),
+      .o_count   ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -104,9 +104,9 @@ module nk_lookup_be
   // One set is visited every period * 2^16 / BE_TABLE_SETS cycles, so the
   // whole table is swept once per period
   logic [AGE_SHIFT-1:0] age_prescale_r;
-  logic [23:0]          age_count_r;
+  logic [         23:0] age_count_r;
   logic                 age_pending_r;
-  logic [SET_W-1:0]     age_set_r;
+  logic [    SET_W-1:0] age_set_r;
   logic                 age_issue;
 
   always_ff @(posedge i_clk) begin
@@ -139,11 +139,11 @@ module nk_lookup_be
   // Issue
   // ==========================================================================
 
-  logic             issue_valid;
-  nk_be_op_t        issue_op;
-  logic [SET_W-1:0] issue_set;
-  logic [SET_W-1:0] key_set;
-  logic             key_op;
+  logic                  issue_valid;
+  nk_be_op_t             issue_op;
+  logic      [SET_W-1:0] issue_set;
+  logic      [SET_W-1:0] key_set;
+  logic                  key_op;
 
   // Host first, then learning, then aging
   always_comb begin
@@ -156,13 +156,13 @@ module nk_lookup_be
       if (i_op_valid) begin
         issue_valid = 1'b1;
       end else if (learn_pending) begin
-        issue_valid     = 1'b1;
-        learn_pop       = 1'b1;
-        issue_op        = '0;
-        issue_op.op     = BE_OP_LEARN;
-        issue_op.mac    = learn_head.sa;
-        issue_op.vid    = learn_head.vid;
-        issue_op.port   = learn_head.port;
+        issue_valid   = 1'b1;
+        learn_pop     = 1'b1;
+        issue_op      = '0;
+        issue_op.op   = BE_OP_LEARN;
+        issue_op.mac  = learn_head.sa;
+        issue_op.vid  = learn_head.vid;
+        issue_op.port = learn_head.port;
       end else if (age_pending_r) begin
         issue_valid  = 1'b1;
         age_issue    = 1'b1;
@@ -174,11 +174,11 @@ module nk_lookup_be
   end
 
   nk_be_hash #(
-    .SET_W (SET_W)
+      .SET_W(SET_W)
   ) u_op_hash (
-    .i_vid (issue_op.vid),
-    .i_mac (issue_op.mac),
-    .o_set (key_set)
+      .i_vid(issue_op.vid),
+      .i_mac(issue_op.mac),
+      .o_set(key_set)
   );
 
   assign key_op    = (issue_op.op != BE_OP_READ) && (issue_op.op != BE_OP_AGE);
@@ -188,24 +188,24 @@ module nk_lookup_be
   // Table RAM
   // ==========================================================================
 
-  logic             ram_we;
-  logic [SET_W-1:0] ram_waddr;
-  nk_be_row_t       ram_wdata;
-  logic             ram_re;
-  logic [SET_W-1:0] ram_raddr;
-  nk_be_row_t       ram_rdata;
-  logic [SET_W-1:0] lk_set;
+  logic                   ram_we;
+  logic       [SET_W-1:0] ram_waddr;
+  nk_be_row_t             ram_wdata;
+  logic                   ram_re;
+  logic       [SET_W-1:0] ram_raddr;
+  nk_be_row_t             ram_rdata;
+  logic       [SET_W-1:0] lk_set;
 
-  logic             wr_valid_r;
-  logic [SET_W-1:0] wr_set_r;
-  nk_be_row_t       wr_row_r;
+  logic                   wr_valid_r;
+  logic       [SET_W-1:0] wr_set_r;
+  nk_be_row_t             wr_row_r;
 
   nk_be_hash #(
-    .SET_W (SET_W)
+      .SET_W(SET_W)
   ) u_lk_hash (
-    .i_vid (i_lk_vid),
-    .i_mac (i_lk_mac),
-    .o_set (lk_set)
+      .i_vid(i_lk_vid),
+      .i_mac(i_lk_mac),
+      .o_set(lk_set)
   );
 
   assign ram_re    = i_lk_re || issue_valid;
@@ -215,16 +215,16 @@ module nk_lookup_be
   assign ram_wdata = init_active_r ? '0 : wr_row_r;
 
   nk_ram_1r1w #(
-    .DEPTH (BE_TABLE_SETS),
-    .WIDTH (ROW_W)
+      .DEPTH(BE_TABLE_SETS),
+      .WIDTH(ROW_W)
   ) u_table (
-    .i_clk   (i_clk),
-    .i_we    (ram_we),
-    .i_waddr (ram_waddr),
-    .i_wdata (ram_wdata),
-    .i_re    (ram_re),
-    .i_raddr (ram_raddr),
-    .o_rdata (ram_rdata)
+      .i_clk  (i_clk),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
   );
 
   assign o_lk_row = ram_rdata;
@@ -233,35 +233,35 @@ module nk_lookup_be
   // Read-modify-write pipeline
   // ==========================================================================
 
-  logic             read_valid_r;
-  nk_be_op_t        read_op_r;
-  logic [SET_W-1:0] read_set_r;
+  logic                     read_valid_r;
+  nk_be_op_t                read_op_r;
+  logic       [  SET_W-1:0] read_set_r;
 
-  logic             row_valid_r;
-  nk_be_op_t        row_op_r;
-  logic [SET_W-1:0] row_set_r;
-  nk_be_row_t       row_raw_r;
+  logic                     row_valid_r;
+  nk_be_op_t                row_op_r;
+  logic       [  SET_W-1:0] row_set_r;
+  nk_be_row_t               row_raw_r;
 
-  logic             cmp_valid_r;
+  logic                     cmp_valid_r;
   // The key and set of an operation are not needed after the compare
   // verilator lint_off UNUSEDSIGNAL
-  nk_be_op_t        cmp_op_r;
+  nk_be_op_t                cmp_op_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic [SET_W-1:0] cmp_set_r;
-  nk_be_row_t       cmp_row_r;
-  logic [BE_WAYS-1:0] cmp_hit_r;
-  logic [BE_WAYS-1:0] cmp_free_r;
+  logic       [  SET_W-1:0] cmp_set_r;
+  nk_be_row_t               cmp_row_r;
+  logic       [BE_WAYS-1:0] cmp_hit_r;
+  logic       [BE_WAYS-1:0] cmp_free_r;
 
-  logic             hist1_valid_r;
-  logic [SET_W-1:0] hist1_set_r;
-  nk_be_row_t       hist1_row_r;
-  logic             hist2_valid_r;
-  logic [SET_W-1:0] hist2_set_r;
-  nk_be_row_t       hist2_row_r;
+  logic                     hist1_valid_r;
+  logic       [  SET_W-1:0] hist1_set_r;
+  nk_be_row_t               hist1_row_r;
+  logic                     hist2_valid_r;
+  logic       [  SET_W-1:0] hist2_set_r;
+  nk_be_row_t               hist2_row_r;
 
-  nk_be_row_t         row_current;
-  logic [BE_WAYS-1:0] row_hit;
-  logic [BE_WAYS-1:0] row_free;
+  nk_be_row_t               row_current;
+  logic       [BE_WAYS-1:0] row_hit;
+  logic       [BE_WAYS-1:0] row_free;
 
   // Read stage
   always_ff @(posedge i_clk) begin
@@ -341,15 +341,15 @@ module nk_lookup_be
   // Update decision
   // ==========================================================================
 
-  logic               hit_any;
-  logic [BE_WAYS-1:0] free_first;
-  logic [BE_WAYS-1:0] target;
-  nk_be_entry_t       new_entry;
-  nk_be_row_t         new_row;
-  logic               new_we;
-  logic               op_fail;
-  logic               op_done;
-  logic               learn_fail;
+  logic                       hit_any;
+  logic         [BE_WAYS-1:0] free_first;
+  logic         [BE_WAYS-1:0] target;
+  nk_be_entry_t               new_entry;
+  nk_be_row_t                 new_row;
+  logic                       new_we;
+  logic                       op_fail;
+  logic                       op_done;
+  logic                       learn_fail;
 
   assign hit_any = |cmp_hit_r;
 

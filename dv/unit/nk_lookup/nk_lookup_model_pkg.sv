@@ -17,16 +17,16 @@ package nk_lookup_model_pkg;
 
   class nk_lookup_model;
 
-    int unsigned  num_vls;
-    int unsigned  num_sets;
-    int unsigned  set_bits;
+    int unsigned        num_vls;
+    int unsigned        num_sets;
+    int unsigned        set_bits;
 
-    nk_vl_entry_t vl_table[];
-    bit [8:0]     vlan_table[4096];
-    be_way_t      be_table[][4];
-    bit [2:0]     pcp_map[9][8];
-    bit           learn_enable;
-    int unsigned  learn_fail;
+    nk_vl_entry_t       vl_table     [];
+    bit           [8:0] vlan_table   [4096];
+    be_way_t            be_table     []     [4];
+    bit           [2:0] pcp_map      [9   ] [8];
+    bit                 learn_enable;
+    int unsigned        learn_fail;
 
     function new(int unsigned vls, int unsigned sets);
       num_vls  = vls;
@@ -48,7 +48,7 @@ package nk_lookup_model_pkg;
 
     // Set index: XOR of set_bits-wide slices of {VID, MAC} from bit 0
     function int unsigned hash(bit [11:0] vid, bit [47:0] mac);
-      bit [59:0]   key;
+      bit [59:0] key;
       int unsigned result;
       key    = {vid, mac};
       result = 0;
@@ -139,7 +139,14 @@ package nk_lookup_model_pkg;
       way       = find(vid, mac);
       if (way < 0) way = first_free(set_index);
       if (way < 0) return 1'b1;
-      be_table[set_index][way] = '{valid: 1, is_static: 1, age: 0, port: port, vid: vid, mac: mac};
+      be_table[set_index][way] = '{
+          valid: 1,
+          is_static: 1,
+          age: 0,
+          port: port,
+          vid: vid,
+          mac: mac
+      };
       return 1'b0;
     endfunction
 
@@ -173,7 +180,14 @@ package nk_lookup_model_pkg;
         learn_fail++;
         return;
       end
-      be_table[set_index][way] = '{valid: 1, is_static: 0, age: 0, port: port, vid: vid, mac: sa};
+      be_table[set_index][way] = '{
+          valid: 1,
+          is_static: 0,
+          age: 0,
+          port: port,
+          vid: vid,
+          mac: sa
+      };
     endfunction
 
     // Host view of one BE way, words 0 to 3

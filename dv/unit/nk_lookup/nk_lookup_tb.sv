@@ -7,10 +7,10 @@ module nk_lookup_tb;
   import nk_pkg::*;
   import nk_lookup_model_pkg::*;
 
-  localparam int NUM_VLS  = 256;
-  localparam int SETS     = 64;
-  localparam int LATENCY  = 5;
-  localparam int SLACK    = 24;
+  localparam int NUM_VLS = 256;
+  localparam int SETS = 64;
+  localparam int LATENCY = 5;
+  localparam int SLACK = 24;
   localparam int INIT_MIN = 4096;
 
   // ==========================================================================
@@ -37,26 +37,26 @@ module nk_lookup_tb;
   always #1 clk = !clk;
 
   nk_lookup #(
-    .NUM_VLS       (NUM_VLS),
-    .BE_TABLE_SETS (SETS),
-    .EN_LEARNING   (1'b1)
+      .NUM_VLS      (NUM_VLS),
+      .BE_TABLE_SETS(SETS),
+      .EN_LEARNING  (1'b1)
   ) dut (
-    .i_clk           (clk),
-    .i_rst_n         (rst_n),
-    .i_cfg           (cfg),
-    .i_req_valid     (req_valid),
-    .i_req           (req),
-    .o_req_ready     (req_ready),
-    .o_rsp_valid     (rsp_valid),
-    .o_rsp           (rsp),
-    .i_learn_valid   (learn_valid),
-    .i_learn         (learn),
-    .i_csr_valid     (csr_valid),
-    .i_csr           (csr),
-    .o_csr_ready     (csr_ready),
-    .o_csr_rsp_valid (csr_rsp_valid),
-    .o_csr_rsp       (csr_rsp),
-    .o_init_done     (init_done)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_req_valid    (req_valid),
+      .i_req          (req),
+      .o_req_ready    (req_ready),
+      .o_rsp_valid    (rsp_valid),
+      .o_rsp          (rsp),
+      .i_learn_valid  (learn_valid),
+      .i_learn        (learn),
+      .i_csr_valid    (csr_valid),
+      .i_csr          (csr),
+      .o_csr_ready    (csr_ready),
+      .o_csr_rsp_valid(csr_rsp_valid),
+      .o_csr_rsp      (csr_rsp),
+      .o_init_done    (init_done)
   );
 
   // ==========================================================================
@@ -66,7 +66,7 @@ module nk_lookup_tb;
   nk_lookup_model model;
   int             passed = 0;
   int             failed = 0;
-  longint         cycle  = 0;
+  longint         cycle = 0;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -87,7 +87,7 @@ module nk_lookup_tb;
     bit           answered;
     longint       answered_at;
     nk_lkup_rsp_t rsp;
-    nk_lkup_rsp_t expected[$];
+    nk_lkup_rsp_t expected    [$];
 
     function void add(nk_lkup_rsp_t value);
       foreach (expected[i]) if (expected[i] == value) return;
@@ -95,32 +95,32 @@ module nk_lookup_tb;
     endfunction
   endclass
 
-  pending_c     pending[$];
-  bit           traffic_on = 1'b0;
-  int           traffic_rate = 100;
-  bit           will_accept = 1'b0;
-  bit [47:0]    mac_pool[$];
-  bit [11:0]    vid_pool[$];
-  int           lookups_checked = 0;
+  pending_c        pending             [$];
+  bit              traffic_on = 1'b0;
+  int              traffic_rate = 100;
+  bit              will_accept = 1'b0;
+  bit       [47:0] mac_pool            [$];
+  bit       [11:0] vid_pool            [$];
+  int              lookups_checked = 0;
 
   function automatic nk_lkup_req_t random_req();
     nk_lkup_req_t r;
-    r         = '0;
-    r.port    = 4'($urandom_range(0, NUM_PORTS - 1));
-    r.pcp     = 3'($urandom);
-    r.has_tag = 1'($urandom);
+    r          = '0;
+    r.port     = 4'($urandom_range(0, NUM_PORTS - 1));
+    r.pcp      = 3'($urandom);
+    r.has_tag  = 1'($urandom);
     r.critical = ($urandom_range(0, 99) < 40);
     if (r.critical) begin
-      r.vl = ($urandom_range(0, 9) == 0) ? 12'($urandom_range(NUM_VLS, 4095))
-                                         : 12'($urandom_range(0, 7));
+      r.vl = ($urandom_range(0, 9) == 0) ? 12'($urandom_range(NUM_VLS, 4095)) :
+          12'($urandom_range(0, 7));
       r.da = {32'h0300_0000, ($urandom_range(0, 5) == 0) ? 4'($urandom) : 4'd0, r.vl};
       r.vid = 12'($urandom);
     end else begin
-      r.vid = vid_pool[$urandom_range(0, vid_pool.size() - 1)];
-      r.da  = mac_pool[$urandom_range(0, mac_pool.size() - 1)];
+      r.vid = vid_pool[$urandom_range(0, vid_pool.size()-1)];
+      r.da  = mac_pool[$urandom_range(0, mac_pool.size()-1)];
       if ($urandom_range(0, 9) == 0) r.da[40] = 1'b1;
     end
-    r.sa        = mac_pool[$urandom_range(0, mac_pool.size() - 1)];
+    r.sa        = mac_pool[$urandom_range(0, mac_pool.size()-1)];
     r.ethertype = 16'($urandom);
     return r;
   endfunction
@@ -130,14 +130,20 @@ module nk_lookup_tb;
     found = 1'b0;
     foreach (item.expected[i]) if (item.expected[i] == item.rsp) found = 1'b1;
     lookups_checked++;
-    check(found, $sformatf("lookup port %0d crit %0d vl %0d vid %0d da %012h: rsp %p",
-                           item.req.port, item.req.critical, item.req.vl, item.req.vid,
-                           item.req.da, item.rsp));
+    check(found, $sformatf(
+          "lookup port %0d crit %0d vl %0d vid %0d da %012h: rsp %p",
+          item.req.port,
+          item.req.critical,
+          item.req.vl,
+          item.req.vid,
+          item.req.da,
+          item.rsp
+          ));
     if (!found && item.expected.size() > 0) begin
       $display("      expected %p", item.expected[0]);
     end
-    check(item.answered_at - item.accepted == LATENCY,
-          $sformatf("lookup latency %0d", item.answered_at - item.accepted));
+    check(item.answered_at - item.accepted == LATENCY, $sformatf(
+          "lookup latency %0d", item.answered_at - item.accepted));
   endfunction
 
   always @(negedge clk) begin
@@ -228,8 +234,7 @@ module nk_lookup_tb;
     check(err == expect_err, $sformatf("write %06h err %0d", addr, err));
   endtask
 
-  task automatic csr_read(input bit [23:0] addr, output bit [31:0] rdata,
-                          input bit expect_err = 0);
+  task automatic csr_read(input bit [23:0] addr, output bit [31:0] rdata, input bit expect_err = 0);
     bit err;
     csr_access(1'b0, addr, 32'd0, rdata, err);
     check(err == expect_err, $sformatf("read %06h err %0d", addr, err));
@@ -252,8 +257,9 @@ module nk_lookup_tb;
     if (word < 7) begin
       stage[word] = value;
     end else if (vl < NUM_VLS) begin
-      model.vl_table[vl] = {value, stage[6], stage[5], stage[4], stage[3], stage[2], stage[1],
-                            stage[0]};
+      model.vl_table[vl] = {
+        value, stage[6], stage[5], stage[4], stage[3], stage[2], stage[1], stage[0]
+      };
     end
   endtask
 
@@ -288,15 +294,15 @@ module nk_lookup_tb;
     csr_write(BLK_LOOKUP + 24'h00, 32'(op));
     be_wait(fail);
     expected = (op == 1) ? model.insert_static(vid, mac, port) : model.delete(vid, mac);
-    check(fail == expected, $sformatf("BE command %0d vid %0d mac %012h fail %0d, expected %0d",
-                                      op, vid, mac, fail, expected));
+    check(fail == expected, $sformatf(
+          "BE command %0d vid %0d mac %012h fail %0d, expected %0d", op, vid, mac, fail, expected));
   endtask
 
   task automatic be_check_set(input int set_index);
     for (int way = 0; way < 4; way++) begin
       for (int word = 0; word < 4; word++) begin
-        csr_expect(TBL_BE + 24'((set_index * 4 + way) * 16 + word * 4),
-                   model.be_word(set_index, way, word));
+        csr_expect(TBL_BE + 24'((set_index * 4 + way) * 16 + word * 4), model.be_word(
+                   set_index, way, word));
       end
     end
   endtask
@@ -333,12 +339,12 @@ module nk_lookup_tb;
   endfunction
 
   // MACs whose key {vid, mac} falls into one set
-  function automatic void colliding_macs(input bit [11:0] vid, input int set_index,
-                                         input int count, ref bit [47:0] macs[$]);
+  function automatic void colliding_macs(input bit [11:0] vid, input int set_index, input int count,
+                                         ref bit [47:0] macs[$]);
     while (count > 0) begin
       bit [47:0] mac;
-      mac      = {$urandom, 16'($urandom)};
-      mac[40]  = 1'b0;
+      mac     = {$urandom, 16'($urandom)};
+      mac[40] = 1'b0;
       if (model.hash(vid, mac) == set_index) begin
         macs.push_back(mac);
         count--;
@@ -437,17 +443,16 @@ module nk_lookup_tb;
     be_command(1, 12'd100, 48'h0100_5E00_0001, 1);
 
     // Directed cases go through the random traffic checker one at a time
-    mac_pool = '{48'h0200_0000_0001, 48'h0200_0000_0002, 48'h0200_0000_0003,
-                 48'h0100_5E00_0001};
+    mac_pool = '{48'h0200_0000_0001, 48'h0200_0000_0002, 48'h0200_0000_0003, 48'h0100_5E00_0001};
     vid_pool = '{12'd100, 12'd101};
     traffic_rate = 100;
-    traffic_on   = 1'b1;
+    traffic_on = 1'b1;
     repeat (400) @(negedge clk);
     drain();
   endtask
 
   task automatic test_be_commands();
-    bit [47:0] macs[$];
+    bit [47:0] macs      [$];
     bit [11:0] vid;
     int        set_index;
     vid       = 12'd7;
@@ -471,7 +476,7 @@ module nk_lookup_tb;
   endtask
 
   task automatic test_learning();
-    bit [47:0] macs[$];
+    bit [47:0] macs      [$];
     bit [11:0] vid;
     int        set_index;
     vid       = 12'd33;
@@ -521,7 +526,7 @@ module nk_lookup_tb;
   endtask
 
   task automatic test_random(input int operations);
-    bit [47:0] macs[$];
+    bit [47:0] macs  [$];
     bit [31:0] rdata;
     colliding_macs(12'd1, 5, 6, macs);
     colliding_macs(12'd2, 5, 3, macs);
@@ -529,14 +534,17 @@ module nk_lookup_tb;
     mac_pool.push_back(48'hFFFF_FFFF_FFFF);
     vid_pool = '{12'd1, 12'd2, 12'd3};
     traffic_rate = 100;
-    traffic_on   = 1'b1;
+    traffic_on = 1'b1;
     for (int n = 0; n < operations; n++) begin
-      case ($urandom_range(0, 7))
+      case ($urandom_range(
+          0, 7
+      ))
         0, 1: vl_write($urandom_range(0, 7), random_entry());
         2: vl_write_word($urandom_range(0, 7), $urandom_range(0, 7), $urandom);
         3: vlan_write(vid_pool[$urandom_range(0, 2)], 9'($urandom));
-        4: be_command($urandom_range(1, 2), vid_pool[$urandom_range(0, 1)],
-                      mac_pool[$urandom_range(0, mac_pool.size() - 2)], $urandom_range(0, 9));
+        4:
+        be_command($urandom_range(1, 2), vid_pool[$urandom_range(0, 1)], mac_pool[$urandom_range(
+                   0, mac_pool.size()-2)], $urandom_range(0, 9));
         5: begin
           int vl, w;
           vl = $urandom_range(0, 7);
@@ -564,7 +572,7 @@ module nk_lookup_tb;
   endtask
 
   task automatic test_aging();
-    bit [47:0] macs[$];
+    bit [47:0] macs    [$];
     bit [31:0] word2;
     int        gone_at;
     int        period;
@@ -583,8 +591,8 @@ module nk_lookup_tb;
       csr_read(TBL_BE + 24'((20 * 4 + 1) * 16 + 8), word2);
       if (gone_at < 0 && !word2[8]) gone_at = t;
     end
-    check(gone_at >= 3 * period - 4096 && gone_at <= 4 * period + 4096,
-          $sformatf("dynamic entry aged out after %0d cycles", gone_at));
+    check(gone_at >= 3 * period - 4096 && gone_at <= 4 * period + 4096, $sformatf(
+          "dynamic entry aged out after %0d cycles", gone_at));
     csr_read(TBL_BE + 24'((20 * 4 + 0) * 16 + 8), word2);
     check(word2[8] && word2[9] && word2[11:10] == 0, "static entry kept");
     csr_read(TBL_BE + 24'((20 * 4 + 2) * 16 + 8), word2);
@@ -597,7 +605,7 @@ module nk_lookup_tb;
     mac_pool = '{48'h0200_0000_0001, 48'h0200_0000_0003};
     vid_pool = '{12'd1};
     traffic_rate = 100;
-    traffic_on   = 1'b1;
+    traffic_on = 1'b1;
     repeat (50) @(negedge clk);
     // Start a command and reset while it is in the pipeline
     @(negedge clk);
@@ -628,7 +636,7 @@ module nk_lookup_tb;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    model = new(NUM_VLS, SETS);
+    model       = new(NUM_VLS, SETS);
 
     cfg         = '0;
     rst_n       = 1'b0;
