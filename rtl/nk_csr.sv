@@ -246,8 +246,13 @@ module nk_csr
     end
   end
 
+  // The request bus is shared by every unit, so it is reset to keep the units'
+  // decoders free of unknowns before the first access.
   always_ff @(posedge i_clk) begin
-    if (acc_valid) begin
+    if (!i_rst_n) begin
+      unit_r     <= UNIT_TIME;
+      o_unit_req <= '0;
+    end else if (acc_valid) begin
       unit_r     <= unit_sel;
       o_unit_req <= '{write: acc.write, addr: acc.addr, wdata: acc.wdata};
     end

@@ -166,12 +166,18 @@ module nk_csr_axil
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rsp_valid && busy_write_r) begin
-      o_axil_bresp <= i_rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-    end
-    if (i_rsp_valid && !busy_write_r) begin
-      o_axil_rdata <= i_rsp_err ? 32'd0 : i_rsp_rdata;
-      o_axil_rresp <= i_rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    if (!i_rst_n) begin
+      o_axil_bresp <= AXI_RESP_OKAY;
+      o_axil_rdata <= '0;
+      o_axil_rresp <= AXI_RESP_OKAY;
+    end else begin
+      if (i_rsp_valid && busy_write_r) begin
+        o_axil_bresp <= i_rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end
+      if (i_rsp_valid && !busy_write_r) begin
+        o_axil_rdata <= i_rsp_err ? 32'd0 : i_rsp_rdata;
+        o_axil_rresp <= i_rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end
     end
   end
 

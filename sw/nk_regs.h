@@ -97,7 +97,6 @@
  * Unit register blocks
  * ============================================================================ */
 
-/* The register layouts of these blocks are not part of this header yet */
 #define NK_BLK_TIME               0x000200u
 #define NK_BLK_SYNC               0x000300u
 #define NK_BLK_LOOKUP             0x000400u
