@@ -199,8 +199,9 @@ every access are these:
   holds.
 * AWPROT and ARPROT are ignored.
 * An access to an unmapped address returns SLVERR and has no effect.
-* A write to a read-only register is ignored and answered OKAY. A read of a
-  write-only register returns 0.
+* A write to a read-only register is ignored and answered OKAY. A write to a
+  read-only table (TBL_BE, TBL_POLICE, TBL_VL_STATS) returns SLVERR. A read of
+  a write-only register returns 0.
 * Reserved bits read as zero and ignore writes.
 * One access is served at a time. When a read and a write are both waiting
   they are served in turn, and either may complete first. Software that needs
@@ -281,17 +282,18 @@ CNT_DROP_VL at the ingress port, and logs the fault shown.
 ================================================ ===================
 Check                                            Fault
 ================================================ ===================
-DA[15:12] is zero                                FAULT_VL_DA
 VL below NUM_VLS, entry valid, class not 0 (BE)  FAULT_VL_UNKNOWN
 Ingress port equals the entry's in_port          FAULT_VL_PORT
+DA[15:12] is zero                                FAULT_VL_DA
 ================================================ ===================
 
-A frame that passes has the entry's class (TT, RC or SYNC). Its egress mask
-is the entry's mask with the ingress port removed. An empty mask drops the
-frame, counted CNT_DROP_NO_DEST at the ingress port. A TT frame is then
-checked against its acceptance window (section 4.4), an RC frame is policed
-(section 4.5), and a sync frame is checked against its VL (section 9.2). Each
-fault record carries the ingress port and DA[11:0].
+A frame that passes has the entry's class (TT, RC or SYNC). A TT frame is
+then checked against its acceptance window (section 4.4), an RC frame is
+policed (section 4.5), and a sync frame is checked against its VL (section
+9.2). Its egress mask is the entry's mask with the ingress port removed, and
+a frame that has passed every check but has an empty mask is dropped and
+counted CNT_DROP_NO_DEST at the ingress port. Each fault record carries the
+ingress port and DA[11:0].
 
 4.4 TT acceptance windows
 -------------------------
@@ -351,9 +353,10 @@ dropped and counted CNT_DROP_VLAN at the ingress port. No fault is logged.
 Otherwise the egress mask is found as follows:
 
 * A unicast DA found in the BE table under the frame's VID gives the mask of
-  that entry's port.
+  that entry's port. An entry whose port is above 8 gives an empty mask.
 * An unknown unicast DA, and any group DA (DA[40] set, broadcast included),
-  floods to the members of the VID.
+  floods to the members of the VID. A group DA floods even when the host has
+  written it into the BE table.
 
 The ingress port is then removed from the mask, and an empty mask drops the
 frame (CNT_DROP_NO_DEST at the ingress port). The queue is the ingress port's
@@ -1179,9 +1182,11 @@ An insert writes the key with BE_PORT as a static entry. It overwrites the
 way of a key already present, and otherwise takes the lowest free way. A set
 whose four ways are valid refuses it. A delete removes the key, static or
 dynamic. BE_STATUS[1] is set when an insert is refused or a delete finds no
-key, and is cleared when the next command starts. A write to BE_CMD, or to
-the staging registers, while BE_STATUS.busy is set is held until the command
-has finished. An op of 0 or 3 does nothing.
+key, and is cleared when the next command starts. A write to BE_CMD is
+answered when its command enters the table pipeline, and busy stays set until
+the command has finished. A write to BE_CMD while busy is set is held until
+the previous command has finished. An op of 0 or 3 does nothing. Other
+offsets of BLK_LOOKUP return SLVERR.
 
 11.6 VL table
 -------------
@@ -1229,8 +1234,9 @@ Each VID has one word at TBL_VLAN + vid x 4, with the member ports in bits
 -------------
 
 The BE table is read-only through the window at TBL_BE + (set x 4 + way) x
-16, with the words listed in the table below. Every way is empty after the
-initial sweep.
+16, with the words listed in the table below, and a write returns SLVERR. A
+read passes through the table pipeline and sees every update before it.
+Every way is empty after the initial sweep.
 
 ==== ======== ==============================================
 Word Bits     Content
@@ -1248,22 +1254,24 @@ Word Bits     Content
 11.9 Policing table
 -------------------
 
-Each VL has two words at TBL_POLICE + vl x 8 holding N of section 4.5, in
-ns of the monotonic count. Word 0 is N[31:0] and word 1 is N[63:32]. A write
-of word 0 is staged and a write of word 1 writes both words at once, as in
-the VL table. Every entry is 0 after the initial sweep.
+Each VL has two read-only words at TBL_POLICE + vl x 8 holding N of section
+4.5, in ns of the monotonic count. Word 0 is N[31:0] and word 1 is N[63:32].
+A write returns SLVERR. Every entry is 0 after the initial sweep.
 
 11.10 Per-VL statistics
 -----------------------
 
-Each VL has four words at TBL_VL_STATS + vl x 16, listed in the table below.
-The counters are 32 bits and wrap. A write of words 0 to 2 sets the counter
-to the written value, and every entry is 0 after the initial sweep.
+Each VL has four read-only words at TBL_VL_STATS + vl x 16, listed in the
+table below, and a write returns SLVERR. The counters are 32 bits and wrap.
+They are cleared by the initial sweep after a core reset, and STATS_CLEAR does
+not clear them.
 
 ==== ======================================================================
 Word Content
 ==== ======================================================================
-0    Frames of the VL accepted by the ingress and ended good.
+0    Frames of the VL forwarded by the ingress with a non-empty mask,
+     counted at the verdict. A frame that ends with an error afterwards is
+     still counted.
 1    Frames dropped outside their acceptance window.
 2    Frames dropped by policing.
 3    Reserved, reads 0.
