@@ -18,6 +18,9 @@ rtl/nk_csr_stats.sv
 rtl/nk_csr_fault.sv
 rtl/nk_csr.sv
 rtl/nk_queue.sv
+rtl/nk_egress_select.sv
+rtl/nk_egress_fetch.sv
+rtl/nk_egress.sv
 rtl/nk_be_hash.sv
 rtl/nk_lookup_be.sv
 rtl/nk_lookup.sv

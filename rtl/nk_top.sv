@@ -393,16 +393,43 @@ module nk_top
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     // BEGIN queue-egress block (owned by the queue and egress design)
 
+    logic                    [NUM_REG_QUEUES-1:0] rq_nonempty;
+    logic                    [NUM_REG_QUEUES-1:0] rq_ready;
+    nk_queue_pkg::nk_qhead_t [NUM_REG_QUEUES-1:0] rq_head;
+    logic                                         deq_valid;
+    logic                    [REG_QUEUE_W-1:0]    deq_qid;
+    logic                                         tt_req_valid;
+    nk_queue_pkg::nk_tt_req_t                     tt_req;
+    logic                                         tt_req_ready;
+    logic                                         tt_rsp_valid;
+    nk_queue_pkg::nk_tt_rsp_t                     tt_rsp;
+    logic                                         tt_nonempty;
+    logic                                         refuse_valid;
+    nk_queue_pkg::nk_refuse_t                     refuse;
+
     nk_queue #(
       .PORT_ID  (p),
       .NUM_VLS  (NUM_VLS),
       .NUM_CELLS(NUM_CELLS)
     ) u_queue (
-      .i_clk        (i_core_clk),
-      .i_rst_n      (i_core_rst_n),
-      .i_enq_valid  (enq_valid),
-      .i_enq        (enq),
-      .o_init_done  (queue_init_done[p])
+      .i_clk          (i_core_clk),
+      .i_rst_n        (i_core_rst_n),
+      .i_enq_valid    (enq_valid),
+      .i_enq          (enq),
+      .o_rq_nonempty  (rq_nonempty),
+      .o_rq_ready     (rq_ready),
+      .o_rq_head      (rq_head),
+      .i_deq_valid    (deq_valid),
+      .i_deq_qid      (deq_qid),
+      .i_tt_req_valid (tt_req_valid),
+      .i_tt_req       (tt_req),
+      .o_tt_req_ready (tt_req_ready),
+      .o_tt_rsp_valid (tt_rsp_valid),
+      .o_tt_rsp       (tt_rsp),
+      .o_tt_nonempty  (tt_nonempty),
+      .o_refuse_valid (refuse_valid),
+      .o_refuse       (refuse),
+      .o_init_done    (queue_init_done[p])
     );
 
     nk_egress #(
@@ -416,6 +443,19 @@ module nk_top
       .i_now          (now),
       .i_link_up      (link_up[p]),
       .i_tt_active    (tt_active[p]),
+      .i_rq_nonempty  (rq_nonempty),
+      .i_rq_ready     (rq_ready),
+      .i_rq_head      (rq_head),
+      .o_deq_valid    (deq_valid),
+      .o_deq_qid      (deq_qid),
+      .o_tt_req_valid (tt_req_valid),
+      .o_tt_req       (tt_req),
+      .i_tt_req_ready (tt_req_ready),
+      .i_tt_rsp_valid (tt_rsp_valid),
+      .i_tt_rsp       (tt_rsp),
+      .i_tt_nonempty  (tt_nonempty),
+      .i_refuse_valid (refuse_valid),
+      .i_refuse       (refuse),
       .o_rd_req_valid (rd_req_valid[p]),
       .o_rd_req       (rd_req[p]),
       .i_rd_req_ready (rd_req_ready[p]),

@@ -44,6 +44,34 @@ module tb_nk_queue;
       .o_done(done_host)
   );
 
+  int   pass_egress;
+  int   fail_egress;
+  logic done_egress;
+
+  tb_egress_env #(
+      .PORT_ID(1),
+      .SEED   (7)
+  ) u_egress (
+      .i_clk (clk),
+      .o_pass(pass_egress),
+      .o_fail(fail_egress),
+      .o_done(done_egress)
+  );
+
+  int   pass_egress_host;
+  int   fail_egress_host;
+  logic done_egress_host;
+
+  tb_egress_env #(
+      .PORT_ID(8),
+      .SEED   (9)
+  ) u_egress_host (
+      .i_clk (clk),
+      .o_pass(pass_egress_host),
+      .o_fail(fail_egress_host),
+      .o_done(done_egress_host)
+  );
+
   // ==========================================================================
   // Summary
   // ==========================================================================
@@ -53,9 +81,9 @@ module tb_nk_queue;
     int failed;
 
     #1;
-    wait (done_net && done_host);
-    passed = pass_net + pass_host;
-    failed = fail_net + fail_host;
+    wait (done_net && done_host && done_egress && done_egress_host);
+    passed = pass_net + pass_host + pass_egress + pass_egress_host;
+    failed = fail_net + fail_host + fail_egress + fail_egress_host;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1);

@@ -1,0 +1,241 @@
+// ============================================================================
+// nk_egress_select.sv : sync, RC and BE frame choice
+// ============================================================================
+
+module nk_egress_select
+  import nk_pkg::*;
+  import nk_queue_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                              i_drain,
+    input logic [NUM_CLASS_QUEUES-1:0]       i_be_strict,
+    input logic [NUM_CLASS_QUEUES-1:0][15:0] i_be_quantum,
+
+    input  logic      [NUM_REG_QUEUES-1:0] i_rq_nonempty,
+    input  logic      [NUM_REG_QUEUES-1:0] i_rq_ready,
+    input  nk_qhead_t [NUM_REG_QUEUES-1:0] i_rq_head,
+    output logic                           o_deq_valid,
+    output logic      [   REG_QUEUE_W-1:0] o_deq_qid,
+
+    output logic      o_pick_valid,
+    output nk_qhead_t o_pick,
+    output logic      o_pick_drain,
+    input  logic      i_pick_ready
+);
+
+  localparam int NQ = NUM_CLASS_QUEUES;
+  localparam int DEFICIT_W = 17;
+
+  typedef logic [NQ-1:0] qmask_t;
+  typedef logic [QUEUE_W-1:0] qidx_t;
+
+  // First set bit after position last, wrapping
+  function automatic qidx_t rr_next(qmask_t request, qidx_t last);
+    qidx_t winner;
+    winner = last;
+    for (int step = NQ; step >= 1; step--) begin
+      if (request[(int'(last)+step)%NQ]) begin
+        winner = qidx_t'((int'(last) + step) % NQ);
+      end
+    end
+    return winner;
+  endfunction
+
+  function automatic qidx_t highest(qmask_t request);
+    qidx_t winner;
+    winner = '0;
+    for (int q = 0; q < NQ; q++) begin
+      if (request[q]) begin
+        winner = qidx_t'(q);
+      end
+    end
+    return winner;
+  endfunction
+
+  // ==========================================================================
+  // Queue views
+  // ==========================================================================
+
+  qmask_t rc_nonempty;
+  qmask_t be_nonempty;
+  qmask_t strict_nonempty;
+  qmask_t weighted_nonempty;
+  qmask_t be_ready;
+  logic   sync_nonempty;
+  logic   slot_free;
+
+  assign rc_nonempty       = i_rq_nonempty[QID_RC0+:NQ];
+  assign be_nonempty       = i_rq_nonempty[QID_BE0+:NQ];
+  assign be_ready          = i_rq_ready[QID_BE0+:NQ];
+  assign strict_nonempty   = be_nonempty & i_be_strict;
+  assign weighted_nonempty = be_nonempty & ~i_be_strict;
+  assign sync_nonempty     = i_rq_nonempty[QID_SYNC];
+  assign slot_free         = !o_pick_valid;
+
+  // ==========================================================================
+  // Deficit round robin
+  // ==========================================================================
+
+  qidx_t                         dwrr_ptr_r;
+  logic  [NQ-1:0][DEFICIT_W-1:0] deficit_r;
+  logic  [NQ-1:0]                enough;
+  logic                          dwrr_hold;
+  logic                          dwrr_ok;
+  logic                          dwrr_advance;
+  qidx_t                         dwrr_next;
+  logic                          take_dwrr;
+  logic                          dwrr_stale_r;
+
+  for (genvar q = 0; q < NQ; q++) begin : g_enough
+    assign enough[q] = (deficit_r[q] >= DEFICIT_W'(i_rq_head[QID_BE0+q].len));
+  end
+
+  // A head that is waiting for its link is neither served nor skipped
+  assign dwrr_hold = weighted_nonempty[dwrr_ptr_r] && !be_ready[dwrr_ptr_r];
+  assign dwrr_ok = weighted_nonempty[dwrr_ptr_r] && be_ready[dwrr_ptr_r] && enough[dwrr_ptr_r];
+  assign dwrr_advance = !i_drain && !dwrr_ok && !dwrr_hold && !dwrr_stale_r
+                      && (weighted_nonempty != '0);
+  assign dwrr_next = rr_next(weighted_nonempty, dwrr_ptr_r);
+
+  // The queue shows the served head for one more cycle, so the pointer
+  // waits a cycle after a take to avoid skipping on a stale length
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dwrr_stale_r <= 1'b0;
+    end else begin
+      dwrr_stale_r <= take_dwrr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dwrr_ptr_r <= qidx_t'(NQ - 1);
+      deficit_r  <= '0;
+    end else if (i_drain) begin
+      deficit_r <= '0;
+    end else if (take_dwrr) begin
+      deficit_r[dwrr_ptr_r] <= deficit_r[dwrr_ptr_r]
+                             - DEFICIT_W'(i_rq_head[int'(QID_BE0)+int'(dwrr_ptr_r)].len);
+    end else if (dwrr_advance) begin
+      dwrr_ptr_r <= dwrr_next;
+      if (!weighted_nonempty[dwrr_ptr_r]) begin
+        deficit_r[dwrr_ptr_r] <= '0;
+      end
+      deficit_r[dwrr_next] <= deficit_r[dwrr_next] + DEFICIT_W'(i_be_quantum[dwrr_next]);
+    end
+  end
+
+  // ==========================================================================
+  // Class order
+  // ==========================================================================
+
+  qidx_t                   rc_last_r;
+  qidx_t                   rc_winner;
+  qidx_t                   strict_winner;
+  logic                    pick;
+  logic  [REG_QUEUE_W-1:0] pick_qid;
+  logic  [REG_QUEUE_W-1:0] drain_qid;
+
+  assign rc_winner     = rr_next(rc_nonempty, rc_last_r);
+  assign strict_winner = highest(strict_nonempty);
+
+  // The class is chosen on occupancy and waits a cycle for a pending head
+  always_comb begin
+    pick      = 1'b0;
+    pick_qid  = QID_SYNC;
+    take_dwrr = 1'b0;
+    if (sync_nonempty) begin
+      pick_qid = QID_SYNC;
+      pick     = i_rq_ready[QID_SYNC];
+    end else if (rc_nonempty != '0) begin
+      pick_qid = QID_RC0 + REG_QUEUE_W'(rc_winner);
+      pick     = i_rq_ready[pick_qid];
+    end else if (strict_nonempty != '0) begin
+      pick_qid = QID_BE0 + REG_QUEUE_W'(strict_winner);
+      pick     = i_rq_ready[pick_qid];
+    end else if (dwrr_ok) begin
+      pick_qid  = QID_BE0 + REG_QUEUE_W'(dwrr_ptr_r);
+      pick      = 1'b1;
+      take_dwrr = slot_free && !i_drain;
+    end
+  end
+
+  // Draining takes any ready queue
+  always_comb begin
+    drain_qid = '0;
+    for (int q = NUM_REG_QUEUES - 1; q >= 0; q--) begin
+      if (i_rq_ready[q]) begin
+        drain_qid = REG_QUEUE_W'(q);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rc_last_r <= qidx_t'(NQ - 1);
+    end else if (slot_free && !i_drain && pick && (pick_qid < QID_BE0)) begin
+      rc_last_r <= rc_winner;
+    end
+  end
+
+  // ==========================================================================
+  // Pick register
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pick_valid <= 1'b0;
+      o_deq_valid  <= 1'b0;
+    end else begin
+      o_deq_valid <= 1'b0;
+      if (o_pick_valid && i_pick_ready) begin
+        o_pick_valid <= 1'b0;
+      end else if (slot_free) begin
+        if (i_drain) begin
+          o_pick_valid <= (i_rq_ready != '0);
+          o_deq_valid  <= (i_rq_ready != '0);
+        end else begin
+          o_pick_valid <= pick;
+          o_deq_valid  <= pick;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (slot_free) begin
+      o_deq_qid    <= i_drain ? drain_qid : pick_qid;
+      o_pick       <= i_rq_head[i_drain?drain_qid : pick_qid];
+      o_pick_drain <= i_drain;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_pick_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_pick_valid && !i_pick_ready |=> o_pick_valid && $stable(
+      o_pick
+  ))
+  else $error("nk_egress_select: pick changed while waiting");
+
+  a_deq_with_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_deq_valid || o_pick_valid)
+  else $error("nk_egress_select: dequeue without a pick");
+
+  a_deficit_covers_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !take_dwrr || enough[dwrr_ptr_r])
+  else $error("nk_egress_select: weighted frame served beyond its deficit");
+
+  a_deficit_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !dwrr_advance || (deficit_r[dwrr_next] < DEFICIT_W'(MAX_STORED_BYTES)))
+  else $error("nk_egress_select: deficit grows past one frame");
+`endif
+
+endmodule
