@@ -19,94 +19,94 @@ that covers it. A test marked planned does not exist yet.
 ==== ============================================== ====== ======================================== ==============================
 ID   Failing case                                   Sev.   Fix                                      Covered by
 ==== ============================================== ====== ======================================== ==============================
-R1   With one transmit FIFO per port, a TT frame    high   Each port has an untimed and a timed     planned: top-level test
+R1   With one transmit FIFO per port, a TT frame    high   Each port has an untimed and a timed     planned: make test-top-
      staged for launch blocks every frame behind it        transmit FIFO. A staged timed frame is   tt_sync_loss
      when synchronization is lost and the launch           always launched, clock steps wait until
      never comes. Sync frames stall too, and a             no timed frame is staged, and link down
      short BE frame that would end before the              flushes both FIFOs.
      window cannot pass the staged frame.
-R2   A 9,216-byte BE frame admitted late in a cycle high   A swap takes effect only at a cycle      planned: top-level test
+R2   A 9,216-byte BE frame admitted late in a cycle high   A swap takes effect only at a cycle      planned: make test-top-
      against bank A is still on the wire when a            boundary at least the look-ahead plus    sched_swap_long_frame
      swap makes bank B live with a window at offset        the port's longest frame wire time after
      0.                                                    the request.
-R3   On a GMII port with sync windows every 20 us,  high   A head that can never fit the schedule   planned: top-level test
+R3   On a GMII port with sync windows every 20 us,  high   A head that can never fit the schedule   planned: make test-top-
      a 9,216-byte BE frame (73.9 us) never passes          is dropped and counted CNT_DROP_GUARD    guard_never_fits
      the guard band and blocks its queue for good.         (rule refined by S1).
      The backlog limit then drops traffic that is
      not oversubscribed.
-R4   A TT frame queued when dispatch stops is sent  high   Per-VL TT queue limit at commit, a head  planned: top-level tests
-     after resynchronization, and from then on             older than one cycle at its window is    tt_stale and tt_limit
+R4   A TT frame queued when dispatch stops is sent  high   Per-VL TT queue limit at commit, a head  planned: make test-top-
+     after resynchronization, and from then on             older than one cycle at its window is    tt_stale and test-top-tt_limit
      every window sends the previous cycle's frame.        dropped and logged, and TT queues are
      A host posting two TT frames per cycle fills          drained when dispatch stops.
      the TT quota.
-R5   A host RX ring stopped by an AXI error keeps   high   Port 8 releases a class's frames while   planned: top-level test
+R5   A host RX ring stopped by an AXI error keeps   high   Port 8 releases a class's frames while   planned: make test-top-
      receiving RC copies until the RC quota is             that ring is stopped or out of           host_ring_stop
      full, and RC frames are then refused on every         descriptors. Every port has a backlog
      port.                                                 limit per class.
 R6   A faulty master sends CS frames under two      high   One VL per master and one for the CP.    make model (nk_sync_startup,
      master indexes, or a CP with membership 0xFF,         The master index and allowed types come  faulty master on its own VL);
-     and a cluster starts or reintegrates on that          from the VL, and a disagreeing payload   planned: top-level test
+     and a cluster starts or reintegrates on that          from the VL, and a disagreeing payload   planned: make test-top-
      one node.                                             is dropped.                              sync_payload
-R7   With a single sync VL, a relay switch receives high   Separate VLs per master and for the CP,  planned: top-level test
+R7   With a single sync VL, a relay switch receives high   Separate VLs per master and for the CP,  planned: make test-top-
      IN frames on two ports and the CP on a third,         each with its own expected ingress port  sync_network (three switches)
      so the expected-ingress check fails, or when          and mask in every switch. The ingress
      exempted the CP loops back to the CM.                 port is always removed from the mask.
-R8   The permanence point omits the last hop's      high   Each node adds its ingress cable delay   planned: top-level test
+R8   The permanence point omits the last hop's      high   Each node adds its ingress cable delay   planned: make test-top-
      cable, so clients on 5 ns and 500 ns links            to the transparent clock on reception.   sync_precision
      settle 495 ns apart. Residence measured from          Every timestamp refers to the SFD, and
      first word out to SFD in leaves 7 byte times          the SFD out is the launch plus the fixed
      per hop (56 ns on GMII).                              latency plus the preamble.
-R9   A BE frame whose only destination is over its  high   A frame that no port takes is freed at   planned: buffer unit test
-     backlog limit or down is committed with a             commit, and an assertion forbids a       commit_no_dest
+R9   A BE frame whose only destination is over its  high   A frame that no port takes is freed at   planned: buffer unit test of a
+     backlog limit or down is committed with a             commit, and an assertion forbids a       commit with no taker
      reference count of zero, is never freed, and          commit with a count of zero.
      the leak stops BE traffic.
-R10  Seven ports release a flooded frame two cycles high   Every read-modify-write table is one     planned: buffer unit test
-     apart, each reads the stale count 7, and the          serialized pipeline that forwards        release_adjacent, lookup unit
-     frame leaks. Two new stations in one BE set           pending writes, and host commands and    test learn_same_set, formal
-     take the same way, or a learn overwrites a            aging use the same pipeline.             proof of the reference count
-     static entry written between its read and
+R10  Seven ports release a flooded frame two cycles high   Every read-modify-write table is one     make test-nk_lookup
+     apart, each reads the stale count 7, and the          serialized pipeline that forwards        (test_learning, test_random);
+     frame leaks. Two new stations in one BE set           pending writes, and host commands and    planned: buffer unit test of
+     take the same way, or a learn overwrites a            aging use the same pipeline.             adjacent releases, formal
+     static entry written between its read and                                                      proof of the reference count
      write.
-R11  With an idle wire and 200 ns to a TT window, a high   An untimed frame is taken to start at    planned: top-level test
+R11  With an idle wire and 200 ns to a TT window, a high   An untimed frame is taken to start at    planned: make test-top-
      220-byte BE frame is admitted from now, starts        the later of the wire-free instant and   guard_start_delay
      about 80 ns later after fetch and crossing,           now plus the specified worst delay from
      and runs 61 ns into the window.                       choice to first word.
 R12  A 9,216-byte BE frame on GMII admitted with no medium The guard band adds a margin of W >> 10  planned: make test-dispatch
-     slack runs 7 to 37 ns long in synchronized            (refined by S4).                         under full BE load
+     slack runs 7 to 37 ns long in synchronized            (refined by S4).                         (full BE load)
      time because of the port oscillator, and
      pushes the TT launch past its 8 ns target.
-R13  An SFD timestamp error of up to one core cycle low    The compensation is centred, so the      planned: top-level test
+R13  An SFD timestamp error of up to one core cycle low    The compensation is centred, so the      planned: make test-top-
      on one side lets a TT frame 1 ns after its            error is within +/-0.84 ns.              window_edge
      window be stamped inside it.
-R14  A BE request reads the 1R1W BE table twice, so low    One request every two cycles, against a  planned: lookup unit test
-     the lookup cannot take a request every cycle.         worst sustained demand of 0.23 per       back_to_back_requests
-                                                           cycle.
-S1   A long RC frame on a port whose schedule has   high   An untimed head is dropped only when its planned: top-level test
+R14  A BE request reads the 1R1W BE table twice, so low    One request every two cycles, against a  make test-nk_lookup
+     the lookup cannot take a request every cycle.         worst sustained demand of 0.23 per       (test_random at full request
+                                                           cycle.                                   rate)
+S1   A long RC frame on a port whose schedule has   high   An untimed head is dropped only when its planned: make test-top-
      one long gap is skipped through a whole cycle         wire time plus margin exceeds the        rc_long_gap
      and dropped, although it fits that gap. Under         longest gap of the active bank. An RC
      load, shorter heads can also take the gap from        head skipped through a whole cycle goes
      it every cycle.                                       first in the next gap that fits it.
-S2   A switch steps its clock while a sync frame is high   Sync frames are also stamped with the    planned: top-level test
+S2   A switch steps its clock while a sync frame is high   Sync frames are also stamped with the    planned: make test-top-
      inside it. Residence time taken from local            monotonic count, and residence time is   residence_step
      time is off by the step, and every node               computed from it.
      downstream applies a wrong correction.
-S3   A clock step of minus 5 us moves the next RC   high   RC policing uses the monotonic count,    planned: top-level tests
-     frame's local timestamp before its policing           and every step is added to the egress's  police_step and guard_step
-     instant, so a conforming frame is dropped. The        wire-free instant.
+S3   A clock step of minus 5 us moves the next RC   high   RC policing uses the monotonic count,    planned: make test-top-
+     frame's local timestamp before its policing           and every step is added to the egress's  police_step and test-top-
+     instant, so a conforming frame is dropped. The        wire-free instant.                       guard_step
      egress's wire-free instant, kept in local
      time, is also off by the step and an untimed
      frame enters a window.
-S4   The W >> 10 margin was sized for the 500 ppm   high   The margin covers the rate correction,   planned: top-level test
+S4   The W >> 10 margin was sized for the 500 ppm   high   The margin covers the rate correction,   planned: make test-top-
      rate correction alone. With the port                  the largest slew and the port clock      guard_margin, register test of
-     oscillator 100 ppm off and an unbounded slew,         tolerance (844 ppm in 977 ppm).          SLEW_LIMIT saturation
-     a maximum-length GMII frame runs into the next        SLEW_LIMIT saturates at the value used
+     oscillator 100 ppm off and an unbounded slew,         tolerance (844 ppm in 977 ppm).          SLEW_LIMIT saturation (test-
+     a maximum-length GMII frame runs into the next        SLEW_LIMIT saturates at the value used   top-regmap)
      TT window.                                            (244 ppm).
-S5   A swap moves a VL's window. With one window    high   Each VL holds one window per bank        planned: top-level test
+S5   A swap moves a VL's window. With one window    high   Each VL holds one window per bank        planned: make test-top-
      per VL, frames sent for the new bank are              (win_offset0/1, win_width0/1), chosen by window_swap
      checked against the old window and dropped,           the bank active in the ingress port's
      because the VL table cannot change at the swap        cycle that contains the SFD timestamp.
      instant.
-S6   An RC frame that ends with an FCS error has    medium Policing and learning updates wait for   planned: top-level tests
-     already advanced its policing instant, so the         the frame's good end status, are applied police_bad_frame and
+S6   An RC frame that ends with an FCS error has    medium Policing and learning updates wait for   planned: make test-top-
+     already advanced its policing instant, so the         the frame's good end status, are applied police_bad_frame and test-top-
      next conforming frame is dropped. A frame with        before that port's next classification   learn_bad_frame
      a corrupt SA is learned before its bad end is         request, and are discarded for a bad
      known.                                                frame.
