@@ -172,6 +172,9 @@ package nk_model_pkg;
     longint unsigned      group_max[NUM_PORTS][2];
     nk_fault_t            faults[$];
     int                   faults_may;
+    int unsigned          vl_accepted[int];
+    int unsigned          vl_window_drops[int];
+    int unsigned          vl_police_drops[int];
 
     // Margins for outcomes that depend on timing
     real                  link_settle_ns = 3000.0;
@@ -227,6 +230,9 @@ package nk_model_pkg;
         for (int c = 0; c < NUM_CNT; c++) cnt[p][c] = 0;
         rx_bytes[p]        = 0;
         tx_bytes[p]        = 0;
+        vl_accepted.delete();
+        vl_window_drops.delete();
+        vl_police_drops.delete();
         for (int g = 0; g < 2; g++) begin
           group_cnt[p][g] = '0;
           group_min[p][g] = 0;
@@ -458,6 +464,7 @@ package nk_model_pkg;
                    real'(entry.rc_jitter);
         if (arrival < earliest - police_margin_ns) begin
           drop(frame, frame.in_port, CNT_DROP_POLICE);
+          vl_police_drops[int'(vl)]++;
           return;
         end
         if (arrival < earliest + police_margin_ns) frame.may_drop = 1;
@@ -466,6 +473,7 @@ package nk_model_pkg;
         end
         police_next[int'(vl)] += real'(entry.rc_gap);
       end
+      vl_accepted[int'(vl)]++;
     endfunction
 
     function void predict_be(nk_frame frame, logic [47:0] da);

@@ -43,9 +43,10 @@ module nk_tb_gmii_phy
         continue;
       end
       void'(send_mbx[PORT].try_get(frame));
+      repeat (frame.idle_before) @(negedge i_rx_clk);
       frame.seq      = next_seq++;
       frame.t_start  = $realtime;
-      frame.ts_local = ($realtime - time_origin) / 1ns + 8.0 * 8.0;
+      frame.ts_local = ($realtime - time_origin) / 1ns + 4.0 + 8.0 * 7.0;
       bytes          = frame.wire_bytes();
 
       // Preamble and SFD
@@ -66,7 +67,7 @@ module nk_tb_gmii_phy
       frame_sent(frame);
 
       // Gap of 12 byte times
-      for (int i = 0; i < MIN_IPG + frame.idle_before; i++) begin
+      for (int i = 0; i < MIN_IPG; i++) begin
         @(negedge i_rx_clk);
         o_rxd   = '0;
         o_rx_dv = 1'b0;

@@ -33,12 +33,16 @@ module nk_tb_xgmii_phy
   byte unsigned lane_data[$];
   bit           lane_ctrl[$];
   nk_frame      lane_frame[$];
+  bit           lane_start[$];
   int           deficit;
 
-  function automatic void push(byte unsigned value, bit ctrl, nk_frame frame = null);
+  // A frame handle on a lane marks its start (/S/) or its end (/T/)
+  function automatic void push(byte unsigned value, bit ctrl, nk_frame frame = null,
+                               bit start = 1'b0);
     lane_data.push_back(value);
     lane_ctrl.push_back(ctrl);
     lane_frame.push_back(frame);
+    lane_start.push_back(start);
   endfunction
 
   function automatic void push_frame(nk_frame frame);
@@ -46,7 +50,8 @@ module nk_tb_xgmii_phy
     int        idles;
     int        over;
 
-    push(XG_START, 1'b1);
+    repeat ((frame.idle_before + 3) / 4 * 4) push(XG_IDLE, 1'b1);
+    push(XG_START, 1'b1, frame, 1'b1);
     repeat (6) push(PREAMBLE, 1'b0);
     push(SFD, 1'b0);
     foreach (bytes[i]) begin
@@ -56,7 +61,7 @@ module nk_tb_xgmii_phy
     push(XG_TERM, 1'b1, frame);
 
     // Deficit idle count keeps the average gap at 12 bytes with lane 0/4 starts
-    idles = MIN_IPG - 1 + frame.idle_before;
+    idles = MIN_IPG - 1;
     over  = (lane_data.size() + idles) % 4;
     if (over != 0) begin
       if (deficit + over <= 3) begin
@@ -83,9 +88,7 @@ module nk_tb_xgmii_phy
         if (send_mbx[PORT] != null && link_cmd[PORT] && send_mbx[PORT].try_peek(frame) != 0 &&
             $realtime >= frame.t_start + cable_delay_ns[PORT] * 1ns) begin
           void'(send_mbx[PORT].try_get(frame));
-          frame.seq      = next_seq++;
-          frame.t_start  = $realtime;
-          frame.ts_local = ($realtime - time_origin) / 1ns + 8.0 * 0.8;
+          frame.seq = next_seq++;
           push_frame(frame);
         end else begin
           repeat (4) push(XG_IDLE, 1'b1);
@@ -93,11 +96,16 @@ module nk_tb_xgmii_phy
         end
       end
 
+      // The SFD timestamp counts from the sampling edge of the /S/ word
       for (int lane = 0; lane < 8; lane++) begin
         automatic nk_frame frame = lane_frame.pop_front();
+        automatic bit      start = lane_start.pop_front();
         o_rxd[8*lane+:8] = lane_data.pop_front();
         o_rxc[lane]      = lane_ctrl.pop_front();
-        if (frame != null) begin
+        if (frame != null && start) begin
+          frame.t_start  = $realtime;
+          frame.ts_local = ($realtime - time_origin) / 1ns + 3.2 + 0.8 * (lane + 7);
+        end else if (frame != null) begin
           frame.t_end = $realtime;
           frame_sent(frame);
         end

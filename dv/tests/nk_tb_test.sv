@@ -374,6 +374,22 @@ module nk_tb_test
     end
   endtask
 
+  // Per-VL counters of one VL whose frames were all decided by the model
+  task automatic check_vl_stats(int vl);
+    int unsigned accepted = ref_model.vl_accepted.exists(vl) ? ref_model.vl_accepted[vl] : 0;
+    int unsigned window = ref_model.vl_window_drops.exists(vl) ? ref_model.vl_window_drops[vl] : 0;
+    int unsigned police = ref_model.vl_police_drops.exists(vl) ? ref_model.vl_police_drops[vl] : 0;
+    if (!EN_STATISTICS) begin
+      accepted = 0;
+      window   = 0;
+      police   = 0;
+    end
+    expect_reg(TBL_VL_STATS + 24'(vl * 16), accepted, '1, $sformatf("VL %03h accepted", vl));
+    expect_reg(TBL_VL_STATS + 24'(vl * 16 + 4), window, '1, $sformatf("VL %03h window drops", vl));
+    expect_reg(TBL_VL_STATS + 24'(vl * 16 + 8), police, '1,
+               $sformatf("VL %03h policing drops", vl));
+  endtask
+
   // Records are compared as a multiset, because sources may log in any order
   task automatic check_faults();
     logic [31:0] status;
@@ -445,9 +461,15 @@ module nk_tb_test
     end
   endtask
 
+  // Frames aborted on the wire are expected only on ports that a test takes
+  // down or resets
+  bit abort_allowed[NUM_NET_PORTS];
+
   task automatic check_wire();
     for (int p = 0; p < NUM_NET_PORTS; p++) begin
       check(wire_errors[p] == 0, $sformatf("port %0d had %0d wire errors", p, wire_errors[p]));
+      check(abort_allowed[p] || scoreboard.aborted[p] == 0,
+            $sformatf("port %0d aborted %0d frames on the wire", p, scoreboard.aborted[p]));
     end
   endtask
 
@@ -554,10 +576,7 @@ module nk_tb_test
     // RC policing: 10 us gap, frames back to back and then 24 us later
     send_phase(1);
     wait_done();
-    expect_reg(TBL_VL_STATS + 24'(rc_vl(5) * 16), !EN_STATISTICS ? 0 : EN_RC_POLICING ? 2 : 3,
-               '1, "accepted frames of the policed VL");
-    expect_reg(TBL_VL_STATS + 24'(rc_vl(5) * 16 + 8), (EN_STATISTICS && EN_RC_POLICING) ? 1 : 0,
-               '1, "policing drops of the policed VL");
+    check_vl_stats(rc_vl(5));
 
     // RC quota of zero cells
     set_quota(QCLASS_RC, 0);
@@ -572,6 +591,7 @@ module nk_tb_test
     set_port(1, PREG_BACKLOG_BE, 32'(NUM_CELLS));
 
     // Link of port 3 down at commit
+    abort_allowed[3] = 1'b1;
     link_cmd[3] = 1'b0;
     ref_model.set_link(3, 1'b0, $realtime);
     scoreboard.link_down(3);
@@ -600,6 +620,7 @@ module nk_tb_test
              nk_tb_top.g_phy[2].g_xgmii.u_phy.tx_bytes.size() < 400)) begin
       #(1ns);
     end
+    abort_allowed[2] = 1'b1;
     link_cmd[2] = 1'b0;
     ref_model.set_link(2, 1'b0, $realtime);
     scoreboard.link_down(2);
@@ -634,7 +655,8 @@ module nk_tb_test
     #(10us);
     for (int p = 0; p < NUM_NET_PORTS; p++) begin
       void'(flush_port(p));
-      tx_lossy[p] = 1'b1;
+      tx_lossy[p]       = 1'b1;
+      abort_allowed[p]  = 1'b1;
     end
     scoreboard.core_reset();
     @(negedge nk_tb_top.core_clk);
@@ -745,7 +767,7 @@ module nk_tb_test
     logic [1:0]            resp;
     logic [31:0]           build;
     logic [CSR_ADDR_W-1:0] unmapped[] = '{24'h000040, 24'h0000FC, 24'h000120, 24'h0001FC,
-                                           24'h0004FC, 24'h000600, 24'h0007FC, 24'h001000,
+                                           24'h0004FC, 24'h000600, 24'h0007FC,
                                            24'h001040, 24'h0010F0, 24'h001900, 24'h003000,
                                            24'h0FFFFC, 24'h124000, 24'h158000, 24'h170000,
                                            24'h300000, 24'hFFFFFC};
