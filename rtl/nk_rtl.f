@@ -12,6 +12,7 @@ rtl/nk_pkg.sv
 rtl/nk_classify_pkg.sv
 rtl/nk_queue_pkg.sv
 rtl/nk_csr_pkg.sv
+rtl/nk_buffer_pkg.sv
 rtl/nk_csr_axil.sv
 rtl/nk_csr_regs.sv
 rtl/nk_csr_stats.sv
@@ -24,4 +25,12 @@ rtl/nk_egress.sv
 rtl/nk_be_hash.sv
 rtl/nk_lookup_be.sv
 rtl/nk_lookup.sv
+rtl/nk_secded_enc.sv
+rtl/nk_secded_dec.sv
+rtl/nk_buf_free.sv
+rtl/nk_buf_write.sv
+rtl/nk_buf_commit.sv
+rtl/nk_buf_refcnt.sv
+rtl/nk_buf_read.sv
+rtl/nk_buffer.sv
 rtl/nk_top.sv

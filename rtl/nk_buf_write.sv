@@ -1,0 +1,305 @@
+// ============================================================================
+// nk_buf_write.sv : cell write arbiter and cell writer
+// ============================================================================
+
+module nk_buf_write
+  import nk_pkg::*;
+  import nk_buffer_pkg::*;
+#(
+    parameter  int NUM_CELLS = DEFAULT_NUM_CELLS,
+    localparam int CELL_W    = $clog2(NUM_CELLS),
+    localparam int PF_CNT_W  = $clog2(PREFETCH_DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_phase,
+    input logic i_init_done,
+
+    // Ingress cells
+    input  logic           [NUM_PORTS-1:0] i_cell_valid,
+    input  nk_cell_t       [NUM_PORTS-1:0] i_cell,
+    input  nk_frame_info_t [NUM_PORTS-1:0] i_cell_info,
+    output logic           [NUM_PORTS-1:0] o_cell_ready,
+
+    // Allocation
+    input  logic       [      CELL_W-1:0] i_alloc_cell,
+    input  logic       [    PF_CNT_W-1:0] i_alloc_count,
+    output logic                          o_alloc,
+    output nk_qclass_e                    o_alloc_qclass,
+    input  logic       [NUM_QCLASSES-1:0] i_under_quota,
+    input  logic                          i_end_room,
+
+    // Cell data, word 0 in even cycles and word 1 in odd cycles
+    output logic              o_bank_we,
+    output logic [CELL_W-1:0] o_bank_addr,
+    output logic [ ROW_W-1:0] o_bank_wdata,
+
+    // Frame links
+    output logic              o_link_we,
+    output logic [CELL_W-1:0] o_link_addr,
+    output logic [CELL_W-1:0] o_link_next,
+
+    // Frame ends
+    output logic        o_end_valid,
+    output nk_buf_end_t o_end,
+    output logic        o_eof_hint,
+
+    // Quota drops
+    output nk_cnt_ev_t [NUM_PORTS-1:0] o_cnt_ev,
+    output logic                       o_fault_valid,
+    output nk_fault_t                  o_fault
+);
+
+  // ==========================================================================
+  // Arbitration, odd cycles
+  // ==========================================================================
+
+  logic [NUM_PORTS-1:0] grant_r;
+  logic [   PORT_W-1:0] grant_port_r;
+  logic [   PORT_W-1:0] last_port_r;
+  logic [   PORT_W-1:0] pick;
+  logic                 alloc_room;
+  logic                 arbitrate;
+  logic                 w1_valid_r;
+
+  assign alloc_room = (i_alloc_count >= PF_CNT_W'(2))
+                    || ((i_alloc_count == PF_CNT_W'(1)) && !w1_valid_r);
+  assign arbitrate = i_phase && i_init_done && alloc_room && i_end_room && (i_cell_valid != '0);
+  assign pick = rr_pick(i_cell_valid, last_port_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_r      <= '0;
+      grant_port_r <= '0;
+      last_port_r  <= PORT_W'(NUM_PORTS - 1);
+    end else begin
+      grant_r <= '0;
+      if (arbitrate) begin
+        grant_r[pick] <= 1'b1;
+        grant_port_r  <= pick;
+        last_port_r   <= pick;
+      end
+    end
+  end
+
+  assign o_cell_ready = grant_r;
+
+  // ==========================================================================
+  // Cell capture, even cycles
+  // ==========================================================================
+
+  logic           [        PORT_W-1:0]             w1_port_r;
+  logic           [WORDS_PER_CELL-1:0][WORD_W-1:0] w1_data_r;
+  logic                                            w1_sof_r;
+  logic                                            w1_eof_r;
+  logic                                            w1_err_r;
+  nk_frame_info_t                                  w1_info_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w1_valid_r <= 1'b0;
+    end else begin
+      w1_valid_r <= (grant_r != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant_r != '0) begin
+      w1_port_r <= grant_port_r;
+      w1_data_r <= i_cell[grant_port_r].data;
+      w1_sof_r  <= i_cell[grant_port_r].sof;
+      w1_eof_r  <= i_cell[grant_port_r].eof;
+      w1_err_r  <= i_cell[grant_port_r].err;
+      w1_info_r <= i_cell_info[grant_port_r];
+    end
+  end
+
+  assign o_eof_hint = w1_valid_r && w1_eof_r;
+
+  // ==========================================================================
+  // Allocation and frame state, odd cycles
+  // ==========================================================================
+
+  logic       [NUM_PORTS-1:0]              open_r;
+  logic       [NUM_PORTS-1:0]              alive_r;
+  logic       [NUM_PORTS-1:0][ CELL_W-1:0] head_r;
+  logic       [NUM_PORTS-1:0][ CELL_W-1:0] prev_r;
+  logic       [NUM_PORTS-1:0][CELLS_W-1:0] cells_r;
+
+  nk_qclass_e                              qclass;
+  logic                                    first;
+  logic                                    alive;
+  logic                                    err_end;
+  logic                                    need_alloc;
+  logic                                    alloc;
+  logic                                    quota_fail;
+  logic       [  CELLS_W-1:0]              written;
+  logic       [   CELL_W-1:0]              frame_head;
+  logic                                    commit;
+  logic                                    free_partial;
+
+  assign qclass         = qclass_of(w1_info_r.cls);
+  assign first          = w1_sof_r;
+  assign alive          = first || alive_r[w1_port_r];
+  assign err_end        = w1_eof_r && w1_err_r;
+  assign need_alloc     = w1_valid_r && alive && !err_end;
+  assign alloc          = need_alloc && i_under_quota[qclass];
+  assign quota_fail     = need_alloc && !i_under_quota[qclass];
+  assign written        = first ? '0 : cells_r[w1_port_r];
+  assign frame_head     = first ? i_alloc_cell : head_r[w1_port_r];
+  assign commit         = alloc && w1_eof_r;
+  assign free_partial   = w1_valid_r && alive && (quota_fail || err_end) && (written != '0);
+
+  assign o_alloc        = alloc;
+  assign o_alloc_qclass = qclass;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r  <= '0;
+      alive_r <= '0;
+    end else if (w1_valid_r) begin
+      open_r[w1_port_r] <= !w1_eof_r;
+      if (alloc) begin
+        alive_r[w1_port_r] <= !w1_eof_r;
+      end else if (first || quota_fail || w1_eof_r) begin
+        alive_r[w1_port_r] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) begin
+      head_r[w1_port_r]  <= frame_head;
+      prev_r[w1_port_r]  <= i_alloc_cell;
+      cells_r[w1_port_r] <= written + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Encode and write, held for the two-cycle slot
+  // ==========================================================================
+
+  logic [WORDS_PER_CELL-1:0][ROW_W-1:0] row;
+  logic [WORDS_PER_CELL-1:0][ROW_W-1:0] row_r;
+  logic                                 write_r;
+  logic                                 link_r;
+  logic [        CELL_W-1:0]            addr_r;
+  logic [        CELL_W-1:0]            link_addr_r;
+
+  for (genvar w = 0; w < WORDS_PER_CELL; w++) begin : g_word
+    for (genvar lane = 0; lane < ECC_LANES; lane++) begin : g_lane
+      nk_secded_enc u_enc (
+          .i_data(w1_data_r[w][lane*ECC_DATA_W+:ECC_DATA_W]),
+          .o_code(row[w][lane*ECC_CODE_W+:ECC_CODE_W])
+      );
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= 1'b0;
+      link_r  <= 1'b0;
+    end else if (i_phase) begin
+      write_r <= alloc;
+      link_r  <= alloc && !first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) begin
+      row_r       <= row;
+      addr_r      <= i_alloc_cell;
+      link_addr_r <= prev_r[w1_port_r];
+    end
+  end
+
+  assign o_bank_we    = write_r;
+  assign o_bank_addr  = addr_r;
+  assign o_bank_wdata = i_phase ? row_r[1] : row_r[0];
+  assign o_link_we    = link_r && !i_phase;
+  assign o_link_addr  = link_addr_r;
+  assign o_link_next  = addr_r;
+
+  // ==========================================================================
+  // Frame end record and drop events
+  // ==========================================================================
+
+  logic                        end_valid_r;
+  nk_buf_end_t                 end_r;
+  nk_cnt_ev_t  [NUM_PORTS-1:0] cnt_ev_r;
+  logic                        fault_valid_r;
+  nk_fault_t                   fault_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_valid_r   <= 1'b0;
+      cnt_ev_r      <= '0;
+      fault_valid_r <= 1'b0;
+    end else begin
+      end_valid_r   <= commit || free_partial;
+      cnt_ev_r      <= '0;
+      fault_valid_r <= 1'b0;
+      if (quota_fail) begin
+        cnt_ev_r[w1_port_r][CNT_DROP_QUOTA] <= 1'b1;
+        fault_valid_r <= (qclass != QCLASS_BE);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit || free_partial) begin
+      end_r.commit       <= commit;
+      end_r.chain.head   <= CELL_IDX_W'(frame_head);
+      end_r.chain.tail   <= CELL_IDX_W'(commit ? i_alloc_cell : prev_r[w1_port_r]);
+      end_r.chain.cells  <= commit ? written + 1'b1 : written;
+      end_r.chain.qclass <= qclass;
+      end_r.info         <= w1_info_r;
+    end
+    if (quota_fail) begin
+      fault_r.code <= (qclass == QCLASS_RC) ? FAULT_QUOTA_RC : FAULT_QUOTA_TT;
+      fault_r.port <= w1_port_r;
+      fault_r.vl   <= w1_info_r.vl;
+    end
+  end
+
+  assign o_end_valid   = end_valid_r;
+  assign o_end         = end_r;
+  assign o_cnt_ev      = cnt_ev_r;
+  assign o_fault_valid = fault_valid_r;
+  assign o_fault       = fault_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
+    a_valid_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r[p] |-> i_cell_valid[p])
+    else $error("nk_buf_write: port %0d dropped valid while granted", p);
+
+    a_cell_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_cell_valid[p] && !o_cell_ready[p] |=> i_cell_valid[p] && $stable(
+        i_cell[p]
+    ))
+    else $error("nk_buf_write: port %0d changed its cell before it was taken", p);
+  end
+
+  a_frame_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   w1_valid_r |-> (w1_sof_r == !open_r[w1_port_r]))
+  else $error("nk_buf_write: port %0d sof out of order", w1_port_r);
+
+  a_frame_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   alloc |-> (written < CELLS_W'(MAX_FRAME_CELLS)));
+
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_r));
+
+  a_grant_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_r != '0) |-> !i_phase);
+`endif
+
+endmodule
