@@ -72,11 +72,11 @@ module nk_csr
   // AXI4-Lite front end
   // ==========================================================================
 
-  logic               acc_valid;
-  nk_csr_acc_t        acc;
-  logic               rsp_valid_r;
-  logic        [31:0] rsp_rdata_r;
-  logic               rsp_err_r;
+  logic                  access_valid;
+  nk_csr_access_t        access;
+  logic                  rsp_valid_r;
+  logic           [31:0] rsp_rdata_r;
+  logic                  rsp_err_r;
 
   nk_csr_axil u_axil (
       .i_clk         (i_clk),
@@ -98,8 +98,8 @@ module nk_csr
       .i_axil_rready (i_axil_rready),
       .o_axil_rdata  (o_axil_rdata),
       .o_axil_rresp  (o_axil_rresp),
-      .o_acc_valid   (acc_valid),
-      .o_acc         (acc),
+      .o_access_valid(access_valid),
+      .o_access      (access),
       .i_rsp_valid   (rsp_valid_r),
       .i_rsp_rdata   (rsp_rdata_r),
       .i_rsp_err     (rsp_err_r)
@@ -113,12 +113,12 @@ module nk_csr
   // Own registers
   // ==========================================================================
 
-  nk_csr_acc_rsp_t regs_rsp;
-  nk_csr_acc_rsp_t stats_rsp;
-  nk_csr_acc_rsp_t fault_rsp;
-  logic            quota_refused;
-  logic            fault_logged;
-  logic            fault_lost;
+  nk_csr_access_rsp_t regs_rsp;
+  nk_csr_access_rsp_t stats_rsp;
+  nk_csr_access_rsp_t fault_rsp;
+  logic               quota_refused;
+  logic               fault_logged;
+  logic               fault_lost;
 
   nk_csr_regs #(
       .PORT_GMII     (PORT_GMII),
@@ -131,9 +131,9 @@ module nk_csr
   ) u_regs (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_acc_valid    (acc_valid),
-      .i_acc          (acc),
-      .o_acc_rsp      (regs_rsp),
+      .i_access_valid (access_valid),
+      .i_access       (access),
+      .o_access_rsp   (regs_rsp),
       .i_link_up      (i_link_up),
       .i_init_done    (i_init_done),
       .i_ecc_corrected(i_ecc_corrected),
@@ -151,22 +151,22 @@ module nk_csr
   nk_csr_stats #(
       .EN_STATISTICS(EN_STATISTICS)
   ) u_stats (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_acc_valid(acc_valid),
-      .i_acc      (acc),
-      .o_acc_rsp  (stats_rsp),
-      .i_cnt_ev   (i_cnt_ev),
-      .i_rx_len_ev(i_rx_len_ev),
-      .i_tx_len_ev(i_tx_len_ev)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_access_valid(access_valid),
+      .i_access      (access),
+      .o_access_rsp  (stats_rsp),
+      .i_cnt_ev      (i_cnt_ev),
+      .i_rx_len_ev   (i_rx_len_ev),
+      .i_tx_len_ev   (i_tx_len_ev)
   );
 
   nk_csr_fault u_fault (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_acc_valid    (acc_valid),
-      .i_acc          (acc),
-      .o_acc_rsp      (fault_rsp),
+      .i_access_valid (access_valid),
+      .i_access       (access),
+      .o_access_rsp   (fault_rsp),
       .i_now          (i_now),
       .i_fault_valid  (i_fault_valid),
       .i_fault        (i_fault),
@@ -186,8 +186,8 @@ module nk_csr
     unit_hit = 1'b0;
     unit_sel = UNIT_TIME;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
-      if ({1'b0, acc.addr} >= {1'b0, UNIT_WINDOWS[w].base}
-          && {1'b0, acc.addr} < {1'b0, UNIT_WINDOWS[w].base} + UNIT_WINDOWS[w].size) begin
+      if ({1'b0, access.addr} >= {1'b0, UNIT_WINDOWS[w].base}
+          && {1'b0, access.addr} < {1'b0, UNIT_WINDOWS[w].base} + UNIT_WINDOWS[w].size) begin
         unit_hit = 1'b1;
         unit_sel = UNIT_WINDOWS[w].unit;
       end
@@ -225,7 +225,7 @@ module nk_csr
     end else begin
       case (unit_state_r)
         UNIT_IDLE: begin
-          if (acc_valid && unit_hit) begin
+          if (access_valid && unit_hit) begin
             unit_state_r <= UNIT_REQUEST;
           end
         end
@@ -252,9 +252,9 @@ module nk_csr
     if (!i_rst_n) begin
       unit_r     <= UNIT_TIME;
       o_unit_req <= '0;
-    end else if (acc_valid) begin
+    end else if (access_valid) begin
       unit_r     <= unit_sel;
-      o_unit_req <= '{write: acc.write, addr: acc.addr, wdata: acc.wdata};
+      o_unit_req <= '{write: access.write, addr: access.addr, wdata: access.wdata};
     end
   end
 
@@ -268,19 +268,19 @@ module nk_csr
   // Response
   // ==========================================================================
 
-  logic            [ACC_LATENCY:1] own_pipe_r;
-  logic                            own_done;
-  nk_csr_acc_rsp_t                 own_rsp;
+  logic               [ACCESS_LATENCY:1] own_pipe_r;
+  logic                                  own_done;
+  nk_csr_access_rsp_t                    own_rsp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       own_pipe_r <= '0;
     end else begin
-      own_pipe_r <= {own_pipe_r[ACC_LATENCY-1:1], acc_valid && !unit_hit};
+      own_pipe_r <= {own_pipe_r[ACCESS_LATENCY-1:1], access_valid && !unit_hit};
     end
   end
 
-  assign own_done      = own_pipe_r[ACC_LATENCY];
+  assign own_done      = own_pipe_r[ACCESS_LATENCY];
   assign own_rsp.hit   = regs_rsp.hit || stats_rsp.hit || fault_rsp.hit;
   assign own_rsp.err   = regs_rsp.err || stats_rsp.err || fault_rsp.err;
   assign own_rsp.rdata = regs_rsp.rdata | stats_rsp.rdata | fault_rsp.rdata;
@@ -335,7 +335,7 @@ module nk_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !unit_stall_r || (unit_state_r == UNIT_REQUEST && o_unit_req == unit_req_r));
   a_unit_idle_on_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !acc_valid || unit_state_r == UNIT_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !access_valid || unit_state_r == UNIT_IDLE);
   a_unit_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_rsp_stray == '0);
   a_one_response :

@@ -29,11 +29,11 @@ module nk_csr_axil
     output logic [           1:0] o_axil_rresp,
 
     // Register access, one at a time
-    output logic               o_acc_valid,
-    output nk_csr_acc_t        o_acc,
-    input  logic               i_rsp_valid,
-    input  logic        [31:0] i_rsp_rdata,
-    input  logic               i_rsp_err
+    output logic                  o_access_valid,
+    output nk_csr_access_t        o_access,
+    input  logic                  i_rsp_valid,
+    input  logic           [31:0] i_rsp_rdata,
+    input  logic                  i_rsp_err
 );
 
   // ==========================================================================
@@ -84,15 +84,15 @@ module nk_csr_axil
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_full_r     <= 1'b0;
-      w_full_r      <= 1'b0;
-      ar_full_r     <= 1'b0;
-      busy_r        <= 1'b0;
-      busy_write_r  <= 1'b0;
-      prefer_read_r <= 1'b0;
-      o_acc_valid   <= 1'b0;
+      aw_full_r      <= 1'b0;
+      w_full_r       <= 1'b0;
+      ar_full_r      <= 1'b0;
+      busy_r         <= 1'b0;
+      busy_write_r   <= 1'b0;
+      prefer_read_r  <= 1'b0;
+      o_access_valid <= 1'b0;
     end else begin
-      o_acc_valid <= launch_write || launch_read;
+      o_access_valid <= launch_write || launch_read;
 
       if (aw_take) begin
         aw_full_r <= 1'b1;
@@ -136,9 +136,9 @@ module nk_csr_axil
     end
 
     if (launch_write) begin
-      o_acc <= '{write: 1'b1, addr: aw_addr_r, wdata: w_data_r, wstrb: w_strb_r};
+      o_access <= '{write: 1'b1, addr: aw_addr_r, wdata: w_data_r, wstrb: w_strb_r};
     end else if (launch_read) begin
-      o_acc <= '{write: 1'b0, addr: ar_addr_r, wdata: 32'd0, wstrb: 4'd0};
+      o_access <= '{write: 1'b0, addr: ar_addr_r, wdata: 32'd0, wstrb: 4'd0};
     end
   end
 

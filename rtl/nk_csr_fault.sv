@@ -10,9 +10,9 @@ module nk_csr_fault
     input logic i_rst_n,
 
     // Register access
-    input  logic            i_acc_valid,
-    input  nk_csr_acc_t     i_acc,
-    output nk_csr_acc_rsp_t o_acc_rsp,
+    input  logic               i_access_valid,
+    input  nk_csr_access_t     i_access,
+    output nk_csr_access_rsp_t o_access_rsp,
 
     // Fault sources
     input nk_time_t                 i_now,
@@ -33,9 +33,9 @@ module nk_csr_fault
   typedef struct packed {
     logic [TIME_NS_W-1:0] ns;
     nk_fault_t            fault;
-  } nk_csr_fault_rec_t;
+  } nk_csr_fault_record_t;
 
-  localparam int REC_W = $bits(nk_csr_fault_rec_t);
+  localparam int RECORD_W = $bits(nk_csr_fault_record_t);
 
   logic unused_frac;
   assign unused_frac = ^i_now.frac;
@@ -54,11 +54,11 @@ module nk_csr_fault
     src_fault[SRC_QUOTA]    = '{code: FAULT_QUOTA_CONFIG, port: '0, vl: '0};
   end
 
-  logic              [NUM_SRC-1:0] hold_full_r;
-  nk_csr_fault_rec_t [NUM_SRC-1:0] hold_rec_r;
-  logic              [NUM_SRC-1:0] grant;
-  logic              [NUM_SRC-1:0] hold_take;
-  logic              [NUM_SRC-1:0] hold_lost;
+  logic                 [NUM_SRC-1:0] hold_full_r;
+  nk_csr_fault_record_t [NUM_SRC-1:0] hold_record_r;
+  logic                 [NUM_SRC-1:0] grant;
+  logic                 [NUM_SRC-1:0] hold_take;
+  logic                 [NUM_SRC-1:0] hold_lost;
 
   assign hold_take = src_valid & (~hold_full_r | grant);
   assign hold_lost = src_valid & ~hold_take;
@@ -74,7 +74,7 @@ module nk_csr_fault
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_SRC; s++) begin
       if (hold_take[s]) begin
-        hold_rec_r[s] <= '{ns: i_now.ns, fault: src_fault[s]};
+        hold_record_r[s] <= '{ns: i_now.ns, fault: src_fault[s]};
       end
     end
   end
@@ -100,14 +100,14 @@ module nk_csr_fault
     end
   end
 
-  logic              move_r;
-  nk_csr_fault_rec_t move_rec_r;
-  nk_csr_fault_rec_t grant_rec;
+  logic                 move_r;
+  nk_csr_fault_record_t move_record_r;
+  nk_csr_fault_record_t grant_record;
 
   always_comb begin
-    grant_rec = '0;
+    grant_record = '0;
     for (int s = 0; s < NUM_SRC; s++) begin
-      grant_rec = grant_rec | (hold_rec_r[s] & {REC_W{grant[s]}});
+      grant_record = grant_record | (hold_record_r[s] & {RECORD_W{grant[s]}});
     end
   end
 
@@ -120,32 +120,32 @@ module nk_csr_fault
   end
 
   always_ff @(posedge i_clk) begin
-    move_rec_r <= grant_rec;
+    move_record_r <= grant_record;
   end
 
   // ==========================================================================
   // Log
   // ==========================================================================
 
-  logic                            log_wr_ready;
-  logic                            log_push;
-  logic                            log_valid;
-  nk_csr_fault_rec_t               log_head;
-  logic                            log_pop;
-  logic              [COUNT_W-1:0] log_count;
-  logic                            overflow_r;
-  logic                            overflow_clear;
+  logic                               log_wr_ready;
+  logic                               log_push;
+  logic                               log_valid;
+  nk_csr_fault_record_t               log_head;
+  logic                               log_pop;
+  logic                 [COUNT_W-1:0] log_count;
+  logic                               overflow_r;
+  logic                               overflow_clear;
 
   assign log_push = move_r && log_wr_ready;
 
   nk_fifo #(
-      .WIDTH(REC_W),
+      .WIDTH(RECORD_W),
       .DEPTH(LOG_DEPTH)
   ) u_log (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_wr_valid(log_push),
-      .i_wr_data (move_rec_r),
+      .i_wr_data (move_record_r),
       .o_wr_ready(log_wr_ready),
       .o_rd_valid(log_valid),
       .o_rd_data (log_head),
@@ -179,13 +179,13 @@ module nk_csr_fault
     F_TIME_LO,
     F_TIME_HI,
     F_INFO
-  } nk_csr_freg_e;
+  } nk_csr_fault_reg_e;
 
-  logic         [CSR_ADDR_W-1:0] word_addr;
-  logic                          reg_hit;
-  nk_csr_freg_e                  reg_sel;
+  logic              [CSR_ADDR_W-1:0] word_addr;
+  logic                               reg_hit;
+  nk_csr_fault_reg_e                  reg_sel;
 
-  assign word_addr = {i_acc.addr[CSR_ADDR_W-1:2], 2'b00};
+  assign word_addr = {i_access.addr[CSR_ADDR_W-1:2], 2'b00};
 
   always_comb begin
     reg_hit = 1'b1;
@@ -200,35 +200,35 @@ module nk_csr_fault
     endcase
   end
 
-  logic                acc_d1;
-  logic                acc_d2;
-  logic                pop_d1;
-  logic                clear_d1;
-  logic                hit_d1;
-  logic                hit_d2;
-  nk_csr_freg_e        sel_d1;
-  logic         [31:0] word_d2;
+  logic                     access_d1;
+  logic                     access_d2;
+  logic                     pop_d1;
+  logic                     clear_d1;
+  logic                     hit_d1;
+  logic                     hit_d2;
+  nk_csr_fault_reg_e        sel_d1;
+  logic              [31:0] word_d2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_d1 <= 1'b0;
-      acc_d2 <= 1'b0;
+      access_d1 <= 1'b0;
+      access_d2 <= 1'b0;
     end else begin
-      acc_d1 <= i_acc_valid;
-      acc_d2 <= acc_d1;
+      access_d1 <= i_access_valid;
+      access_d2 <= access_d1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pop_d1   <= i_acc.write && reg_hit && reg_sel == F_POP;
-    clear_d1 <= i_acc.write && reg_hit && reg_sel == F_STATUS && i_acc.wstrb[2] && i_acc.wdata[16];
-    hit_d1   <= reg_hit;
-    sel_d1   <= reg_sel;
-    hit_d2   <= hit_d1;
+    pop_d1 <= i_access.write && reg_hit && reg_sel == F_POP;
+    clear_d1 <= i_access.write && reg_hit && reg_sel == F_STATUS && i_access.wstrb[2] && i_access.wdata[16];
+    hit_d1 <= reg_hit;
+    sel_d1 <= reg_sel;
+    hit_d2 <= hit_d1;
   end
 
-  assign log_pop        = acc_d1 && pop_d1 && log_valid;
-  assign overflow_clear = acc_d1 && clear_d1;
+  assign log_pop        = access_d1 && pop_d1 && log_valid;
+  assign overflow_clear = access_d1 && clear_d1;
 
   always_ff @(posedge i_clk) begin
     word_d2 <= '0;
@@ -251,9 +251,9 @@ module nk_csr_fault
   end
 
   always_ff @(posedge i_clk) begin
-    o_acc_rsp.hit   <= acc_d2 && hit_d2;
-    o_acc_rsp.err   <= 1'b0;
-    o_acc_rsp.rdata <= hit_d2 ? word_d2 : '0;
+    o_access_rsp.hit   <= access_d2 && hit_d2;
+    o_access_rsp.err   <= 1'b0;
+    o_access_rsp.rdata <= hit_d2 ? word_d2 : '0;
   end
 
   // ==========================================================================

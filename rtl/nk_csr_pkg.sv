@@ -15,16 +15,16 @@ package nk_csr_pkg;
     logic [CSR_ADDR_W-1:0] addr;
     logic [31:0]           wdata;
     logic [3:0]            wstrb;
-  } nk_csr_acc_t;
+  } nk_csr_access_t;
 
   typedef struct packed {
     logic        hit;
     logic        err;
     logic [31:0] rdata;
-  } nk_csr_acc_rsp_t;
+  } nk_csr_access_rsp_t;
 
   // Cycles from an access on the internal bus to its registered response
-  localparam int ACC_LATENCY = 3;
+  localparam int ACCESS_LATENCY = 3;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;

@@ -18,9 +18,9 @@ module nk_csr_regs
     input logic i_rst_n,
 
     // Register access
-    input  logic            i_acc_valid,
-    input  nk_csr_acc_t     i_acc,
-    output nk_csr_acc_rsp_t o_acc_rsp,
+    input  logic               i_access_valid,
+    input  nk_csr_access_t     i_access,
+    output nk_csr_access_rsp_t o_access_rsp,
 
     // Status inputs
     input logic [   NUM_PORTS-1:0]                 i_link_up,
@@ -76,7 +76,7 @@ module nk_csr_regs
     G_USED_TT,
     G_USED_RC,
     G_USED_BE
-  } nk_csr_greg_e;
+  } nk_csr_global_reg_e;
 
   // Per-port word index (offset / 4)
   typedef enum logic [3:0] {
@@ -88,18 +88,18 @@ module nk_csr_regs
     P_BACKLOG_BE  = 4'd5,
     P_BE_STRICT   = 4'd6,
     P_CABLE_DELAY = 4'd7
-  } nk_csr_preg_e;
+  } nk_csr_port_reg_e;
 
   // ==========================================================================
   // Decode
   // ==========================================================================
 
-  logic         [CSR_ADDR_W-1:0] word_addr;
-  logic                          global_hit;
-  nk_csr_greg_e                  global_sel;
-  logic                          port_hit;
+  logic               [CSR_ADDR_W-1:0] word_addr;
+  logic                                global_hit;
+  nk_csr_global_reg_e                  global_sel;
+  logic                                port_hit;
 
-  assign word_addr = {i_acc.addr[CSR_ADDR_W-1:2], 2'b00};
+  assign word_addr = {i_access.addr[CSR_ADDR_W-1:2], 2'b00};
 
   always_comb begin
     global_hit = 1'b1;
@@ -127,45 +127,45 @@ module nk_csr_regs
     endcase
   end
 
-  assign port_hit = (i_acc.addr[CSR_ADDR_W-1:12] == BLK_PORT[CSR_ADDR_W-1:12])
-                 && (i_acc.addr[11:8] < PORT_W'(NUM_PORTS))
-                 && (i_acc.addr[7:6] == 2'b00);
+  assign port_hit = (i_access.addr[CSR_ADDR_W-1:12] == BLK_PORT[CSR_ADDR_W-1:12])
+                 && (i_access.addr[11:8] < PORT_W'(NUM_PORTS))
+                 && (i_access.addr[7:6] == 2'b00);
 
   // Stage 1
-  logic                      acc_d1;
-  logic                      write_d1;
-  logic         [      31:0] wdata_d1;
-  logic         [       3:0] wstrb_d1;
-  logic                      global_hit_d1;
-  nk_csr_greg_e              global_sel_d1;
-  logic                      port_hit_d1;
-  logic         [PORT_W-1:0] port_d1;
-  logic         [       3:0] port_idx_d1;
+  logic                            access_d1;
+  logic                            write_d1;
+  logic               [      31:0] wdata_d1;
+  logic               [       3:0] wstrb_d1;
+  logic                            global_hit_d1;
+  nk_csr_global_reg_e              global_sel_d1;
+  logic                            port_hit_d1;
+  logic               [PORT_W-1:0] port_d1;
+  logic               [       3:0] port_idx_d1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_d1 <= 1'b0;
+      access_d1 <= 1'b0;
     end else begin
-      acc_d1 <= i_acc_valid;
+      access_d1 <= i_access_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    write_d1      <= i_acc.write;
-    wdata_d1      <= i_acc.wdata;
-    wstrb_d1      <= i_acc.wstrb;
+    write_d1      <= i_access.write;
+    wdata_d1      <= i_access.wdata;
+    wstrb_d1      <= i_access.wstrb;
     global_hit_d1 <= global_hit;
     global_sel_d1 <= global_sel;
     port_hit_d1   <= port_hit;
-    port_d1       <= i_acc.addr[11:8];
-    port_idx_d1   <= i_acc.addr[5:2];
+    port_d1       <= i_access.addr[11:8];
+    port_idx_d1   <= i_access.addr[5:2];
   end
 
   logic global_wr;
   logic port_wr;
 
-  assign global_wr = acc_d1 && write_d1 && global_hit_d1;
-  assign port_wr   = acc_d1 && write_d1 && port_hit_d1;
+  assign global_wr = access_d1 && write_d1 && global_hit_d1;
+  assign port_wr   = access_d1 && write_d1 && port_hit_d1;
 
   // ==========================================================================
   // Status inputs
@@ -228,7 +228,7 @@ module nk_csr_regs
   logic                                    quota_commit;
   logic                                    quota_refuse;
 
-  function automatic logic [31:0] global_word(input nk_csr_greg_e sel);
+  function automatic logic [31:0] global_word(input nk_csr_global_reg_e sel);
     global_word = '0;
     case (sel)
       G_ID:            global_word = ID_VALUE;
@@ -463,13 +463,13 @@ module nk_csr_regs
   logic                       port_hit_d2;
   logic [   PORT_W-1:0]       port_d2;
   logic [NUM_PORTS-1:0][31:0] port_word_d2;
-  logic                       acc_d2;
+  logic                       access_d2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_d2 <= 1'b0;
+      access_d2 <= 1'b0;
     end else begin
-      acc_d2 <= acc_d1;
+      access_d2 <= access_d1;
     end
   end
 
@@ -484,13 +484,13 @@ module nk_csr_regs
   end
 
   always_ff @(posedge i_clk) begin
-    o_acc_rsp.hit   <= acc_d2 && (global_hit_d2 || port_hit_d2);
-    o_acc_rsp.err   <= quota_refuse;
-    o_acc_rsp.rdata <= '0;
+    o_access_rsp.hit   <= access_d2 && (global_hit_d2 || port_hit_d2);
+    o_access_rsp.err   <= quota_refuse;
+    o_access_rsp.rdata <= '0;
     if (global_hit_d2) begin
-      o_acc_rsp.rdata <= global_word_d2;
+      o_access_rsp.rdata <= global_word_d2;
     end else if (port_hit_d2) begin
-      o_acc_rsp.rdata <= port_word_d2[port_d2];
+      o_access_rsp.rdata <= port_word_d2[port_d2];
     end
   end
 

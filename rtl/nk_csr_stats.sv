@@ -12,9 +12,9 @@ module nk_csr_stats
     input logic i_rst_n,
 
     // Register access
-    input  logic            i_acc_valid,
-    input  nk_csr_acc_t     i_acc,
-    output nk_csr_acc_rsp_t o_acc_rsp,
+    input  logic               i_access_valid,
+    input  nk_csr_access_t     i_access,
+    output nk_csr_access_rsp_t o_access_rsp,
 
     // Events
     input nk_cnt_ev_t [NUM_PORTS-1:0] i_cnt_ev,
@@ -32,19 +32,19 @@ module nk_csr_stats
   logic                  clear_hit;
   logic [STAT_IDX_W-1:0] stats_idx;
 
-  assign stats_idx = i_acc.addr[STAT_IDX_W+1:2];
+  assign stats_idx = i_access.addr[STAT_IDX_W+1:2];
 
-  assign stats_hit = (i_acc.addr[CSR_ADDR_W-1:12] == BLK_PORT[CSR_ADDR_W-1:12])
-                  && (i_acc.addr[11:8] < PORT_W'(NUM_PORTS))
-                  && (i_acc.addr[7:0] >= 8'(PORT_STATS_OFFSET))
+  assign stats_hit = (i_access.addr[CSR_ADDR_W-1:12] == BLK_PORT[CSR_ADDR_W-1:12])
+                  && (i_access.addr[11:8] < PORT_W'(NUM_PORTS))
+                  && (i_access.addr[7:0] >= 8'(PORT_STATS_OFFSET))
                   && ((stats_idx < STAT_IDX_W'(NUM_CNT))
                       || (stats_idx >= STAT_IDX_W'(STAT_RX_BYTES_LO)
                           && stats_idx <= STAT_IDX_W'(STAT_TX_BYTES_HI)));
 
-  assign clear_hit = {i_acc.addr[CSR_ADDR_W-1:2], 2'b00} == REG_STATS_CLEAR;
+  assign clear_hit = {i_access.addr[CSR_ADDR_W-1:2], 2'b00} == REG_STATS_CLEAR;
 
-  logic                  acc_d1;
-  logic                  acc_d2;
+  logic                  access_d1;
+  logic                  access_d2;
   logic                  write_d1;
   logic                  hit_d1;
   logic                  hit_d2;
@@ -57,23 +57,23 @@ module nk_csr_stats
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_d1   <= 1'b0;
-      acc_d2   <= 1'b0;
-      clear_d1 <= 1'b0;
+      access_d1 <= 1'b0;
+      access_d2 <= 1'b0;
+      clear_d1  <= 1'b0;
     end else begin
-      acc_d1   <= i_acc_valid;
-      acc_d2   <= acc_d1;
-      clear_d1 <= i_acc_valid && clear_hit && i_acc.write && i_acc.wstrb[0] && i_acc.wdata[0];
+      access_d1 <= i_access_valid;
+      access_d2 <= access_d1;
+      clear_d1 <= i_access_valid && clear_hit && i_access.write && i_access.wstrb[0] && i_access.wdata[0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    write_d1     <= i_acc.write;
+    write_d1     <= i_access.write;
     hit_d1       <= stats_hit || clear_hit;
     hit_d2       <= hit_d1;
     stats_hit_d1 <= stats_hit;
     stats_hit_d2 <= stats_hit_d1;
-    port_d1      <= i_acc.addr[11:8];
+    port_d1      <= i_access.addr[11:8];
     port_d2      <= port_d1;
     idx_d1       <= stats_idx;
   end
@@ -89,7 +89,7 @@ module nk_csr_stats
     nk_cnt_ev_t [NUM_PORTS-1:0]                    cnt_ev_r;
     logic       [NUM_PORTS-1:0][NUM_CNT-1:0][31:0] count_r;
 
-    assign read_d1 = acc_d1 && stats_hit_d1 && !write_d1;
+    assign read_d1 = access_d1 && stats_hit_d1 && !write_d1;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
       nk_len_ev_t        rx_len_r;
@@ -207,9 +207,9 @@ module nk_csr_stats
   // ==========================================================================
 
   always_ff @(posedge i_clk) begin
-    o_acc_rsp.hit   <= acc_d2 && hit_d2;
-    o_acc_rsp.err   <= 1'b0;
-    o_acc_rsp.rdata <= stats_hit_d2 ? port_word_d2[port_d2] : '0;
+    o_access_rsp.hit   <= access_d2 && hit_d2;
+    o_access_rsp.err   <= 1'b0;
+    o_access_rsp.rdata <= stats_hit_d2 ? port_word_d2[port_d2] : '0;
   end
 
   // ==========================================================================
