@@ -271,6 +271,11 @@
 /* VLAN table */
 #define NK_VLAN_MEMBERS_MASK       0x000001FFu
 
+/* Per-VL statistics words */
+#define NK_VL_STATS_ACCEPTED       0
+#define NK_VL_STATS_WINDOW_DROPS   1
+#define NK_VL_STATS_POLICE_DROPS   2
+
 /* BE table window, read only */
 #define NK_BE_W1_MAC_MASK          0x0000FFFFu
 #define NK_BE_W1_VID_SHIFT         16
