@@ -466,9 +466,12 @@ The reference count of a committed frame is the number of ports in its final
 mask. Each of those ports releases the frame exactly once, after it has sent
 it, dropped it or drained it. A release returns the port's held cells for the
 frame's class. The frame's cells return to the free list, and its quota class
-cells are returned, when the last release arrives. Cells are conserved, so
-FREE_CELLS plus USED_TT, USED_RC and USED_BE equals NUM_CELLS whenever no
-frame is being written.
+cells are returned, when the last release arrives. Cells are conserved, and
+FREE_CELLS plus USED_TT, USED_RC and USED_BE equals NUM_CELLS in every cycle.
+A freed frame's cells are back in FREE_CELLS, and out of the USED register of
+its class, within 64 core cycles of the event that freed it (the last
+release, the end of a frame with an error, the cell that ran out of quota, or
+a commit with no taker).
 
 5.5 Frame order
 ---------------
@@ -493,13 +496,16 @@ Each egress port chooses its next frame in the order below.
 2. Sync. Once the node is synchronized, the sync queue is served only inside
    sync windows. Before that, sync frames are sent as soon as the wire is
    free, ahead of RC and BE (section 6.3).
-3. RC. Frame-based round robin over the eight RC queues. After a frame from
-   queue q is chosen, the search starts at queue q + 1 (mod 8).
+3. RC. Frame-based round robin over the eight RC queues, starting at queue 0
+   after reset. After a frame from queue q is chosen, the search starts at
+   queue q + 1 (mod 8).
 4. BE. Strict queues (BE_STRICT bit set) first, higher queue number first.
-   The weighted queues then share the rest by deficit round robin [DRR] with
-   their BE_QUANTUM, a frame costing its length L. A weighted queue that
-   becomes empty loses its deficit, and a head passed over by the guard band
-   keeps it.
+   The weighted queues then share the rest by deficit round robin [DRR],
+   starting at queue 0 after reset. The quantum BE_QUANTUM is added when the
+   round visits a queue that holds a frame, and a frame costs its stored
+   length (L - 4 bytes). A frame longer than the quantum waits as many rounds
+   as it needs. A weighted queue found empty loses its deficit, and a head
+   passed over by the guard band keeps it.
 
 Every frame chosen under 2 to 4 must also pass the guard band of section 6.4.
 An RC head that has been skipped by the guard band through a whole schedule
@@ -616,9 +622,10 @@ pruned at commit (CNT_DROP_TT_STOP) until dispatch restarts.
 A SECDED double error in a word read for transmission poisons the frame. The
 egress ends it with an error on the wire, counts CNT_TX_ECC_ABORT instead of
 CNT_TX_FRAMES at the egress port, increments ECC_DOUBLE, sets
-IRQ_CAUSE.ECC_DOUBLE and logs FAULT_ECC_DOUBLE with the egress port and the
-frame's VL (0 for BE). Each port that reads the poisoned frame reports it. A
-corrected single error increments ECC_CORRECTED.
+IRQ_CAUSE.ECC_DOUBLE. FAULT_ECC_DOUBLE is logged once for every cell read
+with a double error, with the reading port and VL 0. ECC_DOUBLE counts the
+words read with a double error, and ECC_CORRECTED the words read with at least
+one corrected codeword. Each port that reads the poisoned frame reports it.
 
 6.8 Sent frames
 ---------------
@@ -730,8 +737,8 @@ E29 Quota write would sum      Write refused with SLVERR,      none             
 
 The port of a fault record is the port at which the case is counted (the
 schedule's port for E26, the ingress port for E27, port 8 for E28, port 0
-for E29). Its VL is the frame's VL, or 0 for a BE frame or a case without a
-VL (the entry's VL for E26).
+for E29). Its VL is the frame's VL, or 0 for a BE frame, for E23, or for a
+case without a VL (the entry's VL for E26).
 
 Counter numbers not listed are CNT_RX_FRAMES (0) and CNT_TX_FRAMES (18). A
 frame dropped at the ingress (E1 to E13 at verdict, E25) is counted once, at
@@ -995,7 +1002,7 @@ on time.
 The host writes the inactive bank and writes SCHED_SWAP. The swap takes
 effect at the first cycle boundary B with B - t_req >= T_LOOKAHEAD +
 W_max, where t_req is the local time of the request and W_max is the wire
-time of a 9,216-byte frame (7,389 ns on XGMII, 73,888 ns on GMII). An
+time of a 9,216-byte frame (7,391.2 ns on XGMII, 73,888 ns on GMII). An
 untimed frame admitted against the old bank then ends before the new bank's
 first window. From B the new bank and its cycle length are used, and
 IRQ_CAUSE.SCHED is set. T_LOOKAHEAD is 1,000 ns, equal to L_TT. Writes to
