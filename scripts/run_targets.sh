@@ -15,6 +15,10 @@ result_dir=$1
 shift
 mkdir -p "$result_dir"
 
+# Later targets (mutants) read which tests passed in this run
+export NK_TEST_STATUS=$result_dir/status.tsv
+: > "$NK_TEST_STATUS"
+
 passed=0
 failed=0
 failures=()
@@ -25,9 +29,11 @@ for target in "$@"; do
   if ${MAKE:-make} --no-print-directory "$target" 2>&1 | tee "$log"; then
     echo "=== $target: PASS"
     passed=$((passed + 1))
+    printf '%s\tPASS\n' "$target" >> "$NK_TEST_STATUS"
   else
     echo "=== $target: FAIL (log in $log)"
     failed=$((failed + 1))
+    printf '%s\tFAIL\n' "$target" >> "$NK_TEST_STATUS"
     failures+=("$target")
   fi
 done
