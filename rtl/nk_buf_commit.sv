@@ -50,8 +50,11 @@ module nk_buf_commit
 );
 
   // ==========================================================================
-  // Backlog sums
+  // Backlog room
   // ==========================================================================
+
+  // The host port has no schedule, so TT dispatch never stops there
+  localparam logic [NUM_PORTS-1:0] HOST_MASK = NUM_PORTS'(1) << HOST_PORT;
 
   logic           [NUM_PORTS-1:0][NUM_QCLASSES-1:0][CELL_CNT_W-1:0] backlog_r;
 
@@ -59,7 +62,7 @@ module nk_buf_commit
   logic                                                             c1_free_r;
   nk_buf_chain_t                                                    c1_chain_r;
   nk_frame_info_t                                                   c1_info_r;
-  logic           [NUM_PORTS-1:0][    CELL_CNT_W:0]                 c1_sum_r;
+  logic           [NUM_PORTS-1:0]                                   c1_room_r;
   logic           [NUM_PORTS-1:0]                                   c1_link_r;
   logic           [NUM_PORTS-1:0]                                   c1_tt_r;
 
@@ -78,10 +81,11 @@ module nk_buf_commit
       c1_chain_r <= i_end.chain;
       c1_info_r <= i_end.info;
       c1_link_r <= i_link_up;
-      c1_tt_r <= (i_end.info.cls == CLASS_TT) ? i_tt_active : '1;
+      c1_tt_r <= (i_end.info.cls == CLASS_TT) ? (i_tt_active | HOST_MASK) : '1;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        c1_sum_r[p] <= (CELL_CNT_W + 1)'(backlog_r[p][i_end.chain.qclass])
-                     + (CELL_CNT_W + 1)'(i_end.chain.cells);
+        c1_room_r[p] <= ((CELL_CNT_W + 1)'(backlog_r[p][i_end.chain.qclass])
+                         + (CELL_CNT_W + 1)'(i_end.chain.cells))
+                      <= (CELL_CNT_W + 1)'(i_backlog_limit[p][i_end.chain.qclass]);
       end
     end
   end
@@ -98,14 +102,12 @@ module nk_buf_commit
   logic                       no_dest;
 
   assign c1_qclass = c1_chain_r.qclass;
-  assign c1_mask   = c1_info_r.mask;
+  assign c1_mask = c1_info_r.mask;
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_room
-    assign room[p] = (c1_sum_r[p] <= (CELL_CNT_W + 1)'(i_backlog_limit[p][c1_qclass]));
-  end
+  assign room = c1_room_r;
 
-  assign accept  = c1_mask & c1_link_r & c1_tt_r & room;
-  assign commit  = c1_commit_r && (accept != '0);
+  assign accept = c1_mask & c1_link_r & c1_tt_r & room;
+  assign commit = c1_commit_r && (accept != '0);
   assign no_dest = c1_commit_r && (accept == '0);
 
   // ==========================================================================

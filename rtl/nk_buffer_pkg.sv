@@ -15,6 +15,33 @@ package nk_buffer_pkg;
   localparam int ECC_CODE_W = ECC_DATA_W + ECC_CHECK_W;
   localparam int ECC_LANES = WORD_W / ECC_DATA_W;
   localparam int ROW_W = ECC_LANES * ECC_CODE_W;
+  localparam int ECC_SYN_W = ECC_CHECK_W - 1;
+
+  // Data bit j sits at the j-th Hamming position that is not a power of two
+  function automatic logic [ECC_SYN_W-1:0] ecc_position(int data_bit);
+    int position;
+    int j;
+    position = 1;
+    j        = -1;
+    while (j < data_bit) begin
+      position++;
+      if ((position & (position - 1)) != 0) begin
+        j++;
+      end
+    end
+    return ECC_SYN_W'(position);
+  endfunction
+
+  // Data bits covered by one check bit
+  function automatic logic [ECC_DATA_W-1:0] ecc_mask(logic [2:0] check_bit);
+    logic [ECC_DATA_W-1:0] mask;
+    logic [ ECC_SYN_W-1:0] position;
+    for (int j = 0; j < ECC_DATA_W; j++) begin
+      position = ecc_position(j);
+      mask[j]  = position[check_bit];
+    end
+    return mask;
+  endfunction
 
   // ==========================================================================
   // Internal queue depths

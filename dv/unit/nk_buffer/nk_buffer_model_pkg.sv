@@ -258,12 +258,10 @@ package nk_buffer_model_pkg;
       nk_bm_frame                 f;
       int                         q;
       logic       [NUM_PORTS-1:0] accept;
-      bit                         tt;
       check(ends.size() > 0, "commit with no frame ended");
       if (ends.size() == 0) return null;
       f      = ends.pop_front();
       q      = qclass(f.info.cls);
-      tt     = (f.info.cls == CLASS_TT);
       accept = enq_valid ? enq.mask : '0;
 
       if (enq_valid) begin
@@ -287,6 +285,8 @@ package nk_buffer_model_pkg;
             "frame %0d: enqueue mask %b outside %b", f.id, accept, f.info.mask));
 
       for (int p = 0; p < NUM_PORTS; p++) begin
+        // TT dispatch stops only on network ports
+        bit tt = (f.info.cls == CLASS_TT) && (p != HOST_PORT);
         bit room_sure = (backlog_hi[p][q] + f.ncells <= limit[p][q]);
         bit room_maybe = (backlog_lo[p][q] + f.ncells <= limit[p][q]);
         bit ok_link = !link_any_down[p];
