@@ -33,4 +33,9 @@ rtl/nk_buf_commit.sv
 rtl/nk_buf_refcnt.sv
 rtl/nk_buf_read.sv
 rtl/nk_buffer.sv
+rtl/nk_police.sv
+rtl/nk_vl_stats.sv
+rtl/nk_ingress_port.sv
+rtl/nk_ingress_pipe.sv
+rtl/nk_ingress.sv
 rtl/nk_top.sv

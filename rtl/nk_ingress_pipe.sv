@@ -1,0 +1,399 @@
+// ============================================================================
+// nk_ingress_pipe.sv : shared classification request and verdict pipeline
+// ============================================================================
+
+module nk_ingress_pipe
+  import nk_pkg::*;
+  import nk_classify_pkg::*;
+#(
+    parameter  int NUM_VLS        = DEFAULT_NUM_VLS,
+    parameter  bit EN_RC_POLICING = 1'b1,
+    localparam int VL_IDX_W       = $clog2(NUM_VLS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Port requests and frames in flight
+    input  logic         [NUM_PORTS-1:0]                i_req_valid,
+    input  nk_lkup_req_t [NUM_PORTS-1:0]                i_req,
+    output logic         [NUM_PORTS-1:0]                o_req_grant,
+    input  logic         [NUM_PORTS-1:0][TIME_NS_W-1:0] i_flight_arrival,
+    input  logic         [NUM_PORTS-1:0][          3:0] i_flight_da_nibble,
+
+    // Lookup
+    output logic         o_lk_req_valid,
+    output nk_lkup_req_t o_lk_req,
+    input  logic         i_lk_req_ready,
+    input  logic         i_lk_rsp_valid,
+    input  nk_lkup_rsp_t i_lk_rsp,
+
+    // Verdicts to the ports
+    output logic        [NUM_PORTS-1:0] o_verdict_valid,
+    output nk_verdict_t                 o_verdict,
+
+    // Retirement after a good end
+    input  logic       [NUM_PORTS-1:0] i_retire_valid,
+    input  nk_retire_t [NUM_PORTS-1:0] i_retire,
+    output logic       [NUM_PORTS-1:0] o_retire_ready,
+    output logic                       o_learn_valid,
+    output nk_learn_t                  o_learn,
+
+    // Policing state
+    output logic                 o_police_read_valid,
+    output logic [ VL_IDX_W-1:0] o_police_read_vl,
+    input  logic                 i_police_data_valid,
+    input  logic [TIME_NS_W-1:0] i_police_next,
+    output logic                 o_police_write_valid,
+    output logic [ VL_IDX_W-1:0] o_police_write_vl,
+    output logic [TIME_NS_W-1:0] o_police_write_next,
+
+    // Per-VL statistics
+    output logic                o_stats_valid,
+    output logic [VL_IDX_W-1:0] o_stats_vl,
+    output logic [         1:0] o_stats_kind,
+
+    // Drop counters and faults
+    output nk_cnt_ev_t [NUM_PORTS-1:0] o_cnt_ev,
+    output logic                       o_fault_valid,
+    output nk_fault_t                  o_fault
+);
+
+  localparam int STAT_ACCEPTED = 0;
+  localparam int STAT_POLICE = 2;
+
+  // ==========================================================================
+  // Request arbiter
+  // ==========================================================================
+
+  logic [NUM_PORTS-1:0] rr_mask_r;
+  logic [NUM_PORTS-1:0] masked;
+  logic [NUM_PORTS-1:0] pick;
+  logic                 out_free;
+
+  assign out_free = !o_lk_req_valid || i_lk_req_ready;
+  assign masked   = i_req_valid & rr_mask_r;
+
+  // Round robin: ports above the last grant first, then from port 0
+  always_comb begin
+    pick = '0;
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      if (i_req_valid[port]) begin
+        pick = NUM_PORTS'(1) << port;
+      end
+    end
+    if (masked != '0) begin
+      pick = '0;
+      for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+        if (masked[port]) begin
+          pick = NUM_PORTS'(1) << port;
+        end
+      end
+    end
+  end
+
+  assign o_req_grant = out_free ? pick : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lk_req_valid <= 1'b0;
+      rr_mask_r      <= '1;
+    end else if (out_free) begin
+      o_lk_req_valid <= |pick;
+      if (|pick) begin
+        rr_mask_r <= ~((pick << 1) - 1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_free) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (pick[port]) begin
+          o_lk_req <= i_req[port];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Response pipeline
+  // ==========================================================================
+
+  typedef struct packed {
+    nk_lkup_rsp_t         rsp;
+    logic                 police;
+    logic [TIME_NS_W-1:0] arrival;
+    logic [3:0]           da_nibble;
+  } stage_t;
+
+  logic   [6:1] valid_r;
+  stage_t       s1_r;
+  stage_t       s2_r;
+  stage_t       s3_r;
+  stage_t       s4_r;
+  stage_t       s5_r;
+  // The last stage no longer needs the arrival time
+  // verilator lint_off UNUSEDSIGNAL
+  stage_t       s6_r;
+  // verilator lint_on UNUSEDSIGNAL
+  stage_t       s1_nxt;
+
+  always_comb begin
+    s1_nxt = '0;
+    s1_nxt.rsp = i_lk_rsp;
+    s1_nxt.police    = EN_RC_POLICING && i_lk_rsp.verdict == VERDICT_FORWARD
+                    && i_lk_rsp.cls == CLASS_RC;
+    s1_nxt.arrival = i_flight_arrival[i_lk_rsp.port];
+    s1_nxt.da_nibble = i_flight_da_nibble[i_lk_rsp.port];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[5:1], i_lk_rsp_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_lk_rsp_valid) begin
+      s1_r <= s1_nxt;
+    end
+    if (valid_r[1]) begin
+      s2_r <= s1_r;
+    end
+    if (valid_r[2]) begin
+      s3_r <= s2_r;
+    end
+    if (valid_r[3]) begin
+      s4_r <= s3_r;
+    end
+    if (valid_r[4]) begin
+      s5_r <= s4_r;
+    end
+    if (valid_r[5]) begin
+      s6_r <= s5_r;
+    end
+  end
+
+  // Policing state read
+  assign o_police_read_valid = valid_r[1] && s1_r.police;
+  assign o_police_read_vl    = s1_r.rsp.vl[VL_IDX_W-1:0];
+
+  // ==========================================================================
+  // Policing arithmetic
+  // ==========================================================================
+
+  // Accept when arrival + jitter >= next, then next = max(arrival, next) + gap.
+  // The 64-bit sums are split into 32-bit halves over four stages.
+  logic [TIME_NS_W-1:0] prev_nxt;
+  logic [TIME_NS_W-1:0] a_prev_r;
+  logic [         32:0] a_tj_lo_r;
+  logic [         31:0] a_arrival_hi_inc_r;
+  logic                 a_hi_gt_r;
+  logic                 a_hi_eq_r;
+  logic                 a_lo_ge_r;
+
+  logic [TIME_NS_W-1:0] b_prev_r;
+  logic [TIME_NS_W-1:0] b_tj_r;
+  logic [TIME_NS_W-1:0] b_base_r;
+
+  logic                 c_hi_gt_r;
+  logic                 c_hi_eq_r;
+  logic                 c_lo_ge_r;
+  logic [         32:0] c_next_lo_r;
+  logic [         31:0] c_base_hi_r;
+  logic [         31:0] c_base_hi_inc_r;
+
+  logic                 police_accept;
+  logic [TIME_NS_W-1:0] police_next;
+
+  assign prev_nxt = i_police_next;
+
+  // Stage A
+  always_ff @(posedge i_clk) begin
+    if (valid_r[3]) begin
+      a_prev_r           <= prev_nxt;
+      a_tj_lo_r          <= {1'b0, s3_r.arrival[31:0]} + {1'b0, s3_r.rsp.entry.rc_jitter};
+      a_arrival_hi_inc_r <= s3_r.arrival[63:32] + 1'b1;
+      a_hi_gt_r          <= s3_r.arrival[63:32] > prev_nxt[63:32];
+      a_hi_eq_r          <= s3_r.arrival[63:32] == prev_nxt[63:32];
+      a_lo_ge_r          <= s3_r.arrival[31:0] >= prev_nxt[31:0];
+    end
+  end
+
+  // Stage B
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4]) begin
+      b_prev_r <= a_prev_r;
+      b_tj_r   <= {a_tj_lo_r[32] ? a_arrival_hi_inc_r : s4_r.arrival[63:32], a_tj_lo_r[31:0]};
+      b_base_r <= (a_hi_gt_r || (a_hi_eq_r && a_lo_ge_r)) ? s4_r.arrival : a_prev_r;
+    end
+  end
+
+  // Stage C
+  always_ff @(posedge i_clk) begin
+    if (valid_r[5]) begin
+      c_hi_gt_r       <= b_tj_r[63:32] > b_prev_r[63:32];
+      c_hi_eq_r       <= b_tj_r[63:32] == b_prev_r[63:32];
+      c_lo_ge_r       <= b_tj_r[31:0] >= b_prev_r[31:0];
+      c_next_lo_r     <= {1'b0, b_base_r[31:0]} + {1'b0, s5_r.rsp.entry.rc_gap};
+      c_base_hi_r     <= b_base_r[63:32];
+      c_base_hi_inc_r <= b_base_r[63:32] + 1'b1;
+    end
+  end
+
+  // Stage D
+  assign police_accept = c_hi_gt_r || (c_hi_eq_r && c_lo_ge_r);
+  assign police_next   = {c_next_lo_r[32] ? c_base_hi_inc_r : c_base_hi_r, c_next_lo_r[31:0]};
+
+  // ==========================================================================
+  // Verdict
+  // ==========================================================================
+
+  nk_lkup_rsp_t rsp;
+  logic         forward_verdict;
+  logic         vl_error;
+  logic         vlan_drop;
+  logic         police_drop;
+  logic         no_dest;
+  logic         forward;
+  logic         critical;
+  nk_fault_e    fault_code;
+  nk_verdict_t  verdict;
+
+  assign rsp             = s6_r.rsp;
+  assign forward_verdict = rsp.verdict == VERDICT_FORWARD;
+  assign vl_error        = rsp.verdict == VERDICT_VL_ERROR;
+  assign vlan_drop       = rsp.verdict == VERDICT_VLAN;
+  assign police_drop     = s6_r.police && !police_accept;
+  assign no_dest         = forward_verdict && !police_drop && rsp.mask == '0;
+  assign forward         = forward_verdict && !police_drop && rsp.mask != '0;
+  assign critical        = forward_verdict && rsp.cls != CLASS_BE;
+
+  // The entry and DA give the reason for a VL error
+  always_comb begin
+    if (!rsp.entry.valid || rsp.entry.cls == CLASS_BE) begin
+      fault_code = FAULT_VL_UNKNOWN;
+    end else if (rsp.entry.in_port != rsp.port) begin
+      fault_code = FAULT_VL_PORT;
+    end else begin
+      fault_code = FAULT_VL_DA;
+    end
+  end
+
+  always_comb begin
+    verdict             = '0;
+    verdict.forward     = forward;
+    verdict.cls         = rsp.cls;
+    verdict.mask        = rsp.mask;
+    verdict.queue       = rsp.queue;
+    verdict.vl          = rsp.vl;
+    verdict.tt_limit    = (rsp.cls == CLASS_TT) ? rsp.entry.tt_limit : '0;
+    verdict.police      = s6_r.police && police_accept;
+    verdict.police_next = police_next;
+    verdict.learn       = forward_verdict && rsp.cls == CLASS_BE;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_verdict_valid <= '0;
+      o_cnt_ev        <= '0;
+      o_fault_valid   <= 1'b0;
+      o_stats_valid   <= 1'b0;
+    end else begin
+      o_verdict_valid <= '0;
+      o_cnt_ev        <= '0;
+      o_fault_valid   <= valid_r[6] && vl_error;
+      o_stats_valid   <= valid_r[6] && critical && (forward || police_drop);
+      if (valid_r[6]) begin
+        o_verdict_valid[rsp.port]            <= 1'b1;
+        o_cnt_ev[rsp.port][CNT_DROP_VL]      <= vl_error;
+        o_cnt_ev[rsp.port][CNT_DROP_VLAN]    <= vlan_drop;
+        o_cnt_ev[rsp.port][CNT_DROP_POLICE]  <= police_drop;
+        o_cnt_ev[rsp.port][CNT_DROP_NO_DEST] <= no_dest;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[6]) begin
+      o_verdict    <= verdict;
+      o_fault      <= '{code: fault_code, port: rsp.port, vl: rsp.vl};
+      o_stats_vl   <= rsp.vl[VL_IDX_W-1:0];
+      o_stats_kind <= police_drop ? 2'(STAT_POLICE) : 2'(STAT_ACCEPTED);
+    end
+  end
+
+  // ==========================================================================
+  // Retirement
+  // ==========================================================================
+
+  logic       [NUM_PORTS-1:0] retire_pick;
+  nk_retire_t                 retire;
+
+  // Each port holds one retirement at most, so fixed priority cannot starve
+  always_comb begin
+    retire_pick = '0;
+    retire      = '0;
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      if (i_retire_valid[port]) begin
+        retire_pick = NUM_PORTS'(1) << port;
+        retire      = i_retire[port];
+      end
+    end
+  end
+
+  assign o_retire_ready       = retire_pick;
+  assign o_police_write_valid = |retire_pick && retire.police;
+  assign o_police_write_vl    = retire.vl[VL_IDX_W-1:0];
+  assign o_police_write_next  = retire.police_next;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_learn_valid <= 1'b0;
+    end else begin
+      o_learn_valid <= |retire_pick && retire.learn;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|retire_pick) begin
+      o_learn <= retire.learn_req;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_lk_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lk_req_valid && !i_lk_req_ready |=> o_lk_req_valid && $stable(
+      o_lk_req
+  ));
+
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_grant));
+
+  a_rsp_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_lk_rsp_valid && valid_r[1]));
+
+  a_rsp_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_lk_rsp_valid || 32'(i_lk_rsp.port) < NUM_PORTS);
+
+  a_police_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(valid_r[3] && s3_r.police) || i_police_data_valid);
+
+  a_known_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !valid_r[6] || forward_verdict || vl_error || vlan_drop);
+
+  a_retire_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_retire_ready));
+`endif
+
+endmodule
