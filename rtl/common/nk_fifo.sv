@@ -29,6 +29,8 @@ module nk_fifo
 
   assign push       = i_wr_valid && o_wr_ready;
   assign pop        = o_rd_valid && i_rd_ready;
+  // Ready and valid are gated by the reset so that nothing moves while the
+  // occupancy is being cleared
   assign o_wr_ready = i_rst_n && (count_r < COUNT_W'(DEPTH));
   assign o_count    = count_r;
 
