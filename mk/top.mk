@@ -2,9 +2,11 @@
 # top.mk : top-level chip tests in both shipped builds
 # ============================================================================
 
+BUILD      ?= build
+RTL_F      ?= rtl/nk_rtl.f
 VERILATOR  ?= verilator
 PYTHON     ?= python3
-TOP_BUILD  := build/verify
+TOP_BUILD  := $(BUILD)/verify
 TOP_SEED   ?= 1
 
 TOP_TB_FILES := dv/model/nk_model_pkg.sv \
@@ -25,7 +27,7 @@ TOP_LOOP_FILES := rtl/nk_pkg.sv \
                   dv/tb/nk_tb_gmii_phy.sv \
                   dv/tests/nk_tb_phy_loop.sv
 
-TOP_RTL_FILES = $(shell cat rtl/nk_rtl.f)
+TOP_RTL_FILES = $(shell cat $(RTL_F))
 
 # Testbench code is not held to the RTL lint rules
 TOP_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
@@ -43,16 +45,16 @@ TOP_NAMES := smoke full_load drops link_mc reset regmap
 # Builds
 # ----------------------------------------------------------------------------
 
-$(TOP_BUILD)/default/Vnk_tb_top: rtl/nk_rtl.f $(TOP_RTL_FILES) $(TOP_TB_FILES)
+$(TOP_BUILD)/default/Vnk_tb_top: $(RTL_F) $(TOP_RTL_FILES) $(TOP_TB_FILES)
 	@mkdir -p $(TOP_BUILD)/default
 	$(VERILATOR) $(TOP_VFLAGS) --top-module nk_tb_top -Mdir $(TOP_BUILD)/default/obj \
-	  -o ../Vnk_tb_top -f rtl/nk_rtl.f $(TOP_TB_FILES) > $(TOP_BUILD)/default/build.log 2>&1 \
+	  -o ../Vnk_tb_top -f $(RTL_F) $(TOP_TB_FILES) > $(TOP_BUILD)/default/build.log 2>&1 \
 	  || (tail -40 $(TOP_BUILD)/default/build.log; exit 1)
 
-$(TOP_BUILD)/min/Vnk_tb_top: rtl/nk_rtl.f $(TOP_RTL_FILES) $(TOP_TB_FILES)
+$(TOP_BUILD)/min/Vnk_tb_top: $(RTL_F) $(TOP_RTL_FILES) $(TOP_TB_FILES)
 	@mkdir -p $(TOP_BUILD)/min
 	$(VERILATOR) $(TOP_VFLAGS) $(TOP_MIN_PARAMS) --top-module nk_tb_top \
-	  -Mdir $(TOP_BUILD)/min/obj -o ../Vnk_tb_top -f rtl/nk_rtl.f $(TOP_TB_FILES) \
+	  -Mdir $(TOP_BUILD)/min/obj -o ../Vnk_tb_top -f $(RTL_F) $(TOP_TB_FILES) \
 	  > $(TOP_BUILD)/min/build.log 2>&1 || (tail -40 $(TOP_BUILD)/min/build.log; exit 1)
 
 $(TOP_BUILD)/loop/Vnk_tb_phy_loop: $(TOP_LOOP_FILES)

@@ -18,6 +18,7 @@ package nk_model_pkg;
     end else begin
       checks_failed++;
       $display("[%0t] FAIL %s", $realtime, what);
+      $fflush();
     end
   endfunction
 

@@ -918,6 +918,57 @@ module nk_tb_test
     expect_reg(REG_FAULT_STATUS, 0, '1, "FAULT_POP on an empty log");
     wr(REG_QUOTA_STATUS, 32'h1);
     wr(REG_IRQ_CAUSE, 32'h7F);
+    check_tables();
+  endtask
+
+  // Table windows: staged VL entry, VLAN word, BE commands and their read
+  // window, policing state and per-VL counters
+  task automatic check_tables();
+    nk_vl_entry_t entry = '0;
+    logic [255:0] bits;
+    logic [47:0]  base = 48'h0200_0012_3400;
+    int           set;
+
+    entry = rc_entry(3, 9'h0F0, 5, 1234, 567);
+    entry.win_offset0 = 32'hA5A5_0001;
+    entry.win_width1  = 32'h0000_5A5A;
+    bits = entry;
+    for (int w = 0; w < 7; w++) wr(TBL_VL + 24'(37 * TBL_VL_STRIDE + 4 * w), bits[32*w+:32]);
+    expect_reg(TBL_VL + 24'(37 * TBL_VL_STRIDE), 0, '1, "VL word 0 before the commit");
+    wr(TBL_VL + 24'(37 * TBL_VL_STRIDE + 28), bits[255:224]);
+    for (int w = 0; w < 8; w++) begin
+      expect_reg(TBL_VL + 24'(37 * TBL_VL_STRIDE + 4 * w), bits[32*w+:32], '1,
+                 $sformatf("VL word %0d after the commit", w));
+    end
+    wr(TBL_VLAN + 24'(4 * 99), 32'h0000_0123);
+    expect_reg(TBL_VLAN + 24'(4 * 99), 32'h123, '1, "VLAN entry written");
+
+    // BE table: the worked example of the set index, then a full set
+    check(ref_model.be_set(12'd1, 48'h0011_2233_4455) == 'h6AD, "model set index of the example");
+    check(ref_model.be_set(12'hFFF, '1) == 'h7E0, "model set index of all ones");
+    add_static(1, 48'h0011_2233_4455, 6);
+    expect_reg(TBL_BE + 24'(('h6AD * 4) * 16), 32'h2233_4455, '1, "BE window MAC low");
+    expect_reg(TBL_BE + 24'(('h6AD * 4) * 16 + 4), 32'h0001_0011, '1, "BE window VID and MAC high");
+    expect_reg(TBL_BE + 24'(('h6AD * 4) * 16 + 8), 32'h0000_0306, 32'h0000_03FF,
+               "BE window port, valid and static");
+    set = ref_model.be_set(12'd7, base);
+    for (int i = 0; i < 5; i++) begin
+      logic [47:0] mac = base ^ 48'(i) ^ (48'(i) << 11);
+      check(ref_model.be_set(12'd7, mac) == set, "colliding keys share a set");
+      add_static(7, mac, i);
+    end
+    be_command(2, 7, base ^ 48'h99, 0, ref_model.be_delete(12'd7, base ^ 48'h99));
+    be_command(2, 7, base, 0, ref_model.be_delete(12'd7, base));
+    add_static(7, base ^ 48'(4) ^ (48'(4) << 11), 4);
+
+    // Policing state and per-VL counters, zero when their feature is left out
+    wr(TBL_POLICE + 24'(9 * 8), 32'h1234_5678);
+    wr(TBL_POLICE + 24'(9 * 8 + 4), 32'h0000_0009);
+    expect_reg(TBL_POLICE + 24'(9 * 8), EN_RC_POLICING ? 32'h1234_5678 : 0, '1, "policing N low");
+    expect_reg(TBL_POLICE + 24'(9 * 8 + 4), EN_RC_POLICING ? 32'h9 : 0, '1, "policing N high");
+    wr(TBL_VL_STATS + 24'(9 * 16), 32'd77);
+    expect_reg(TBL_VL_STATS + 24'(9 * 16), EN_STATISTICS ? 77 : 0, '1, "per-VL counter written");
+    expect_reg(TBL_VL_STATS + 24'(9 * 16 + 12), 0, '1, "per-VL reserved word");
   endtask
 
   // ==========================================================================
