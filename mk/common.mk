@@ -11,7 +11,7 @@ COMMON_DV    := dv/unit/common
 
 COMMON_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
                  --timescale 1ns/1ps -j 2 lint/verilator_tb.vlt
-COMMON_RUN    := +verilator+rand+reset+2 +verilator+seed+$(COMMON_SEED)
+COMMON_RUN    := +verilator+rand+reset+2 +verilator+seed+$(COMMON_SEED) +verilator+quiet
 
 COMMON_FIFO_TB := $(COMMON_DV)/tb_fifo_agent.sv $(COMMON_DV)/tb_async_fifo_agent.sv \
                   $(COMMON_DV)/tb_sync_pulse_agent.sv $(COMMON_DV)/tb_nk_common.sv
@@ -31,13 +31,23 @@ $(eval $(call common_build,ram,tb_nk_ram,$(COMMON_RAM_TB)))
 $(eval $(call common_build,ram_tiled,tb_nk_ram,+define+NK_RAM_TILED \
   $(COMMON_DV)/tb_macro_models.sv $(COMMON_RAM_TB)))
 
+# $(1) simulation binary, $(2) log. Verilator's own closing lines are dropped so
+# that the count stays last, and a run that stops early is closed as a failure.
+define common_run
+	@$(1) $(COMMON_RUN) > $(2).raw 2>&1; status=$$?; \
+	  grep -v -E '^- |%Fatal: tb_nk_|Verilog \$$stop|^Aborting' $(2).raw > $(2); cat $(2); \
+	  if ! tail -n 1 $(2) | grep -q '^[0-9]* passed, [0-9]* failed$$'; then \
+	    echo "0 passed, 1 failed"; exit 1; fi; \
+	  test $$status -eq 0 && tail -n 1 $(2) | grep -q '^[0-9]* passed, 0 failed$$'
+endef
+
 .PHONY: test-common test-common-ram test-common-ram-tiled
 
 test-common: $(COMMON_BUILD)/fifo/Vtb_nk_common
-	$< $(COMMON_RUN) 2>&1 | tee $(COMMON_BUILD)/fifo/test.log
+	$(call common_run,$<,$(COMMON_BUILD)/fifo/test.log)
 
 test-common-ram: $(COMMON_BUILD)/ram/Vtb_nk_ram
-	$< $(COMMON_RUN) 2>&1 | tee $(COMMON_BUILD)/ram/test.log
+	$(call common_run,$<,$(COMMON_BUILD)/ram/test.log)
 
 test-common-ram-tiled: $(COMMON_BUILD)/ram_tiled/Vtb_nk_ram
-	$< $(COMMON_RUN) 2>&1 | tee $(COMMON_BUILD)/ram_tiled/test.log
+	$(call common_run,$<,$(COMMON_BUILD)/ram_tiled/test.log)
