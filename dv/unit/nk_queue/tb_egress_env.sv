@@ -726,7 +726,7 @@ module tb_egress_env
   // Random traffic with link flaps and errors
   // ==========================================================================
 
-  task automatic random_test(int cycles);
+  task automatic random_test(int cycles, int reset_at);
     int down_left = 0;
     ready_mode = 0;
     tx_mode    = 0;
@@ -750,6 +750,7 @@ module tb_egress_env
       end
       if ($urandom_range(999) == 0) tt_active = !tt_active;
       if ($urandom_range(999) == 0) cfg.port[PORT_ID].be_strict = 8'($urandom);
+      if (n == reset_at) core_reset();
       step();
       up_cycles = link_up ? up_cycles + 1 : 0;
       if (up_cycles > 300 && cur_head < 0) link_drop_seen = 0;
@@ -791,6 +792,97 @@ module tb_egress_env
     $display("egress port %0d line rate: wire busy %0d of %0d cycles", PORT_ID, mac_busy,
              mac_cycles);
     tx_mode = 0;
+  endtask
+
+  // ==========================================================================
+  // Accounting
+  // ==========================================================================
+
+  task automatic account();
+    // Every frame taken by the port is accounted for exactly once
+    for (int h = 0; h < NUM_CELLS; h++) begin
+      if (frames[h].enqueued) begin
+        check(frames[h].released, $sformatf("frame %0d never released", h));
+      end
+    end
+    check(n_released == n_enq, $sformatf("%0d releases for %0d frames", n_released, n_enq));
+    check(cnt_tx == n_good, $sformatf("TX_FRAMES %0d, good frames at the MAC %0d", cnt_tx, n_good));
+    check(len_ev_bytes == good_bytes, "transmitted byte count");
+    check(cnt_ecc >= n_ecc_expected && cnt_ecc <= n_ecc_errored, $sformatf(
+          "ECC aborts %0d, expected %0d to %0d", cnt_ecc, n_ecc_expected, n_ecc_errored));
+    check(cnt_tx + cnt_ecc + cnt_drain + cnt_limit == n_enq, $sformatf(
+          "counted %0d sent, %0d ECC, %0d drained, %0d refused for %0d frames",
+          cnt_tx,
+          cnt_ecc,
+          cnt_drain,
+          cnt_limit,
+          n_enq
+          ));
+    $display("egress port %0d: %0d frames, %0d good, %0d errored, %0d drained, %0d refused",
+             PORT_ID, n_enq, n_good, n_err, cnt_drain, cnt_limit);
+  endtask
+
+  task automatic zero_tallies();
+    n_enq = 0;
+    n_good = 0;
+    good_bytes = 0;
+    n_err = 0;
+    n_ecc_expected = 0;
+    n_ecc_errored = 0;
+    cnt_tx = 0;
+    cnt_ecc = 0;
+    cnt_drain = 0;
+    cnt_limit = 0;
+    n_faults = 0;
+    len_ev_bytes = 0;
+    n_released = 0;
+  endtask
+
+  // ==========================================================================
+  // Core reset in mid-traffic
+  // ==========================================================================
+
+  // Frames held at the reset are lost with the buffer, so the tallies start
+  // again from the first cycle after it
+  task automatic core_reset();
+    rst_n = 1'b0;
+    for (int h = 0; h < NUM_CELLS; h++) begin
+      if (frames[h].enqueued && frames[h].cells.size() != 0) free_frame(h);
+      frames[h].enqueued = 0;
+    end
+    for (int q = 0; q <= NRQ; q++) qorder[q].delete();
+    for (int slot = 0; slot < 8; slot++) rsp_pipe[slot].valid = 0;
+    cur_head = -1;
+    mac_words.delete();
+    mac_in_frame = 0;
+    repeat (3) begin
+      @(negedge i_clk);
+      cycle++;
+      rd_rsp_valid = 1'b0;
+      #1;
+      check(!rd_req_valid && !rel_valid && !tx_valid && !deq_valid && !fault_valid,
+            "outputs idle in reset");
+    end
+    rst_n = 1'b1;
+    zero_tallies();
+    @(negedge i_clk);
+    cycle++;
+    #1;
+    check(
+        !rd_req_valid && !rel_valid && !tx_valid && !deq_valid
+          && (!init_done || PORT_ID == HOST_PORT),
+        $sformatf(
+        "outputs idle in the first cycle after reset: %0b%0b%0b%0b%0b port %0d",
+        rd_req_valid,
+        rel_valid,
+        tx_valid,
+        deq_valid,
+        init_done,
+        PORT_ID
+        ));
+    while (!init_done) step();
+    void'(commit(CLASS_BE, 0, 0, 100, 0, 0));
+    step();
   endtask
 
   // ==========================================================================
@@ -859,32 +951,16 @@ module tb_egress_env
 
     order_test();
     if (PORT_ID != HOST_PORT) tt_limit_test();
-    random_test(60000);
-    line_rate_test(400);
-
-    // Every frame taken by the port is accounted for exactly once
-    for (int h = 0; h < NUM_CELLS; h++) begin
-      if (frames[h].enqueued) begin
-        check(frames[h].released, $sformatf("frame %0d never released", h));
-      end
-    end
-    check(n_released == n_enq, $sformatf("%0d releases for %0d frames", n_released, n_enq));
-    check(cnt_tx == n_good, $sformatf("TX_FRAMES %0d, good frames at the MAC %0d", cnt_tx, n_good));
-    check(len_ev_bytes == good_bytes, "transmitted byte count");
-    check(cnt_ecc >= n_ecc_expected && cnt_ecc <= n_ecc_errored, $sformatf(
-          "ECC aborts %0d, expected %0d to %0d", cnt_ecc, n_ecc_expected, n_ecc_errored));
-    check(cnt_tx + cnt_ecc + cnt_drain + cnt_limit == n_enq, $sformatf(
-          "counted %0d sent, %0d ECC, %0d drained, %0d refused for %0d frames",
-          cnt_tx,
-          cnt_ecc,
-          cnt_drain,
-          cnt_limit,
-          n_enq
-          ));
+    random_test(30000, -1);
     check(n_ecc_expected > 0, "cover: frame with a double error");
     check(cnt_drain > 10, "cover: frames drained at link down");
-    $display("egress port %0d: %0d frames, %0d good, %0d errored, %0d drained, %0d refused",
-             PORT_ID, n_enq, n_good, n_err, cnt_drain, cnt_limit);
+    account();
+    random_test(30000, 10000 + $urandom_range(10000));
+    account();
+    zero_tallies();
+    line_rate_test(400);
+    account();
+
     o_done = 1;
   end
 
