@@ -226,8 +226,9 @@ module nk_buf_read
 
 `ifndef SYNTHESIS
   a_ready_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ready_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ready_r & (ready_r - 1'b1)) == '0);
 
+`ifndef FORMAL
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
     a_request_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -240,6 +241,7 @@ module nk_buf_read
   a_words_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    tk2_valid_r && !tk2_word_r |=> tk2_valid_r && tk2_word_r);
+`endif
 `endif
 
 endmodule

@@ -218,7 +218,7 @@ module nk_buf_refcnt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_set_valid && (i_set_count == '0)));
 
   a_ready_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ready_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ready_r & (ready_r - 1'b1)) == '0);
 
   // A release never finds a frame with no references left
   a_release_held :
@@ -226,6 +226,7 @@ module nk_buf_refcnt
                    !(!i_set_valid && rl2_valid_r && (count_now == '0)))
   else $error("nk_buf_refcnt: release of frame %0d with count zero", rl2_head_r);
 
+`ifndef FORMAL
   // Shadow of the frames alive, indexed by head
   logic shadow_live[NUM_CELLS];
 
@@ -249,6 +250,7 @@ module nk_buf_refcnt
       end
     end
   end
+`endif
 `endif
 
 endmodule

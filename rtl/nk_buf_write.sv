@@ -275,9 +275,27 @@ module nk_buf_write
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
     a_valid_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r[p] |-> i_cell_valid[p])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !grant_r[p] || i_cell_valid[p])
     else $error("nk_buf_write: port %0d dropped valid while granted", p);
+  end
 
+  a_frame_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !w1_valid_r || (w1_sof_r == !open_r[w1_port_r]))
+  else $error("nk_buf_write: port %0d sof out of order", w1_port_r);
+
+  a_frame_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !alloc || (written < CELLS_W'(MAX_FRAME_CELLS)));
+
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_r & (grant_r - 1'b1)) == '0);
+
+  a_grant_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_r == '0) || !i_phase);
+
+`ifndef FORMAL
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_stable
     a_cell_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      i_cell_valid[p] && !o_cell_ready[p] |=> i_cell_valid[p] && $stable(
@@ -285,21 +303,7 @@ module nk_buf_write
     ))
     else $error("nk_buf_write: port %0d changed its cell before it was taken", p);
   end
-
-  a_frame_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   w1_valid_r |-> (w1_sof_r == !open_r[w1_port_r]))
-  else $error("nk_buf_write: port %0d sof out of order", w1_port_r);
-
-  a_frame_cells :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   alloc |-> (written < CELLS_W'(MAX_FRAME_CELLS)));
-
-  a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_r));
-
-  a_grant_even :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_r != '0) |-> !i_phase);
+`endif
 `endif
 
 endmodule

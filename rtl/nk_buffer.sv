@@ -418,11 +418,12 @@ module nk_buffer
 
   a_no_ready_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !init_done |-> (o_cell_ready == '0) && (o_rd_req_ready == '0)
-                                  && (o_rel_ready == '0));
+                   init_done || ((o_cell_ready == '0) && (o_rd_req_ready == '0) && (o_rel_ready == '0)));
 
+`ifndef FORMAL
   a_one_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_enq_valid |=> !o_enq_valid);
+`endif
 `endif
 
 endmodule

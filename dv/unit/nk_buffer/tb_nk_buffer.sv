@@ -18,9 +18,12 @@ module tb_nk_buffer;
   localparam longint LINK_HISTORY = 16;
   localparam longint WATCHDOG = 400000;
   localparam longint CELLS = longint'(NUM_CELLS);
+  localparam int FLOOD_FRAMES = 8;
 
   int   seed;
   int   frames_total;
+  int   frames_total_run;
+  int   flood_close;
   int   reset_frame;
   int   error_percent;
   int   inject_percent;
@@ -118,6 +121,8 @@ module tb_nk_buffer;
   int             next_id;
   bit             generating;
   bit             draining;
+  bit             flood;
+  bit             hold_reads;
   int             frames_sent;
 
   // Writers
@@ -199,7 +204,9 @@ module tb_nk_buffer;
     int         pick;
     int         len;
     int         choice = urand(100);
-    if (choice < big_percent) begin
+    if (flood) begin
+      ncells = 1 + urand(2);
+    end else if (choice < big_percent) begin
       ncells = 33 + urand(MAX_FRAME_CELLS - 32);
     end else if (choice < big_percent + 30) begin
       ncells = 5 + urand(28);
@@ -215,6 +222,9 @@ module tb_nk_buffer;
     if (urand(4) == 0) begin
       f.info.mask = '1 & ~(NUM_PORTS'(1) << port);
     end
+    if (urand(10) == 0) begin
+      f.info.mask = NUM_PORTS'(1) << ((port + 1 + urand(NUM_PORTS - 1)) % NUM_PORTS);
+    end
     if (f.info.mask == '0) begin
       f.info.mask[(port+1+urand(NUM_PORTS-1))%NUM_PORTS] = 1'b1;
     end
@@ -229,6 +239,11 @@ module tb_nk_buffer;
     f.info.len      = LEN_W'(len);
     f.info.tt_limit = 4'($urandom);
     f.err           = (urand(100) < error_percent);
+    if (flood) begin
+      f.info.cls  = CLASS_BE;
+      f.info.mask = '1 & ~(NUM_PORTS'(1) << port);
+      f.err       = 1'b0;
+    end
     for (int i = 0; i < ncells; i++) begin
       f.data[i] = random_cell();
     end
@@ -319,7 +334,9 @@ module tb_nk_buffer;
         wr_gap[p] = (urand(4) == 0) ? urand(6) : 0;
       end
       if (free_slot) begin
-        if (wr_frame[p] == null && generating && frames_sent < frames_total && urand(8) == 0) begin
+        if (wr_frame[p] == null && generating && frames_sent < frames_total && urand(
+                8
+            ) == 0 && (!flood || p == 0)) begin
           wr_frame[p] = new_frame(p);
           wr_index[p] = 0;
           frames_sent++;
@@ -458,7 +475,7 @@ module tb_nk_buffer;
     rd_pos[p]   = 0;
     rd_cell[p]  = head;
     rd_stop[p]  = rd_frame[p].ncells;
-    if (draining ? (mode < 50) : (mode < 25)) begin
+    if (flood || (draining ? (mode < 50) : (mode < 25))) begin
       rd_state[p] = READER_RELEASE;
       rel_valid_n[p] = 1'b1;
       rel_n[p].head = CELL_IDX_W'(head);
@@ -590,7 +607,9 @@ module tb_nk_buffer;
           end
         end
         READER_IDLE: begin
-          if (queue_heads[p].size() > 0 && (draining || urand(100) < read_load)) begin
+          if (queue_heads[p].size() > 0 && !hold_reads && (draining || urand(
+                  100
+              ) < read_load)) begin
             start_read(p);
           end
         end
@@ -762,12 +781,12 @@ module tb_nk_buffer;
 
     reset_done = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("frames=%d", frames_total)) frames_total = 3000;
+    if (!$value$plusargs("frames=%d", frames_total_run)) frames_total_run = 3000;
     if (!$value$plusargs("error_percent=%d", error_percent)) error_percent = 5;
     if (!$value$plusargs("inject_percent=%d", inject_percent)) inject_percent = 8;
     if (!$value$plusargs("read_load=%d", read_load)) read_load = 30;
     if (!$value$plusargs("big_percent=%d", big_percent)) big_percent = 8;
-    reset_frame = frames_total / 2;
+    reset_frame = frames_total_run / 2;
     void'($urandom(seed));
 
     model              = new(NUM_CELLS);
@@ -775,6 +794,8 @@ module tb_nk_buffer;
     next_id            = 0;
     generating         = 1'b0;
     draining           = 1'b0;
+    flood              = 1'b0;
+    hold_reads         = 1'b0;
     frames_sent        = 0;
     seen_commit        = 0;
     seen_no_dest       = 0;
@@ -804,15 +825,43 @@ module tb_nk_buffer;
     rd_req    = '0;
     rel       = '0;
     configure();
-    $display("nk_buffer: NUM_CELLS %0d seed %0d frames %0d", NUM_CELLS, seed, frames_total);
+    $display("nk_buffer: NUM_CELLS %0d seed %0d frames %0d", NUM_CELLS, seed, frames_total_run);
 
     // Reset and initialization, with requests pending from the first cycle
     reset_buffer(5);
     wait_init();
 
+    // Flooded frames from port 0, then released by eight ports in adjacent
+    // cycles, so that the reference count pipeline must forward every time
+    flood        = 1'b1;
+    hold_reads   = 1'b1;
+    generating   = 1'b1;
+    frames_total = FLOOD_FRAMES;
+    start        = edge_count;
+    while (seen_commit + seen_no_dest < FLOOD_FRAMES && edge_count - start < WATCHDOG) begin
+      cycle();
+    end
+    flood_close = seen_close_release;
+    generating  = 1'b0;
+    hold_reads  = 1'b0;
+    draining    = 1'b1;
+    while (!quiet() && edge_count - start < WATCHDOG) begin
+      cycle();
+    end
+    model.check(quiet(), "flooded frames still held");
+    model.check(
+        seen_close_release - flood_close >= 2 * FLOOD_FRAMES, $sformatf(
+        "flooded frames released close together only %0d times", seen_close_release - flood_close));
+    $display("nk_buffer: flood of %0d frames, %0d releases in adjacent slots", FLOOD_FRAMES,
+             seen_close_release - flood_close);
+    flood        = 1'b0;
+    draining     = 1'b0;
+    frames_total = frames_total_run;
+    frames_sent  = 0;
+
     // Traffic with a reset half way
-    generating = 1'b1;
-    start      = edge_count;
+    generating   = 1'b1;
+    start        = edge_count;
     while (frames_sent < frames_total && edge_count - start < WATCHDOG) begin
       cycle();
       if (!reset_done && frames_sent >= reset_frame) begin
