@@ -180,16 +180,32 @@ module nk_csr
   // ==========================================================================
 
   logic     unit_hit;
+  logic     absent_hit;
   nk_unit_e unit_sel;
 
+  function automatic logic feature_built(input nk_csr_feature_e feature);
+    case (feature)
+      FEATURE_HOSTPORT:    feature_built = EN_HOSTPORT;
+      FEATURE_RC_POLICING: feature_built = EN_RC_POLICING;
+      FEATURE_STATISTICS:  feature_built = EN_STATISTICS;
+      default:             feature_built = 1'b1;
+    endcase
+  endfunction
+
+  // Windows of a feature left out read as zero and ignore writes
   always_comb begin
-    unit_hit = 1'b0;
-    unit_sel = UNIT_TIME;
+    unit_hit   = 1'b0;
+    absent_hit = 1'b0;
+    unit_sel   = UNIT_TIME;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       if ({1'b0, access.addr} >= {1'b0, UNIT_WINDOWS[w].base}
           && {1'b0, access.addr} < {1'b0, UNIT_WINDOWS[w].base} + UNIT_WINDOWS[w].size) begin
-        unit_hit = 1'b1;
-        unit_sel = UNIT_WINDOWS[w].unit;
+        if (feature_built(UNIT_WINDOWS[w].feature)) begin
+          unit_hit = 1'b1;
+          unit_sel = UNIT_WINDOWS[w].unit;
+        end else begin
+          absent_hit = 1'b1;
+        end
       end
     end
   end
@@ -269,20 +285,24 @@ module nk_csr
   // ==========================================================================
 
   logic               [ACCESS_LATENCY:1] own_pipe_r;
+  logic               [ACCESS_LATENCY:1] absent_pipe_r;
   logic                                  own_done;
   nk_csr_access_rsp_t                    own_rsp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      own_pipe_r <= '0;
+      own_pipe_r    <= '0;
+      absent_pipe_r <= '0;
     end else begin
-      own_pipe_r <= {own_pipe_r[ACCESS_LATENCY-1:1], access_valid && !unit_hit};
+      own_pipe_r    <= {own_pipe_r[ACCESS_LATENCY-1:1], access_valid && !unit_hit};
+      absent_pipe_r <= {absent_pipe_r[ACCESS_LATENCY-1:1], access_valid && absent_hit};
     end
   end
 
-  assign own_done      = own_pipe_r[ACCESS_LATENCY];
-  assign own_rsp.hit   = regs_rsp.hit || stats_rsp.hit || fault_rsp.hit;
-  assign own_rsp.err   = regs_rsp.err || stats_rsp.err || fault_rsp.err;
+  assign own_done = own_pipe_r[ACCESS_LATENCY];
+  assign own_rsp.hit   = regs_rsp.hit || stats_rsp.hit || fault_rsp.hit
+                      || absent_pipe_r[ACCESS_LATENCY];
+  assign own_rsp.err = regs_rsp.err || stats_rsp.err || fault_rsp.err;
   assign own_rsp.rdata = regs_rsp.rdata | stats_rsp.rdata | fault_rsp.rdata;
 
   always_ff @(posedge i_clk) begin
@@ -312,7 +332,7 @@ module nk_csr
   logic        [NUM_UNITS-1:0] unit_rsp_stray;
   logic                        unit_stall_r;
   nk_csr_req_t                 unit_req_r;
-  logic        [          1:0] own_hits;
+  logic        [          2:0] own_hits;
 
   always_comb begin
     for (int u = 0; u < NUM_UNITS; u++) begin
@@ -322,7 +342,8 @@ module nk_csr
     end
   end
 
-  assign own_hits = 2'(regs_rsp.hit) + 2'(stats_rsp.hit) + 2'(fault_rsp.hit);
+  assign own_hits = 3'(regs_rsp.hit) + 3'(stats_rsp.hit) + 3'(fault_rsp.hit)
+                  + 3'(absent_pipe_r[ACCESS_LATENCY]);
 
   always_ff @(posedge i_clk) begin
     unit_stall_r <= i_rst_n && unit_state_r == UNIT_REQUEST && !unit_ready;
@@ -341,7 +362,7 @@ module nk_csr
   a_one_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(own_done && unit_done));
   a_own_decode_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_done || own_hits <= 2'd1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_done || own_hits <= 3'd1);
 
   // The read data of the three blocks is ORed, so a block that misses must
   // return zero

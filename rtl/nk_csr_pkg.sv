@@ -33,26 +33,35 @@ package nk_csr_pkg;
   // Unit windows, sized for the largest build
   // ==========================================================================
 
+  // A window whose feature is left out of the build is answered by nk_csr
+  typedef enum logic [1:0] {
+    FEATURE_ALWAYS,
+    FEATURE_HOSTPORT,
+    FEATURE_RC_POLICING,
+    FEATURE_STATISTICS
+  } nk_csr_feature_e;
+
   typedef struct packed {
     logic [CSR_ADDR_W-1:0] base;
     logic [CSR_ADDR_W:0]   size;
     nk_unit_e              unit;
+    nk_csr_feature_e       feature;
   } nk_csr_window_t;
 
   localparam int NUM_WINDOWS = 11;
 
   localparam nk_csr_window_t UNIT_WINDOWS[NUM_WINDOWS] = '{
-      '{BLK_TIME, 25'(BLK_REGS_SIZE), UNIT_TIME},
-      '{BLK_SYNC, 25'(BLK_REGS_SIZE), UNIT_SYNC},
-      '{BLK_LOOKUP, 25'(BLK_REGS_SIZE), UNIT_LOOKUP},
-      '{BLK_HOST, 25'(BLK_REGS_SIZE), UNIT_HOST},
-      '{BLK_SCHED, 25'(BLK_SCHED_SIZE), UNIT_SCHED},
-      '{TBL_VL, 25'(DEFAULT_NUM_VLS * TBL_VL_STRIDE), UNIT_LOOKUP},
-      '{TBL_VLAN, 25'(DEFAULT_NUM_VLS * 4), UNIT_LOOKUP},
-      '{TBL_BE, 25'(DEFAULT_BE_TABLE_SETS * BE_WAYS * TBL_BE_STRIDE), UNIT_LOOKUP},
-      '{TBL_POLICE, 25'(DEFAULT_NUM_VLS * 8), UNIT_INGRESS},
-      '{TBL_VL_STATS, 25'(DEFAULT_NUM_VLS * 16), UNIT_INGRESS},
-      '{TBL_SCHED, 25'('h10_0000), UNIT_SCHED}
+      '{BLK_TIME, 25'(BLK_REGS_SIZE), UNIT_TIME, FEATURE_ALWAYS},
+      '{BLK_SYNC, 25'(BLK_REGS_SIZE), UNIT_SYNC, FEATURE_ALWAYS},
+      '{BLK_LOOKUP, 25'(BLK_REGS_SIZE), UNIT_LOOKUP, FEATURE_ALWAYS},
+      '{BLK_HOST, 25'(BLK_REGS_SIZE), UNIT_HOST, FEATURE_HOSTPORT},
+      '{BLK_SCHED, 25'(BLK_SCHED_SIZE), UNIT_SCHED, FEATURE_ALWAYS},
+      '{TBL_VL, 25'(DEFAULT_NUM_VLS * TBL_VL_STRIDE), UNIT_LOOKUP, FEATURE_ALWAYS},
+      '{TBL_VLAN, 25'(DEFAULT_NUM_VLS * 4), UNIT_LOOKUP, FEATURE_ALWAYS},
+      '{TBL_BE, 25'(DEFAULT_BE_TABLE_SETS * BE_WAYS * TBL_BE_STRIDE), UNIT_LOOKUP, FEATURE_ALWAYS},
+      '{TBL_POLICE, 25'(DEFAULT_NUM_VLS * 8), UNIT_INGRESS, FEATURE_RC_POLICING},
+      '{TBL_VL_STATS, 25'(DEFAULT_NUM_VLS * 16), UNIT_INGRESS, FEATURE_STATISTICS},
+      '{TBL_SCHED, 25'('h10_0000), UNIT_SCHED, FEATURE_ALWAYS}
   };
 
   // ==========================================================================
