@@ -12,19 +12,31 @@ NK_LOOKUP_RTL   := rtl/common/nk_ram_pkg.sv rtl/common/nk_ram_sp_macro.sv \
 NK_LOOKUP_TB    := dv/unit/nk_lookup/nk_lookup_model_pkg.sv dv/unit/nk_lookup/nk_lookup_tb.sv
 NK_LOOKUP_SEED  ?= 1
 
-# Verilator closes the run with its own $finish line, which is left out so
-# that the count of checks is the last line; a missing count is a failure
+# The default build and the build without learning are run. Verilator closes
+# each run with its own $finish line, which is left out, and the last line
+# sums the two counts. A run without a count, or a failing run, fails.
 
 .PHONY: test-nk_lookup
 test-nk_lookup:
-	mkdir -p $(NK_LOOKUP_BUILD)
-	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
-	  --x-initial unique --x-assign unique -O2 -CFLAGS -O1 \
-	  --Mdir $(NK_LOOKUP_BUILD)/obj --top-module nk_lookup_tb \
-	  $(NK_LOOKUP_RTL) $(NK_LOOKUP_TB) > $(NK_LOOKUP_BUILD)/build.log 2>&1 \
-	  || (tail -40 $(NK_LOOKUP_BUILD)/build.log; exit 1)
-	@$(NK_LOOKUP_BUILD)/obj/Vnk_lookup_tb +verilator+rand+reset+2 +verilator+quiet \
-	  +seed=$(NK_LOOKUP_SEED) > $(NK_LOOKUP_BUILD)/test.log 2>&1; status=$$?; \
-	  grep -v '^- .*Verilog \$$finish' $(NK_LOOKUP_BUILD)/test.log > $(NK_LOOKUP_BUILD)/result.log; \
-	  cat $(NK_LOOKUP_BUILD)/result.log; test $$status -eq 0 \
-	  && tail -n 1 $(NK_LOOKUP_BUILD)/result.log | grep -q '^[0-9]* passed, 0 failed$$'
+	@mkdir -p $(NK_LOOKUP_BUILD)
+	@for build in default min; do \
+	  params=""; test $$build = min && params="-GEN_LEARNING=0"; \
+	  verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
+	    --x-initial unique --x-assign unique -O2 -CFLAGS -O1 $$params \
+	    --Mdir $(NK_LOOKUP_BUILD)/$$build --top-module nk_lookup_tb \
+	    $(NK_LOOKUP_RTL) $(NK_LOOKUP_TB) > $(NK_LOOKUP_BUILD)/$$build.build.log 2>&1 \
+	    || { tail -40 $(NK_LOOKUP_BUILD)/$$build.build.log; exit 1; }; \
+	done
+	@fail=0; for build in default min; do \
+	  echo "nk_lookup $$build build:"; \
+	  $(NK_LOOKUP_BUILD)/$$build/Vnk_lookup_tb +verilator+rand+reset+2 +verilator+quiet \
+	    +seed=$(NK_LOOKUP_SEED) > $(NK_LOOKUP_BUILD)/$$build.log 2>&1 || fail=1; \
+	  grep -v '^- .*Verilog \$$finish' $(NK_LOOKUP_BUILD)/$$build.log \
+	    > $(NK_LOOKUP_BUILD)/$$build.result; \
+	  cat $(NK_LOOKUP_BUILD)/$$build.result; \
+	  tail -n 1 $(NK_LOOKUP_BUILD)/$$build.result | grep -q '^[0-9]* passed, [0-9]* failed$$' || fail=1; \
+	done; \
+	cat $(NK_LOOKUP_BUILD)/default.result $(NK_LOOKUP_BUILD)/min.result \
+	  | awk '/^[0-9]+ passed, [0-9]+ failed$$/ { p += $$1; f += $$3; n++ } \
+	    END { if (n != 2) f += 2 - n; printf "%d passed, %d failed\n", p, f; exit (f != 0) }' \
+	  && test $$fail -eq 0

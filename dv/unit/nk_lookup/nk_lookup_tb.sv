@@ -2,7 +2,9 @@
 // nk_lookup_tb.sv : nk_lookup unit testbench
 // ============================================================================
 
-module nk_lookup_tb;
+module nk_lookup_tb #(
+    parameter bit EN_LEARNING = 1'b1
+);
 
   import nk_pkg::*;
   import nk_lookup_model_pkg::*;
@@ -39,7 +41,7 @@ module nk_lookup_tb;
   nk_lookup #(
       .NUM_VLS      (NUM_VLS),
       .BE_TABLE_SETS(SETS),
-      .EN_LEARNING  (1'b1)
+      .EN_LEARNING  (EN_LEARNING)
   ) dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -364,6 +366,7 @@ module nk_lookup_tb;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     model.reset();
+    model.learn_enable = EN_LEARNING;
     foreach (stage[i]) stage[i] = '0;
     ready_seen  = 1'b0;
     init_cycles = 0;
@@ -398,7 +401,7 @@ module nk_lookup_tb;
     csr_write(TBL_BE, 32'h1, 1'b1);
     csr_expect(BLK_LOOKUP + 24'h10, 32'd0);
     csr_expect(BLK_LOOKUP + 24'h14, 32'd0);
-    csr_expect(BLK_LOOKUP + 24'h18, 32'd1);
+    csr_expect(BLK_LOOKUP + 24'h18, 32'(EN_LEARNING));
   endtask
 
   task automatic test_vl_table();
@@ -509,12 +512,12 @@ module nk_lookup_tb;
     repeat (20) @(negedge clk);
     be_check_set(set_index);
     csr_write(BLK_LOOKUP + 24'h18, 32'h1);
-    model.learn_enable = 1'b1;
+    model.learn_enable = EN_LEARNING;
     send_learn(1, macs[6], vid);
     repeat (20) @(negedge clk);
     be_check_set(set_index);
 
-    // Back-to-back learns into one set, racing a host delete
+    // Back-to-back learns into one set
     fork
       begin
         for (int i = 0; i < 6; i++) send_learn(i, macs[i], vid);
@@ -580,6 +583,16 @@ module nk_lookup_tb;
     colliding_macs(12'd9, 20, 3, macs);
     be_command(1, 12'd9, macs[0], 1);
     csr_write(BLK_LOOKUP + 24'h18, 32'h0000_0101);
+
+    // Without learning the control register reads zero and nothing ages
+    if (!EN_LEARNING) begin
+      csr_expect(BLK_LOOKUP + 24'h18, 32'd0);
+      send_learn(2, macs[1], 12'd9);
+      repeat (2 * period) @(negedge clk);
+      be_check_set(20);
+      return;
+    end
+
     send_learn(2, macs[1], 12'd9);
     send_learn(3, macs[2], 12'd9);
     repeat (10) @(negedge clk);
