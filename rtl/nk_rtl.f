@@ -13,6 +13,7 @@ rtl/nk_classify_pkg.sv
 rtl/nk_queue_pkg.sv
 rtl/nk_csr_pkg.sv
 rtl/nk_buffer_pkg.sv
+rtl/nk_mac_pkg.sv
 rtl/nk_csr_axil.sv
 rtl/nk_csr_regs.sv
 rtl/nk_csr_stats.sv
@@ -38,4 +39,12 @@ rtl/nk_vl_stats.sv
 rtl/nk_ingress_port.sv
 rtl/nk_ingress_pipe.sv
 rtl/nk_ingress.sv
+rtl/nk_mac_rx_xgmii.sv
+rtl/nk_mac_rx_gmii.sv
+rtl/nk_mac_rx_pack.sv
+rtl/nk_mac_rx_core.sv
+rtl/nk_mac_tx_frame.sv
+rtl/nk_mac_tx_xgmii.sv
+rtl/nk_mac_tx_gmii.sv
+rtl/nk_mac.sv
 rtl/nk_top.sv

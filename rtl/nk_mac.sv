@@ -1,0 +1,442 @@
+// ============================================================================
+// nk_mac.sv : network port MAC, XGMII or GMII
+// ============================================================================
+
+module nk_mac
+  import nk_pkg::*;
+  import nk_mac_pkg::*;
+#(
+    parameter bit GMII = 1'b0
+) (
+    // Each reset also drives the asynchronous assertion of the reset
+    // synchronizers in the crossings
+    /* verilator lint_off SYNCASYNCNET */
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_rx_clk,
+    input logic i_rx_rst_n,
+    input logic i_tx_clk,
+    input logic i_tx_rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Only the pin group selected by GMII is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    // XGMII
+    input  logic [63:0] i_xgmii_rxd,
+    input  logic [ 7:0] i_xgmii_rxc,
+    output logic [63:0] o_xgmii_txd,
+    output logic [ 7:0] o_xgmii_txc,
+
+    // GMII
+    input  logic [7:0] i_gmii_rxd,
+    input  logic       i_gmii_rx_dv,
+    input  logic       i_gmii_rx_er,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [7:0] o_gmii_txd,
+    output logic       o_gmii_tx_en,
+    output logic       o_gmii_tx_er,
+
+    input logic i_phy_link_up,
+
+    // Time
+    input nk_time_t i_now,
+    input nk_time_t i_now_mono,
+
+    // Receive stream
+    output logic        o_rx_valid,
+    output nk_word_t    o_rx_word,
+    output nk_rx_meta_t o_rx_meta,
+    input  logic        i_rx_ready,
+
+    // Transmit streams
+    input  logic     i_tx_valid,
+    input  nk_word_t i_tx_word,
+    output logic     o_tx_ready,
+    input  logic     i_ttx_valid,
+    input  nk_word_t i_ttx_word,
+    output logic     o_ttx_ready,
+    input  logic     i_ttx_launch,
+
+    output logic       o_link_up,
+    output nk_cnt_ev_t o_cnt_ev,
+    output nk_len_ev_t o_rx_len_ev
+);
+
+  localparam int WORD_BITS = $bits(nk_word_t);
+
+  // ==========================================================================
+  // Reset views
+  // ==========================================================================
+
+  logic rx_alive_core;
+  logic tx_alive_core;
+  logic core_alive_rx;
+  logic rx_alive_tx;
+  logic rx_pack_rst_n;
+
+  nk_reset_sync u_rx_alive_core (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rx_rst_n),
+      .o_rst_n(rx_alive_core)
+  );
+
+  nk_reset_sync u_tx_alive_core (
+      .i_clk  (i_clk),
+      .i_rst_n(i_tx_rst_n),
+      .o_rst_n(tx_alive_core)
+  );
+
+  nk_reset_sync u_core_alive_rx (
+      .i_clk  (i_rx_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(core_alive_rx)
+  );
+
+  nk_reset_sync u_rx_alive_tx (
+      .i_clk  (i_tx_clk),
+      .i_rst_n(i_rx_rst_n),
+      .o_rst_n(rx_alive_tx)
+  );
+
+  // Frames that start while the core is in reset are not taken
+  assign rx_pack_rst_n = i_rx_rst_n && core_alive_rx;
+
+  // ==========================================================================
+  // Receive front end
+  // ==========================================================================
+
+  logic      chunk_valid;
+  nk_chunk_t chunk;
+  logic      sfd;
+  logic      sfd_lane4;
+  logic      local_fault;
+
+  if (GMII) begin : g_rx_gmii
+    nk_mac_rx_gmii u_rx_gmii (
+        .i_clk        (i_rx_clk),
+        .i_rst_n      (i_rx_rst_n),
+        .i_rxd        (i_gmii_rxd),
+        .i_rx_dv      (i_gmii_rx_dv),
+        .i_rx_er      (i_gmii_rx_er),
+        .o_chunk_valid(chunk_valid),
+        .o_chunk      (chunk),
+        .o_sfd        (sfd)
+    );
+
+    assign sfd_lane4   = 1'b0;
+    assign local_fault = 1'b0;
+  end else begin : g_rx_xgmii
+    nk_mac_rx_xgmii u_rx_xgmii (
+        .i_clk        (i_rx_clk),
+        .i_rst_n      (i_rx_rst_n),
+        .i_rxd        (i_xgmii_rxd),
+        .i_rxc        (i_xgmii_rxc),
+        .o_chunk_valid(chunk_valid),
+        .o_chunk      (chunk),
+        .o_sfd        (sfd),
+        .o_sfd_lane4  (sfd_lane4),
+        .o_local_fault(local_fault)
+    );
+  end
+
+  // ==========================================================================
+  // Receive packing and crossing
+  // ==========================================================================
+
+  logic                    rx_wr_valid;
+  nk_word_t                rx_wr_word;
+  logic                    rx_wr_ready;
+  logic     [RX_FIFO_AW:0] rx_wr_count;
+  logic                    rx_rd_valid;
+  nk_word_t                rx_rd_word;
+  logic                    rx_rd_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read-side occupancy is not needed
+  logic     [RX_FIFO_AW:0] rx_rd_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    sfd_lane0_rx;
+  logic                    sfd_lane4_rx;
+  logic                    sfd_lane0_core;
+  logic                    sfd_lane4_core;
+
+  nk_mac_rx_pack #(
+      .FIFO_AW(RX_FIFO_AW)
+  ) u_rx_pack (
+      .i_clk        (i_rx_clk),
+      .i_rst_n      (rx_pack_rst_n),
+      .i_chunk_valid(chunk_valid),
+      .i_chunk      (chunk),
+      .i_sfd        (sfd),
+      .i_sfd_lane4  (sfd_lane4),
+      .o_sfd_lane0  (sfd_lane0_rx),
+      .o_sfd_lane4  (sfd_lane4_rx),
+      .o_wr_valid   (rx_wr_valid),
+      .o_wr_word    (rx_wr_word),
+      .i_wr_ready   (rx_wr_ready),
+      .i_wr_count   (rx_wr_count)
+  );
+
+  nk_async_fifo #(
+      .WIDTH (WORD_BITS),
+      .ADDR_W(RX_FIFO_AW)
+  ) u_rx_fifo (
+      .i_wr_clk  (i_rx_clk),
+      .i_wr_rst_n(i_rx_rst_n),
+      .i_wr_valid(rx_wr_valid),
+      .i_wr_data (rx_wr_word),
+      .o_wr_ready(rx_wr_ready),
+      .o_wr_count(rx_wr_count),
+      .i_rd_clk  (i_clk),
+      .i_rd_rst_n(i_rst_n),
+      .o_rd_valid(rx_rd_valid),
+      .o_rd_data (rx_rd_word),
+      .i_rd_ready(rx_rd_ready),
+      .o_rd_count(rx_rd_count)
+  );
+
+  // One toggle per SFD lane, so the core knows the lane offset at capture
+  nk_sync_pulse u_sfd_lane0_sync (
+      .i_src_clk  (i_rx_clk),
+      .i_src_rst_n(i_rx_rst_n),
+      .i_pulse    (sfd_lane0_rx),
+      .i_dst_clk  (i_clk),
+      .i_dst_rst_n(i_rst_n),
+      .o_pulse    (sfd_lane0_core)
+  );
+
+  nk_sync_pulse u_sfd_lane4_sync (
+      .i_src_clk  (i_rx_clk),
+      .i_src_rst_n(i_rx_rst_n),
+      .i_pulse    (sfd_lane4_rx),
+      .i_dst_clk  (i_clk),
+      .i_dst_rst_n(i_rst_n),
+      .o_pulse    (sfd_lane4_core)
+  );
+
+  // ==========================================================================
+  // Receive core side
+  // ==========================================================================
+
+  nk_mac_rx_core #(
+      .GMII(GMII)
+  ) u_rx_core (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_port_alive(rx_alive_core),
+      .i_sfd_lane0 (sfd_lane0_core),
+      .i_sfd_lane4 (sfd_lane4_core),
+      .i_now       (i_now),
+      .i_now_mono  (i_now_mono),
+      .i_fifo_valid(rx_rd_valid),
+      .i_fifo_word (rx_rd_word),
+      .o_fifo_ready(rx_rd_ready),
+      .o_rx_valid  (o_rx_valid),
+      .o_rx_word   (o_rx_word),
+      .o_rx_meta   (o_rx_meta),
+      .i_rx_ready  (i_rx_ready),
+      .o_cnt_ev    (o_cnt_ev),
+      .o_rx_len_ev (o_rx_len_ev)
+  );
+
+  // ==========================================================================
+  // Link state
+  // ==========================================================================
+
+  // Link is formed in the transmit domain and passed on to the core, so the
+  // transmit side is already taking words when the core sees the link up.
+  logic phy_link_tx;
+  logic local_fault_tx;
+  logic link_tx_r;
+  logic link_core;
+
+  nk_sync_level #(
+      .WIDTH(2)
+  ) u_link_tx_sync (
+      .i_clk  (i_tx_clk),
+      .i_rst_n(i_tx_rst_n),
+      .i_d    ({i_phy_link_up, local_fault}),
+      .o_q    ({phy_link_tx, local_fault_tx})
+  );
+
+  always_ff @(posedge i_tx_clk) begin
+    if (!i_tx_rst_n) begin
+      link_tx_r <= 1'b0;
+    end else begin
+      link_tx_r <= phy_link_tx && !local_fault_tx && rx_alive_tx;
+    end
+  end
+
+  nk_sync_level #(
+      .WIDTH(1)
+  ) u_link_core_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (link_tx_r),
+      .o_q    (link_core)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_link_up <= 1'b0;
+    end else begin
+      o_link_up <= link_core && rx_alive_core && tx_alive_core;
+    end
+  end
+
+  // ==========================================================================
+  // Transmit crossings
+  // ==========================================================================
+
+  // While the link is down both streams are accepted and dropped here
+  logic                    untimed_wr_ready;
+  logic                    timed_wr_ready;
+  logic                    untimed_rd_valid;
+  nk_word_t                untimed_rd_word;
+  logic                    untimed_rd_ready;
+  logic                    timed_rd_valid;
+  nk_word_t                timed_rd_word;
+  logic                    timed_rd_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy is not needed on either side of the transmit crossings
+  logic     [TX_FIFO_AW:0] untimed_wr_count;
+  logic     [TX_FIFO_AW:0] timed_wr_count;
+  logic     [TX_FIFO_AW:0] untimed_rd_count;
+  logic     [TX_FIFO_AW:0] timed_rd_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    launch_tx;
+
+  assign o_tx_ready  = !o_link_up || untimed_wr_ready;
+  assign o_ttx_ready = !o_link_up || timed_wr_ready;
+
+  nk_async_fifo #(
+      .WIDTH (WORD_BITS),
+      .ADDR_W(TX_FIFO_AW)
+  ) u_untimed_fifo (
+      .i_wr_clk  (i_clk),
+      .i_wr_rst_n(i_rst_n),
+      .i_wr_valid(i_tx_valid && o_link_up),
+      .i_wr_data (i_tx_word),
+      .o_wr_ready(untimed_wr_ready),
+      .o_wr_count(untimed_wr_count),
+      .i_rd_clk  (i_tx_clk),
+      .i_rd_rst_n(i_tx_rst_n),
+      .o_rd_valid(untimed_rd_valid),
+      .o_rd_data (untimed_rd_word),
+      .i_rd_ready(untimed_rd_ready),
+      .o_rd_count(untimed_rd_count)
+  );
+
+  nk_async_fifo #(
+      .WIDTH (WORD_BITS),
+      .ADDR_W(TX_FIFO_AW)
+  ) u_timed_fifo (
+      .i_wr_clk  (i_clk),
+      .i_wr_rst_n(i_rst_n),
+      .i_wr_valid(i_ttx_valid && o_link_up),
+      .i_wr_data (i_ttx_word),
+      .o_wr_ready(timed_wr_ready),
+      .o_wr_count(timed_wr_count),
+      .i_rd_clk  (i_tx_clk),
+      .i_rd_rst_n(i_tx_rst_n),
+      .o_rd_valid(timed_rd_valid),
+      .o_rd_data (timed_rd_word),
+      .i_rd_ready(timed_rd_ready),
+      .o_rd_count(timed_rd_count)
+  );
+
+  nk_sync_pulse u_launch_sync (
+      .i_src_clk  (i_clk),
+      .i_src_rst_n(i_rst_n),
+      .i_pulse    (i_ttx_launch),
+      .i_dst_clk  (i_tx_clk),
+      .i_dst_rst_n(i_tx_rst_n),
+      .o_pulse    (launch_tx)
+  );
+
+  // ==========================================================================
+  // Transmit framing and pins
+  // ==========================================================================
+
+  logic        col_adv;
+  logic [63:0] col_data;
+  logic [ 7:0] col_ctrl;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The start flag is used by the GMII serializer only, the shift by the
+  // XGMII lane placement only
+  logic        col_shift;
+  logic        col_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nk_mac_tx_frame #(
+      .GMII(GMII)
+  ) u_tx_frame (
+      .i_clk          (i_tx_clk),
+      .i_rst_n        (i_tx_rst_n),
+      .i_adv          (col_adv),
+      .i_link         (link_tx_r),
+      .i_launch       (launch_tx),
+      .i_untimed_valid(untimed_rd_valid),
+      .i_untimed_word (untimed_rd_word),
+      .o_untimed_ready(untimed_rd_ready),
+      .i_timed_valid  (timed_rd_valid),
+      .i_timed_word   (timed_rd_word),
+      .o_timed_ready  (timed_rd_ready),
+      .o_col_data     (col_data),
+      .o_col_ctrl     (col_ctrl),
+      .o_col_shift    (col_shift),
+      .o_col_start    (col_start)
+  );
+
+  if (GMII) begin : g_tx_gmii
+    nk_mac_tx_gmii u_tx_gmii (
+        .i_clk      (i_tx_clk),
+        .i_rst_n    (i_tx_rst_n),
+        .i_col_data (col_data),
+        .i_col_ctrl (col_ctrl),
+        .i_col_start(col_start),
+        .o_adv      (col_adv),
+        .o_txd      (o_gmii_txd),
+        .o_tx_en    (o_gmii_tx_en),
+        .o_tx_er    (o_gmii_tx_er)
+    );
+
+    assign o_xgmii_txd = XGMII_IDLE_COL;
+    assign o_xgmii_txc = 8'hFF;
+  end else begin : g_tx_xgmii
+    assign col_adv = 1'b1;
+
+    nk_mac_tx_xgmii u_tx_xgmii (
+        .i_clk      (i_tx_clk),
+        .i_rst_n    (i_tx_rst_n),
+        .i_col_data (col_data),
+        .i_col_ctrl (col_ctrl),
+        .i_col_shift(col_shift),
+        .i_send_rf  (local_fault_tx),
+        .o_txd      (o_xgmii_txd),
+        .o_txc      (o_xgmii_txc)
+    );
+
+    assign o_gmii_txd   = '0;
+    assign o_gmii_tx_en = 1'b0;
+    assign o_gmii_tx_er = 1'b0;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_rx_handshake_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rx_valid && !i_rx_ready |=> o_rx_valid);
+
+  a_rx_sof_has_meta_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rx_valid && o_rx_word.sof |-> !o_rx_word.err || o_rx_word.eof);
+
+  a_link_down_accepts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !o_link_up |-> o_tx_ready && o_ttx_ready);
+`endif
+
+endmodule

@@ -1,0 +1,291 @@
+// ============================================================================
+// nk_mac_rx_core.sv : receive timestamps, delivery and counters
+// ============================================================================
+
+module nk_mac_rx_core
+  import nk_pkg::*;
+  import nk_mac_pkg::*;
+#(
+    parameter bit GMII = 1'b0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_port_alive,
+
+    input logic     i_sfd_lane0,
+    input logic     i_sfd_lane4,
+    input nk_time_t i_now,
+    input nk_time_t i_now_mono,
+
+    input  logic     i_fifo_valid,
+    input  nk_word_t i_fifo_word,
+    output logic     o_fifo_ready,
+
+    output logic        o_rx_valid,
+    output nk_word_t    o_rx_word,
+    output nk_rx_meta_t o_rx_meta,
+    input  logic        i_rx_ready,
+
+    output nk_cnt_ev_t o_cnt_ev,
+    output nk_len_ev_t o_rx_len_ev
+);
+
+  // ==========================================================================
+  // Timestamp compensation
+  // ==========================================================================
+
+  // The pulse reaches the capture register 2 to 3 core cycles after the port
+  // clock toggles it, so half a core cycle is taken off to centre the error.
+  // Port cycles count from the pin register of the SFD column or byte to the
+  // toggle. The SFD instant is the start of the SFD byte on the pins.
+  localparam real CORE_NS = 1.0e9 / 600.0e6;
+  localparam real PORT_NS = GMII ? 8.0 : 6.4;
+  localparam real PORT_CYCLES = GMII ? 2.0 : 3.0;
+  localparam real SFD_LANE0_NS = GMII ? 0.0 : 5.6;
+  localparam real SFD_LANE4_NS = GMII ? 0.0 : 8.8;
+  localparam real COMP0_NS = 2.5 * CORE_NS + PORT_CYCLES * PORT_NS - SFD_LANE0_NS;
+  localparam real COMP4_NS = 2.5 * CORE_NS + PORT_CYCLES * PORT_NS - SFD_LANE4_NS;
+  localparam real TS_UNIT = 65536.0;
+
+  localparam logic [TS_W-1:0] COMP0 = TS_W'(longint'(COMP0_NS * TS_UNIT + 0.5));
+  localparam logic [TS_W-1:0] COMP4 = TS_W'(longint'(COMP4_NS * TS_UNIT + 0.5));
+
+  // ==========================================================================
+  // Capture
+  // ==========================================================================
+
+  logic   cap_valid_r;
+  logic   cap_lane4_r;
+  nk_ts_t cap_ts_r;
+  nk_ts_t cap_mono_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_valid_r <= 1'b0;
+      cap_lane4_r <= 1'b0;
+    end else begin
+      cap_valid_r <= i_sfd_lane0 || i_sfd_lane4;
+      cap_lane4_r <= i_sfd_lane4;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cap_ts_r   <= {i_now.ns, i_now.frac[TIME_FRAC_W-1-:TS_FRAC_W]};
+    cap_mono_r <= {i_now_mono.ns, i_now_mono.frac[TIME_FRAC_W-1-:TS_FRAC_W]};
+  end
+
+  // ==========================================================================
+  // Compensation subtract, 32 bits per stage
+  // ==========================================================================
+
+  logic             sub1_valid_r;
+  logic             sub2_valid_r;
+  logic             sub3_valid_r;
+  logic [TS_W-1:32] comp1_r;
+  logic [TS_W-1:64] comp2_r;
+  logic [ TS_W-1:0] ts1_r;
+  logic [ TS_W-1:0] mono1_r;
+  logic [ TS_W-1:0] ts2_r;
+  logic [ TS_W-1:0] mono2_r;
+  logic [ TS_W-1:0] ts3_r;
+  logic [ TS_W-1:0] mono3_r;
+  logic             ts_borrow1_r;
+  logic             mono_borrow1_r;
+  logic             ts_borrow2_r;
+  logic             mono_borrow2_r;
+  logic [     32:0] ts_low;
+  logic [     32:0] mono_low;
+  logic [     32:0] ts_mid;
+  logic [     32:0] mono_mid;
+  logic [ TS_W-1:0] comp_sel;
+
+  assign comp_sel = cap_lane4_r ? COMP4 : COMP0;
+  assign ts_low   = {1'b0, cap_ts_r[31:0]} - {1'b0, comp_sel[31:0]};
+  assign mono_low = {1'b0, cap_mono_r[31:0]} - {1'b0, comp_sel[31:0]};
+  assign ts_mid   = {1'b0, ts1_r[63:32]} - {1'b0, comp1_r[63:32]} - 33'(ts_borrow1_r);
+  assign mono_mid = {1'b0, mono1_r[63:32]} - {1'b0, comp1_r[63:32]} - 33'(mono_borrow1_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sub1_valid_r <= 1'b0;
+      sub2_valid_r <= 1'b0;
+      sub3_valid_r <= 1'b0;
+    end else begin
+      sub1_valid_r <= cap_valid_r;
+      sub2_valid_r <= sub1_valid_r;
+      sub3_valid_r <= sub2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    comp1_r <= comp_sel[TS_W-1:32];
+    ts1_r <= {cap_ts_r[TS_W-1:32], ts_low[31:0]};
+    mono1_r <= {cap_mono_r[TS_W-1:32], mono_low[31:0]};
+    ts_borrow1_r <= ts_low[32];
+    mono_borrow1_r <= mono_low[32];
+
+    comp2_r <= comp1_r[TS_W-1:64];
+    ts2_r <= {ts1_r[TS_W-1:64], ts_mid[31:0], ts1_r[31:0]};
+    mono2_r <= {mono1_r[TS_W-1:64], mono_mid[31:0], mono1_r[31:0]};
+    ts_borrow2_r <= ts_mid[32];
+    mono_borrow2_r <= mono_mid[32];
+
+    ts3_r <= {ts2_r[TS_W-1:64] - comp2_r[TS_W-1:64] - (TS_W - 64)'(ts_borrow2_r), ts2_r[63:0]};
+    mono3_r <= {mono2_r[TS_W-1:64] - comp2_r - (TS_W - 64)'(mono_borrow2_r), mono2_r[63:0]};
+  end
+
+  // ==========================================================================
+  // Timestamp queue
+  // ==========================================================================
+
+  // Flushed while the receive domain is in reset, because the crossing FIFO
+  // is emptied then and the stamps would pair with later frames.
+  logic              meta_rst_n;
+  logic              meta_wr_ready;
+  logic              meta_valid;
+  nk_rx_meta_t       meta_head;
+  logic              meta_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy is not needed, the queue never holds more than the crossing
+  logic        [2:0] meta_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign meta_rst_n = i_rst_n && i_port_alive;
+
+  nk_fifo #(
+      .WIDTH($bits(nk_rx_meta_t)),
+      .DEPTH(4)
+  ) u_meta_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (meta_rst_n),
+      .i_wr_valid(sub3_valid_r),
+      .i_wr_data ({ts3_r, mono3_r}),
+      .o_wr_ready(meta_wr_ready),
+      .o_rd_valid(meta_valid),
+      .o_rd_data (meta_head),
+      .i_rd_ready(meta_pop),
+      .o_count   (meta_count)
+  );
+
+  // ==========================================================================
+  // Delivery
+  // ==========================================================================
+
+  logic     in_frame_r;
+  logic     load;
+  logic     close_frame;
+  logic     take_word;
+  logic     drop_word;
+  nk_word_t close_word;
+
+  assign load         = !o_rx_valid || i_rx_ready;
+  assign close_frame  = in_frame_r && (!i_port_alive || (i_fifo_valid && i_fifo_word.sof));
+  assign take_word    = load && !close_frame && i_fifo_valid && (in_frame_r || i_fifo_word.sof);
+  assign drop_word    = !in_frame_r && i_fifo_valid && !i_fifo_word.sof;
+
+  assign o_fifo_ready = take_word || drop_word;
+  assign meta_pop     = take_word && i_fifo_word.sof && meta_valid;
+
+  // A frame cut off by a receive reset ends here with an overflow mark
+  always_comb begin
+    close_word          = '0;
+    close_word.nbytes   = WORD_NB_W'(1);
+    close_word.eof      = 1'b1;
+    close_word.err      = 1'b1;
+    close_word.err_code = RXERR_OVERFLOW;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rx_valid <= 1'b0;
+      in_frame_r <= 1'b0;
+    end else if (load) begin
+      o_rx_valid <= close_frame || take_word;
+      if (close_frame) begin
+        in_frame_r <= 1'b0;
+      end else if (take_word) begin
+        in_frame_r <= !i_fifo_word.eof;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      if (close_frame) begin
+        o_rx_word <= close_word;
+      end else begin
+        o_rx_word <= i_fifo_word;
+      end
+      if (take_word && i_fifo_word.sof) begin
+        o_rx_meta <= meta_valid ? meta_head : '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  logic             accept;
+  logic [LEN_W-1:0] bytes_r;
+  logic [LEN_W-1:0] bytes_nxt;
+
+  assign accept    = o_rx_valid && i_rx_ready;
+  assign bytes_nxt = (o_rx_word.sof ? LEN_W'(FCS_BYTES) : bytes_r) + LEN_W'(o_rx_word.nbytes);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bytes_r     <= '0;
+      o_cnt_ev    <= '0;
+      o_rx_len_ev <= '0;
+    end else begin
+      o_cnt_ev          <= '0;
+      o_rx_len_ev.valid <= 1'b0;
+      if (accept) begin
+        bytes_r <= bytes_nxt;
+      end
+      if (accept && o_rx_word.eof) begin
+        if (!o_rx_word.err) begin
+          o_cnt_ev[CNT_RX_FRAMES] <= 1'b1;
+          o_rx_len_ev.valid       <= 1'b1;
+          o_rx_len_ev.len         <= bytes_nxt;
+        end else begin
+          case (o_rx_word.err_code)
+            RXERR_FCS:    o_cnt_ev[CNT_RX_FCS_ERR] <= 1'b1;
+            RXERR_LENGTH: o_cnt_ev[CNT_RX_LEN_ERR] <= 1'b1;
+            RXERR_CODE:   o_cnt_ev[CNT_RX_CODE_ERR] <= 1'b1;
+            default:      o_cnt_ev[CNT_RX_OVERFLOW] <= 1'b1;
+          endcase
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_rx_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rx_valid && !i_rx_ready |=> o_rx_valid && $stable(
+      o_rx_word
+  ));
+
+  a_meta_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!meta_rst_n) sub3_valid_r |-> meta_wr_ready);
+
+  a_pop_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fifo_ready |-> i_fifo_valid);
+
+  a_eof_err_code_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rx_valid && o_rx_word.err |-> o_rx_word.eof);
+
+  a_nbytes_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rx_valid |-> o_rx_word.nbytes != '0
+                   && o_rx_word.nbytes <= WORD_NB_W'(WORD_BYTES));
+`endif
+
+endmodule
