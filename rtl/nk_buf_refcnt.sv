@@ -41,8 +41,9 @@ module nk_buf_refcnt
   // Arbitration
   // ==========================================================================
 
-  // A frame end in the writer now is a commit that takes the pipeline slot
-  // two cycles later, so no release is taken in the next cycle.
+  // A frame end in the writer now may become a count set in the modify stage
+  // three cycles later, where a release taken next cycle would be. No release
+  // is taken then.
   logic [NUM_PORTS-1:0] ready_r;
   logic [   PORT_W-1:0] ready_port_r;
   logic [   PORT_W-1:0] last_port_r;
