@@ -159,8 +159,8 @@ module nk_egress
       .o_abort_eof   (abort_eof)
   );
 
-  // TT frames leave on the timed stream once dispatch from the schedules is
-  // built; until then the stream stays idle and TT queues are only drained
+  // TT frames will leave on the timed stream once dispatch from the schedules
+  // is built. Until then the stream stays idle.
   assign o_ttx_valid  = 1'b0;
   assign o_ttx_word   = '0;
   assign o_ttx_launch = 1'b0;
@@ -180,11 +180,11 @@ module nk_egress
   logic        wire_b_valid_r;
   logic [31:0] wire_b_ns_r;
   logic [31:0] wire_base_r;
-  logic [31:0] wire_bytes;
+  logic [15:0] wire_bytes;
   logic        wire_start;
 
   assign wire_start = fetch_pick_valid && fetch_pick_ready && link_up_r && !abort;
-  assign wire_bytes = 32'(fetch_pick.len) + 32'(WIRE_OVERHEAD);
+  assign wire_bytes = 16'(fetch_pick.len) + 16'(WIRE_OVERHEAD);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -202,8 +202,8 @@ module nk_egress
 
   // 0.8 ns per byte at 10 Gb/s is rounded up so the instant is never early
   always_ff @(posedge i_clk) begin
-    now_plus_r  <= i_now.ns[31:0] + 32'(CHOICE_DELAY_NS);
-    wire_a_ns_r <= GMII ? (wire_bytes << 3) : 32'((64'(wire_bytes) * 64'd52429 + 64'hFFFF) >> 16);
+    now_plus_r <= i_now.ns[31:0] + 32'(CHOICE_DELAY_NS);
+    wire_a_ns_r <= GMII ? (32'(wire_bytes) << 3) : ((32'(wire_bytes) * 32'd52429 + 32'hFFFF) >> 16);
     wire_b_ns_r <= wire_a_ns_r;
     wire_base_r <= ($signed(wire_free_r - now_plus_r) > 0) ? wire_free_r : now_plus_r;
   end

@@ -58,7 +58,7 @@ module nk_egress_fetch
   typedef struct packed {
     nk_word_t         word;
     logic             ecc;
-    logic [LEN_W-1:0] len;
+    logic [LEN_W-1:0] tx_bytes;
   } tx_entry_t;
 
   typedef struct packed {
@@ -305,7 +305,7 @@ module nk_egress_fetch
           err_code: RXERR_FCS
       };
       push_r.ecc <= ecc_r;
-      push_r.len <= cur_len_r;
+      push_r.tx_bytes <= cur_len_r + LEN_W'(FCS_BYTES);
     end else begin
       push_r.word <= '{
           data: i_rd_rsp.data,
@@ -316,7 +316,7 @@ module nk_egress_fetch
           err_code: RXERR_FCS
       };
       push_r.ecc <= ecc_r || i_rd_rsp.dbl_err;
-      push_r.len <= tag.len;
+      push_r.tx_bytes <= tag.len + LEN_W'(FCS_BYTES);
     end
   end
 
@@ -375,7 +375,7 @@ module nk_egress_fetch
   end
 
   always_ff @(posedge i_clk) begin
-    o_sent_len <= tx_head.len + LEN_W'(FCS_BYTES);
+    o_sent_len <= tx_head.tx_bytes;
   end
 
   // ==========================================================================

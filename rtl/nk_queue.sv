@@ -164,13 +164,12 @@ module nk_queue
   logic      [NUM_REG_QUEUES-1:0][CELL_IDX_W-1:0] rq_tail_r;
   logic      [NUM_REG_QUEUES-1:0][  QCOUNT_W-1:0] rq_count_r;
   nk_qhead_t [NUM_REG_QUEUES-1:0]                 rq_head_r;
-  logic                                           pend_valid_r;
-  logic      [   REG_QUEUE_W-1:0]                 pend_qid_r;
+  logic      [NUM_REG_QUEUES-1:0]                 pend_r;
+  logic      [NUM_REG_QUEUES-1:0]                 many;
   logic      [NUM_REG_QUEUES-1:0]                 enq_hit;
   logic      [NUM_REG_QUEUES-1:0]                 deq_hit;
   logic      [NUM_REG_QUEUES-1:0]                 pend_hit;
   logic      [NUM_REG_QUEUES-1:0]                 link_append;
-  logic      [      QCOUNT_W-1:0]                 deq_count;
 
   for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_rq
     logic count_zero;
@@ -179,7 +178,8 @@ module nk_queue
 
     assign enq_hit[q]     = e1_valid_r && e1_reg_r && (e1_qid_r == REG_QUEUE_W'(q));
     assign deq_hit[q]     = i_deq_valid && (i_deq_qid == REG_QUEUE_W'(q));
-    assign pend_hit[q]    = pend_valid_r && (pend_qid_r == REG_QUEUE_W'(q));
+    assign pend_hit[q]    = pend_r[q];
+    assign many[q]        = (rq_count_r[q] > QCOUNT_W'(1));
     assign count_zero     = (rq_count_r[q] == '0);
     assign count_one      = (rq_count_r[q] == QCOUNT_W'(1));
 
@@ -224,21 +224,25 @@ module nk_queue
     end
   end
 
-  // Dequeue: a queue left with frames reads its successor link
-  assign deq_count      = rq_count_r[i_deq_qid];
-  assign deq_link_re    = i_deq_valid && (deq_count > QCOUNT_W'(1));
-  assign deq_link_raddr = CELL_ADDR_W'(rq_head_r[i_deq_qid].head);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_valid_r <= 1'b0;
-    end else begin
-      pend_valid_r <= deq_link_re;
+  // Successor link read on dequeue
+  // The decoded dequeue selects with AND-OR rather than an index mux,
+  // which keeps the path to the RAM address short
+  always_comb begin
+    deq_link_re    = 1'b0;
+    deq_link_raddr = '0;
+    for (int q = 0; q < NUM_REG_QUEUES; q++) begin
+      deq_link_re = deq_link_re | (deq_hit[q] & many[q]);
+      deq_link_raddr = deq_link_raddr | ({CELL_ADDR_W{deq_hit[q]}}
+                                       & CELL_ADDR_W'(rq_head_r[q].head));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pend_qid_r <= i_deq_qid;
+    if (!i_rst_n) begin
+      pend_r <= '0;
+    end else begin
+      pend_r <= deq_hit & many;
+    end
   end
 
   // ==========================================================================

@@ -6,7 +6,7 @@ package nk_queue_pkg;
 
   import nk_pkg::*;
 
-  // Frames held by one queue; every frame holds at least one cell
+  // Frame count of one queue, at most one frame per cell
   localparam int QCOUNT_W = CELL_IDX_W + 1;
 
   // Network-port TT queue count, bounded by the 4-bit VL limit

@@ -26,6 +26,9 @@ package nk_tb_pkg;
   bit                 rx_lossy[NUM_NET_PORTS];
   bit                 tx_lossy[NUM_NET_PORTS];
 
+  // Frames that end while the core is in reset are dropped without a count
+  bit                 core_in_reset;
+
   // Wire checks of the PHY models
   int unsigned        wire_errors[NUM_NET_PORTS];
   int unsigned        error_marked[NUM_NET_PORTS];
@@ -43,6 +46,7 @@ package nk_tb_pkg;
       cable_delay_ns[p] = 5.0;
       rx_lossy[p]       = 0;
       tx_lossy[p]       = 0;
+      core_in_reset     = 0;
       pcap_fd[p]        = 0;
       pcap_frames[p]    = 0;
     end
@@ -62,6 +66,13 @@ package nk_tb_pkg;
       return;
     end
     frame.rx_lossy = rx_lossy[frame.in_port];
+    if (core_in_reset) begin
+      frame.predicted = 1;
+      frame.dropped   = 1;
+      frame.mask      = '0;
+      scoreboard.add(frame);
+      return;
+    end
     model.predict(frame);
     scoreboard.add(frame);
   endfunction

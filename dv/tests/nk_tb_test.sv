@@ -36,7 +36,7 @@ module nk_tb_test
   localparam logic [CSR_ADDR_W-1:0] REG_LEARN_CTRL = BLK_LOOKUP + 24'h18;
 
   localparam int CASE_WORDS = 1 << 19;
-  localparam int MAX_WAIT_US = 400;
+  localparam int MAX_WAIT_US = 120;
 
   nk_model     ref_model;
   string       test_name;
@@ -528,7 +528,7 @@ module nk_tb_test
                                 p % 8, 0, 0));
     end
     send_phase(0);
-    wait_done();
+    wait_done(400);
 
     // Throughput, counting preamble, SFD and the 12-byte gap of every frame
     for (int p = 0; p < NUM_NET_PORTS; p++) begin
@@ -544,7 +544,7 @@ module nk_tb_test
       in_bytes[frame.in_port] += frame.len() + 20;
     end
     fd = $fopen({out_folder, "/results.txt"}, "w");
-    $fwrite(fd, "port  line_gbps  in_gbps  out_gbps  frames_out  model\n");
+    $fwrite(fd, "port  line_gbps  in_gbps  out_gbps  frames_out  stalls  stall_ns  largest_ns  model\n");
     for (int p = 0; p < NUM_NET_PORTS; p++) begin
       real line = PORT_GMII[p] ? 1.0 : 10.0;
       real in_rate = real'(in_bytes[p]) * 8.0 / ((in_last[p] - in_first[p]) / 1ns);
@@ -552,8 +552,9 @@ module nk_tb_test
       real out_rate = out_bytes * 8.0 / ((scoreboard.last_end[p] - scoreboard.first_start[p]) / 1ns);
       total_in  += in_rate;
       total_out += out_rate;
-      $fwrite(fd, "%4d  %9.1f  %7.3f  %8.3f  %10d  %s\n", p, line, in_rate, out_rate,
-              scoreboard.received[p], scoreboard.waiting(1'b0) == 0 ? "match" : "pending");
+      $fwrite(fd, "%4d  %9.1f  %7.3f  %8.3f  %10d  %6d  %8.0f  %10.0f  %s\n", p, line, in_rate,
+              out_rate, scoreboard.received[p], scoreboard.stalls[p], scoreboard.stall_ns[p],
+              scoreboard.largest_stall_ns[p], scoreboard.waiting(1'b0) == 0 ? "match" : "pending");
       check(in_rate > 0.98 * line, $sformatf("port %0d offered %.3f Gb/s", p, in_rate));
       check(out_rate > 0.97 * line, $sformatf("port %0d sent %.3f Gb/s", p, out_rate));
     end
@@ -606,6 +607,8 @@ module nk_tb_test
 
   // Link down on one destination in the middle of multicast frames
   task automatic test_link_mc();
+    realtime limit;
+
     load_case("link_mc");
     start();
     configure_standard();
@@ -615,11 +618,13 @@ module nk_tb_test
     // Drop the link early in a frame that port 2 is sending, at least 1,000
     // bytes before its end, so the chip must abort it on the wire.
     #(20us);
+    limit = $realtime + 200us;
     while (!(nk_tb_top.g_phy[2].g_xgmii.u_phy.tx_active &&
              nk_tb_top.g_phy[2].g_xgmii.u_phy.tx_bytes.size() > 100 &&
-             nk_tb_top.g_phy[2].g_xgmii.u_phy.tx_bytes.size() < 400)) begin
+             nk_tb_top.g_phy[2].g_xgmii.u_phy.tx_bytes.size() < 400) && $realtime < limit) begin
       #(1ns);
     end
+    check($realtime < limit, "port 2 started a multicast frame before its link went down");
     abort_allowed[2] = 1'b1;
     link_cmd[2] = 1'b0;
     ref_model.set_link(2, 1'b0, $realtime);
@@ -659,6 +664,7 @@ module nk_tb_test
       abort_allowed[p]  = 1'b1;
     end
     scoreboard.core_reset();
+    core_in_reset = 1'b1;
     @(negedge nk_tb_top.core_clk);
     nk_tb_top.core_rst_n = 1'b0;
     #(20us);
@@ -666,6 +672,7 @@ module nk_tb_test
     nk_tb_top.core_rst_n = 1'b1;
     time_origin = $realtime + 0.8333ns;
     ref_model.reset();
+    core_in_reset = 1'b0;
 
     // Register read in the first cycle, then a frame before INIT_DONE
     nk_tb_top.u_axil.read_first(REG_ID, data, resp);
