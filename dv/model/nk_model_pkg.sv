@@ -534,6 +534,11 @@ package nk_model_pkg;
     realtime       first_start[NUM_PORTS];
     realtime       last_end[NUM_PORTS];
 
+    // Wire idle while a frame committed long before was waiting for the port
+    int unsigned   stalls[NUM_PORTS];
+    real           stall_ns[NUM_PORTS];
+    real           largest_stall_ns[NUM_PORTS];
+
     // Bounds for the priority check, in ns
     real           ingress_bound_ns = 3000.0;
     real           lead_bytes = 8192.0;
@@ -608,7 +613,16 @@ package nk_model_pkg;
       copy.frame.arrived_copies++;
       received[port]++;
       wire_bytes[port] += bytes.size();
-      if (first_start[port] < 0) first_start[port] = t_start;
+      if (first_start[port] < 0) begin
+        first_start[port] = t_start;
+      end else begin
+        real idle = (t_start - last_end[port]) / 1ns - 16.0 * line_ns_per_byte(port);
+        if (idle > 50.0 && waited_since(port, last_end[port])) begin
+          stalls[port]++;
+          stall_ns[port] += idle;
+          if (idle > largest_stall_ns[port]) largest_stall_ns[port] = idle;
+        end
+      end
       last_end[port] = t_end;
       check(1, "frame matched");
 
@@ -677,6 +691,15 @@ package nk_model_pkg;
           if (frame.cls == CLASS_RC && model.quota_uncertain[QCLASS_RC]) model.faults_may++;
         end
       end
+    endfunction
+
+    function bit waited_since(int port, realtime instant);
+      foreach (pending[port][i]) begin
+        nk_copy other = pending[port][i];
+        if (!other.arrived && !other.may &&
+            other.frame.t_end + ingress_bound_ns * 1ns < instant) return 1;
+      end
+      return 0;
     endfunction
 
     // A core reset loses every frame in the chip and clears the counters
