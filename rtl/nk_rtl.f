@@ -47,4 +47,5 @@ rtl/nk_mac_tx_frame.sv
 rtl/nk_mac_tx_xgmii.sv
 rtl/nk_mac_tx_gmii.sv
 rtl/nk_mac.sv
+rtl/nk_time.sv
 rtl/nk_top.sv
