@@ -176,13 +176,16 @@ o_gmii_tx_er   8        GMII transmit error.
 i_phy_link_up  8        PHY link status, asynchronous, high when up.
 ============== ======== ====================================================
 
-A port is up to the core when i_phy_link_up is high, no XGMII local fault is
-received, neither of the port's clock domains is in reset, and the port's
-CTRL.ENABLE bit is set. A port with CTRL.ENABLE clear is link down to the
-core. Its MAC still receives and counts frames, and the ingress drops them as
-CNT_DROP_NOT_READY. LINK_STATUS
-shows this state for every port, and bit 8 is the host port (up while
-EN_HOSTPORT is set, HOST_CTRL.ENABLE is set and the core is out of reset).
+A port is up to the core when i_phy_link_up is high, no XGMII local fault has
+been received in the last 128 columns, neither of the port's clock domains is
+in reset, and the port's CTRL.ENABLE bit is set. A port with CTRL.ENABLE clear
+is link down to the core. Its MAC still receives and counts frames, and the
+ingress drops them as CNT_DROP_NOT_READY. LINK_STATUS shows this state for
+every port, and bit 8 is the host port (up while EN_HOSTPORT is set,
+HOST_CTRL.ENABLE is set and the core is out of reset). The link is up about 3
+port cycles plus 3 core cycles after i_phy_link_up rises. While a local fault
+is received, the transmitter sends remote fault ordered sets in lanes 0 and 4.
+A received remote fault is ignored.
 
 3.3 Register slave
 ------------------
@@ -230,10 +233,17 @@ bits of IRQ_CAUSE that are also set in IRQ_MASK.
 4.1 MAC receive checks
 ----------------------
 
+A frame may start in lane 0 or lane 4 of an XGMII column. The start column
+must hold /S/, six 0x55 bytes and 0xD5 on XGMII, and on GMII any number of
+0x55 bytes must be followed by 0xD5. A frame that starts otherwise is ignored
+and counted nowhere. The gap between received frames must be at least 5
+bytes.
+
 A frame of 64 to 9,216 bytes (L, FCS included) with a correct FCS and no
 code error is a good frame. Every frame is checked by the receive MAC as
 shown in the table below. A frame that fails is not forwarded, and any
-cells it used are freed.
+cells it used are freed. When several conditions apply, the first in the
+order overflow, code error, length, FCS decides the counter.
 
 =================================== ================= ==========================
 Condition                           Counter           Note
@@ -242,17 +252,20 @@ Good frame                          CNT_RX_FRAMES     L added to the RX byte
                                                       count.
 FCS error                           CNT_RX_FCS_ERR
 L below 64 (runt)                   CNT_RX_LEN_ERR
-L above 9,216                       CNT_RX_LEN_ERR    Truncated at 9,216 bytes
-                                                      and ended with an error.
-XGMII error character, GMII RX_ER   CNT_RX_CODE_ERR
+L above 9,216                       CNT_RX_LEN_ERR    Truncated to 9,208 stored
+                                                      bytes and ended with an
+                                                      error.
+XGMII control character other than  CNT_RX_CODE_ERR
+/T/ inside a frame, GMII RX_ER
 Crossing FIFO overflow              CNT_RX_OVERFLOW   Truncated and ended with
                                                       an error.
 Cut by link down or port RX reset   CNT_RX_CODE_ERR   Section 12.
 =================================== ================= ==========================
 
-Exactly one of these counters counts each frame whose SFD was received. The
-ingress holds its side of the crossing ready except for a few cycles, and an
-overflow therefore does not occur at line rate.
+Exactly one of these counters counts each frame whose SFD was received while
+the core was out of reset. The ingress holds its side of the crossing ready
+except for a few cycles, and an overflow therefore does not occur at line
+rate.
 
 4.2 Classification
 ------------------
@@ -582,17 +595,26 @@ instant in its place in the new time.
 ---------------------------------
 
 Every timestamp of the chip, received or sent, refers to the SFD on the wire.
-Receive timestamps are within +/-0.84 ns of the true SFD instant.
+Receive timestamps are within +/-0.84 ns of the true SFD instant. The
+receive SFD instant is the rising receive clock edge that samples the column
+holding the SFD, plus 0.8 ns times the SFD lane (lane 7, or lane 3 of the next
+column for a lane-4 start), and on GMII the rising edge that samples the SFD
+byte. Local time and the monotonic count are stamped at the same instant.
 
-A timed frame launched at local time T has its first XGMII word (or first
-GMII preamble byte) on the pins at T + T_FIX, within the dispatch target of
-section 1.1. T_FIX is the fixed dispatch latency. The launch varies by one
-core cycle plus one port cycle (8.07 ns on XGMII, 9.67 ns on GMII), and T_FIX
-is the middle of that range, which leaves an error of +/-4.1 ns on XGMII and
-+/-4.9 ns on GMII. Its
-value for each port type is measured by ``make test-dispatch`` and is
-entered here from that measurement. The SFD of a sent frame leaves 7 byte
-times after its first word (5.6 ns on XGMII, 56 ns on GMII).
+A timed frame launched at local time T has its first XGMII word (or first GMII
+preamble byte) on the pins at T + T_FIX, within the dispatch target of section
+1.1. T_FIX is the fixed dispatch latency. The launch varies by one core cycle
+plus one port cycle (8.07 ns on XGMII, 9.67 ns on GMII), and T_FIX is the
+middle of that range, which leaves an error of +/-4.1 ns on XGMII and +/-4.9
+ns on GMII. Of T_FIX, the MAC contributes 4 to 5 port cycles from the core
+edge that samples the launch to the first word (25.6 to 32.0 ns on XGMII, 32.0
+to 40.0 ns on GMII). The whole of T_FIX for each port type is measured by
+``make test-dispatch`` and is entered here from that measurement. The latency
+holds when the staged frame has reached the port side of the timed crossing
+and the wire is free at the launch, which L_TT and the guard band provide.
+Otherwise the frame starts as soon as the wire is free. The SFD of a sent
+frame leaves 7 byte times after its first word (5.6 ns on XGMII, 56 ns on
+GMII).
 
 On XGMII an untimed frame starts in lane 0 or lane 4, and a deficit idle
 count keeps the mean inter-packet gap at 12 bytes, so back-to-back frames
@@ -765,9 +787,11 @@ beyond the limit is saturated to it.
 8.2 Slew and step
 -----------------
 
-An offset correction is slewed. The remaining offset R (signed) is moved into
-local time by at most SLEW_LIMIT (2^-32 ns per cycle) each cycle, and local
-time does not jump while synchronized. A new correction replaces R. SLEW_LIMIT
+An offset correction is slewed. While the remaining offset R (signed, whole
+ns) is not zero, SLEW_LIMIT (2^-32 ns) is added to or subtracted from every
+increment, and local time does not jump while synchronized. The slew stops
+when the last ns of R has been moved, so the total moved is R plus less than
+one slew step. A new correction replaces R. SLEW_LIMIT
 is at most 0x1AAAAA (244 ppm), the value that the guard band margin assumes,
 and a larger write is saturated to it.
 
@@ -775,8 +799,9 @@ A step adds a signed number of ns to local time in one cycle, leaving the
 fraction unchanged. It is used only when the node integrates (section 9.4) or
 when the host writes STEP_HI. A step waits until no port holds a staged timed
 frame, because a launch instant must not move under a staged frame.
-TIME_STATUS.STEP_PENDING is set while it waits. After a step the schedules
-catch up as described in section 10.4.
+TIME_STATUS.STEP_PENDING is set while it waits, and a new request while one
+waits replaces it. After a step the schedules catch up as described in
+section 10.4.
 
 8.3 Monotonic count
 -------------------
@@ -1110,8 +1135,9 @@ Offset Name         Access Reset       Description
 ====== ============ ====== =========== ==============================================
 
 A quota write that would make the three quotas sum above NUM_CELLS, or that
-sets any bit above bit 14, is refused. The register keeps its value, the response is SLVERR,
-QUOTA_STATUS[0] is set and FAULT_QUOTA_CONFIG is logged (port 0, VL 0).
+sets any bit above bit 14, is refused. The register keeps its value, the
+response is SLVERR, QUOTA_STATUS[0] is set and FAULT_QUOTA_CONFIG is logged
+(port 0, VL 0).
 
 11.4 Per-port registers
 -----------------------
@@ -1313,7 +1339,8 @@ Offset Name          Access Reset      Description
 0x230  STEP_COUNT    RO     0          Steps applied, wraps.
 ====== ============= ====== ========== ===============================================
 
-RATE and ADJUST are also written by the synchronization unit. When the host
+Other offsets of BLK_TIME return SLVERR. RATE and ADJUST are also written by
+the synchronization unit. When the host
 and the synchronization unit write one of them in the same cycle, the
 synchronization unit's value is kept.
 
@@ -1480,8 +1507,8 @@ returns to its reset value), the time base and monotonic count (both 0), the
 synchronization state (INTEGRATE), and the schedule state (stopped). All
 crossing FIFOs of every port empty as a whole. During the core reset the
 AXI4-Lite ready signals are low, the AXI4 master issues nothing, the receive
-MACs drop incoming frames and the transmit MACs send idle. A frame being sent
-when the reset starts is cut short on the wire.
+MACs drop incoming frames without counting them and the transmit MACs send
+idle. A frame being sent when the reset starts is cut short on the wire.
 
 After the reset ends, the AXI4-Lite slave accepts a transfer from the first
 core cycle. The AXI4 master issues nothing until HOST_CTRL.ENABLE and a ring
@@ -1500,9 +1527,9 @@ core, and its egress drains as in section 6.6. The receive crossing FIFO
 empties as a whole. A frame partly through the crossing is ended with an
 error and counted CNT_RX_CODE_ERR, and frames that already reached the core
 are not affected. After the reset ends, the port is link up again once the
-reset has passed the synchronizers, and the first frame whose preamble starts
-after that is received. A frame already on the wire at that moment is
-ignored.
+reset has passed the synchronizers (a few port and core cycles, as in section
+3.2), and the first frame whose SFD arrives after that is received. A frame
+already on the wire at that moment is ignored.
 
 12.3 Port transmit reset
 ------------------------
