@@ -254,7 +254,7 @@ module nk_buf_free
     if (!i_rst_n) begin
       used_r       <= '0;
       under_r      <= '0;
-      free_cells_r <= '0;
+      free_cells_r <= CELL_CNT_W'(NUM_CELLS);
       used_out_r   <= '0;
     end else begin
       for (int q = 0; q < NUM_QCLASSES; q++) begin
