@@ -34,7 +34,7 @@ package nk_classify_pkg;
     BE_OP_AGE    = 3'd4
   } nk_be_op_e;
 
-  // Key operations hash {vid, mac}; reads and aging give the set directly
+  // Key operations hash {vid, mac}, while reads and aging name the set
   typedef struct packed {
     nk_be_op_e               op;
     logic [47:0]             mac;

@@ -282,7 +282,6 @@ module nk_ingress
           end
         end
 
-        // Both tables are read only
         CSR_DECODE: begin
           csr_rdata_r <= '0;
           csr_err_r   <= 1'b0;

@@ -166,8 +166,8 @@ module nk_ingress_port
   assign o_rx_ready = hdr_space && word_space && end_space;
   assign rx_take    = i_rx_valid && o_rx_ready;
 
-  // A frame starting before the tables are ready is discarded whole; so is a
-  // stray word outside any frame
+  // A frame that starts before the tables are ready is discarded whole, and
+  // so is a stray word outside any frame
   assign rx_discard = i_rx_word.sof ? !i_ready : (!in_frame_r || discard_r);
   assign rx_store   = rx_take && !rx_discard;
 

@@ -74,8 +74,8 @@ module nk_lookup_be
   nk_learn_t learn_head;
   logic      learn_pop;
 
-  // Requests that find the queue full are lost; the station is learned from
-  // its next frame
+  // A request that finds the queue full is lost, and the station is learned
+  // from its next frame
   assign learn_push = EN_LEARNING && i_learn_valid && i_learn_enable && o_init_done
                     && !i_learn.sa[40];
 
@@ -480,7 +480,7 @@ module nk_lookup_be
   a_lookup_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_lk_re && i_rmw_slot));
 
-  // Forwarding relies on operations two cycles apart
+  // Forwarding needs operations at least two cycles apart
   a_op_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_valid_r && issue_valid));
 
