@@ -186,13 +186,13 @@ module nk_mac_rx_core
   assign o_fifo_ready = take_word || drop_word;
   assign meta_pop     = take_word && i_fifo_word.sof && meta_valid;
 
-  // A frame cut off by a receive reset ends here with an overflow mark
+  // A frame cut off by a receive reset ends here as a code error
   always_comb begin
     close_word          = '0;
     close_word.nbytes   = WORD_NB_W'(1);
     close_word.eof      = 1'b1;
     close_word.err      = 1'b1;
-    close_word.err_code = RXERR_OVERFLOW;
+    close_word.err_code = RXERR_CODE;
   end
 
   always_ff @(posedge i_clk) begin
