@@ -205,7 +205,7 @@ module nk_time
   // The remaining offset is counted in whole ns. A fraction accumulator adds
   // the slew step each cycle, and each carry out of it takes one ns off the
   // remainder, one cycle late. The step stops as the last carry arrives, so
-  // at most one step below 2^-8 ns is added past the target.
+  // less than one step (under 2^-11 ns) is added past the target.
   logic [31:0] slew_frac_r;
   logic        slew_carry_r;
   logic [32:0] slew_frac_sum;
