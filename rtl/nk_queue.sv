@@ -462,6 +462,12 @@ module nk_queue
                    !(i_enq_valid && i_enq.mask[PORT_ID]) || (32'(i_enq.head) < NUM_CELLS))
   else $error("nk_queue: enqueue of cell %0d", i_enq.head);
 
+  a_enq_vl_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_enq_valid && i_enq.mask[PORT_ID] && (i_enq.cls == CLASS_TT))
+                   || (32'(i_enq.vl) < NUM_VLS))
+  else $error("nk_queue: TT enqueue for VL %0d", i_enq.vl);
+
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(s1_valid_r && (s1_op_r == OP_POP)) || (entry.count != '0))
