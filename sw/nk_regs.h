@@ -105,6 +105,27 @@
 #define NK_BLK_REGS_SIZE          0x100u
 #define NK_BLK_SCHED_SIZE         0x800u
 
+/* Time */
+#define NK_REG_TIME_NS_LO         0x000200u
+#define NK_REG_TIME_NS_HI         0x000204u
+#define NK_REG_TIME_FRAC          0x000208u
+#define NK_REG_MONO_NS_LO         0x00020Cu
+#define NK_REG_MONO_NS_HI         0x000210u
+#define NK_REG_RATE               0x000214u
+#define NK_REG_SLEW_LIMIT         0x000218u
+#define NK_REG_ADJUST             0x00021Cu
+#define NK_REG_ADJUST_REMAIN      0x000220u
+#define NK_REG_STEP_LO            0x000224u
+#define NK_REG_STEP_HI            0x000228u
+#define NK_REG_TIME_STATUS        0x00022Cu
+#define NK_REG_STEP_COUNT         0x000230u
+
+#define NK_RATE_LIMIT             0x00369D03u
+#define NK_SLEW_LIMIT_MASK        0x00FFFFFFu
+#define NK_SLEW_LIMIT_MAX         0x001AAAAAu
+#define NK_TIME_STATUS_STEP_PENDING (1u << 0)
+#define NK_TIME_STATUS_SLEWING    (1u << 1)
+
 /* Lookup */
 #define NK_REG_BE_CMD             0x000400u
 #define NK_REG_BE_MAC_LO          0x000404u
