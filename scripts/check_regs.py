@@ -79,10 +79,12 @@ def read_package(path, params, kinds, enums, structs):
             unparsed.append(match.group(2))
 
     for match in re.finditer(r"typedef\s+enum\s+logic\s*\[(\d+):0\]\s*\{([^}]*)\}\s*(\w+)\s*;", text):
-        members = {}
+        members, following = {}, 0
         for item in match.group(2).split(","):
             name, _, value = item.partition("=")
-            members[name.strip()] = evaluate(sv_expression(value), params)
+            following = evaluate(sv_expression(value), params) if value.strip() else following
+            members[name.strip()] = following
+            following += 1
         enums[match.group(3)] = (int(match.group(1)) + 1, members)
 
     for match in re.finditer(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*(\w+)\s*;", text):
@@ -221,4 +223,9 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except (OSError, KeyError, ValueError, SyntaxError) as error:
+        print("FAIL cannot check: %r" % error)
+        print("%d passed, %d failed" % (results.count(True), results.count(False) + 1))
+        sys.exit(1)
