@@ -48,7 +48,8 @@ Critical traffic    No TT or RC frame is lost and no TT window is violated
 BE throughput       BE runs at line rate with no loss when no egress port is
                     oversubscribed.
 Buffer bandwidth    153.6 Gb/s each way, enough for eight 10G ports and the
-                    host port at any frame length.
+                    host port at 10 Gb/s, also with frames that just spill
+                    into a second cell.
 =================== ========================================================
 
 1.2 Conventions
