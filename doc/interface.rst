@@ -537,13 +537,13 @@ At the staging instant, the TT lead time L_TT = 1,000 ns before the window
 start, the egress examines the head of the window's VL queue. A head is
 dropped when it is older than one cycle at the window (the window start minus
 its SFD timestamp exceeds the cycle length), counted CNT_DROP_TT_LATE and
-logged as FAULT_TT_STALE. A head whose wire time W, with the margin W >> 10
-of section 6.4, exceeds the window length is dropped, counted
-CNT_DROP_TT_LATE and logged as FAULT_TT_LONG. Dropped heads
-are released and the next head is examined. The first head that passes is
-staged and launched at the window start, and an empty queue leaves the window
-idle. A frame committed less than L_TT before the window start may be sent in
-that window or wait for the VL's next window, and either outcome is correct.
+logged as FAULT_TT_STALE. A head whose wire time W, with the margin W >> 10 of
+section 6.4, exceeds the window length is dropped, counted CNT_DROP_TT_LATE
+and logged as FAULT_TT_LONG. Dropped heads are released and the next head is
+examined. The first head that passes is staged and launched at the window
+start, and an empty queue leaves the window idle. A frame committed less than
+L_TT before the window start may be sent in that window or wait for the VL's
+next window, and either outcome is correct.
 
 A staged timed frame is always launched at its instant, whatever happens to
 the synchronization state afterwards. A clock step waits until no port holds
