@@ -351,15 +351,19 @@ module nk_ingress
       o_fault_valid
   )));
 
-  a_cnt_one_hot_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {
-        o_cnt_ev[0][CNT_DROP_VL],
-        o_cnt_ev[0][CNT_DROP_VLAN],
-        o_cnt_ev[0][CNT_DROP_POLICE],
-        o_cnt_ev[0][CNT_DROP_NO_DEST]
-      }
-  ));
+  // One verdict gives one drop reason at most
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_drop_reason
+    a_one_drop_reason :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {
+          o_cnt_ev[p][CNT_DROP_VL],
+          o_cnt_ev[p][CNT_DROP_VLAN],
+          o_cnt_ev[p][CNT_DROP_WINDOW],
+          o_cnt_ev[p][CNT_DROP_POLICE],
+          o_cnt_ev[p][CNT_DROP_NO_DEST]
+        }
+    ));
+  end
 `endif
 
 endmodule

@@ -59,6 +59,7 @@ module nk_ingress_pipe
 );
 
   localparam int STAT_ACCEPTED = 0;
+  localparam int STAT_WINDOW = 1;
   localparam int STAT_POLICE = 2;
 
   // ==========================================================================
@@ -255,6 +256,7 @@ module nk_ingress_pipe
   logic         forward_verdict;
   logic         vl_error;
   logic         vlan_drop;
+  logic         window_drop;
   logic         police_drop;
   logic         no_dest;
   logic         forward;
@@ -267,13 +269,19 @@ module nk_ingress_pipe
   assign vl_error        = rsp.verdict == VERDICT_VL_ERROR;
   assign vlan_drop       = rsp.verdict == VERDICT_VLAN;
   assign police_drop     = s6_r.police && !police_accept;
-  assign no_dest         = forward_verdict && !police_drop && rsp.mask == '0;
-  assign forward         = forward_verdict && !police_drop && rsp.mask != '0;
+  assign no_dest         = forward_verdict && !window_drop && !police_drop && rsp.mask == '0;
+  assign forward         = forward_verdict && !window_drop && !police_drop && rsp.mask != '0;
+
+  // No port has a running schedule in this build, so every TT frame with a
+  // window to check is outside it
+  assign window_drop     = forward_verdict && rsp.cls == CLASS_TT && rsp.entry.win_enable;
   assign critical        = forward_verdict && rsp.cls != CLASS_BE;
 
-  // The entry and DA give the reason for a VL error
+  // Fault code, the reason of a VL error taken from the entry and DA
   always_comb begin
-    if (!rsp.entry.valid || rsp.entry.cls == CLASS_BE) begin
+    if (window_drop) begin
+      fault_code = FAULT_TT_WINDOW;
+    end else if (!rsp.entry.valid || rsp.entry.cls == CLASS_BE) begin
       fault_code = FAULT_VL_UNKNOWN;
     end else if (rsp.entry.in_port != rsp.port) begin
       fault_code = FAULT_VL_PORT;
@@ -304,12 +312,13 @@ module nk_ingress_pipe
     end else begin
       o_verdict_valid <= '0;
       o_cnt_ev        <= '0;
-      o_fault_valid   <= valid_r[6] && vl_error;
-      o_stats_valid   <= valid_r[6] && critical && (forward || police_drop);
+      o_fault_valid   <= valid_r[6] && (vl_error || window_drop);
+      o_stats_valid   <= valid_r[6] && critical && (forward || window_drop || police_drop);
       if (valid_r[6]) begin
         o_verdict_valid[rsp.port]            <= 1'b1;
         o_cnt_ev[rsp.port][CNT_DROP_VL]      <= vl_error;
         o_cnt_ev[rsp.port][CNT_DROP_VLAN]    <= vlan_drop;
+        o_cnt_ev[rsp.port][CNT_DROP_WINDOW]  <= window_drop;
         o_cnt_ev[rsp.port][CNT_DROP_POLICE]  <= police_drop;
         o_cnt_ev[rsp.port][CNT_DROP_NO_DEST] <= no_dest;
       end
@@ -318,10 +327,11 @@ module nk_ingress_pipe
 
   always_ff @(posedge i_clk) begin
     if (valid_r[6]) begin
-      o_verdict    <= verdict;
-      o_fault      <= '{code: fault_code, port: rsp.port, vl: rsp.vl};
-      o_stats_vl   <= rsp.vl[VL_IDX_W-1:0];
-      o_stats_kind <= police_drop ? 2'(STAT_POLICE) : 2'(STAT_ACCEPTED);
+      o_verdict <= verdict;
+      o_fault <= '{code: fault_code, port: rsp.port, vl: rsp.vl};
+      o_stats_vl <= rsp.vl[VL_IDX_W-1:0];
+      o_stats_kind <= window_drop ? 2'(STAT_WINDOW)
+                    : police_drop ? 2'(STAT_POLICE) : 2'(STAT_ACCEPTED);
     end
   end
 
