@@ -456,7 +456,16 @@ module nk_ingress_port
     a_word_fifo_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(word_count) < WORD_DEPTH)
     else $error("nk_ingress_port %0d: word FIFO full", PORT_ID);
+
+    a_rx_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_ready)
+    else $error("nk_ingress_port %0d: receive stream held", PORT_ID);
   end
+
+  // The sender closes every frame, a cut-off one with an error word
+  a_frame_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(rx_take && i_rx_word.sof && in_frame_r));
 `endif
 
 endmodule
