@@ -72,6 +72,7 @@ module nk_mac
   logic tx_alive_core;
   logic core_alive_rx;
   logic rx_alive_tx;
+  logic core_alive_tx;
   logic rx_pack_rst_n;
 
   nk_reset_sync u_rx_alive_core (
@@ -96,6 +97,12 @@ module nk_mac
       .i_clk  (i_tx_clk),
       .i_rst_n(i_rx_rst_n),
       .o_rst_n(rx_alive_tx)
+  );
+
+  nk_reset_sync u_core_alive_tx (
+      .i_clk  (i_tx_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(core_alive_tx)
   );
 
   // Frames that start while the core is in reset are not taken
@@ -243,7 +250,9 @@ module nk_mac
   // ==========================================================================
 
   // Link is formed in the transmit domain and passed on to the core, so the
-  // transmit side is already taking words when the core sees the link up.
+  // transmit side is already taking words when the core sees the link up. A
+  // core reset also counts as link down here, which empties the prefetch
+  // queue and cuts the frame on the wire at once.
   logic phy_link_tx;
   logic local_fault_tx;
   logic link_tx_r;
@@ -262,7 +271,7 @@ module nk_mac
     if (!i_tx_rst_n) begin
       link_tx_r <= 1'b0;
     end else begin
-      link_tx_r <= phy_link_tx && !local_fault_tx && rx_alive_tx;
+      link_tx_r <= phy_link_tx && !local_fault_tx && rx_alive_tx && core_alive_tx;
     end
   end
 
