@@ -102,7 +102,8 @@ module nk_lookup_be
   // ==========================================================================
 
   // One set is visited every period * 2^16 / BE_TABLE_SETS cycles, so the
-  // whole table is swept once per period
+  // whole table is swept once per period. The count runs from 1 to the period
+  // to keep a subtraction out of the compare.
   logic [AGE_SHIFT-1:0] age_prescale_r;
   logic [         23:0] age_count_r;
   logic                 age_pending_r;
@@ -112,17 +113,17 @@ module nk_lookup_be
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       age_prescale_r <= '0;
-      age_count_r    <= '0;
+      age_count_r    <= 24'd1;
       age_pending_r  <= 1'b0;
       age_set_r      <= '0;
     end else begin
       age_prescale_r <= age_prescale_r + 1'b1;
       if (!EN_LEARNING || i_age_period == '0 || !o_init_done) begin
-        age_count_r   <= '0;
+        age_count_r   <= 24'd1;
         age_pending_r <= 1'b0;
       end else if (&age_prescale_r) begin
-        if (age_count_r >= i_age_period - 1'b1) begin
-          age_count_r   <= '0;
+        if (age_count_r >= i_age_period) begin
+          age_count_r   <= 24'd1;
           age_pending_r <= 1'b1;
         end else begin
           age_count_r <= age_count_r + 1'b1;
