@@ -538,6 +538,8 @@ package nk_model_pkg;
     int unsigned   stalls[NUM_PORTS];
     real           stall_ns[NUM_PORTS];
     real           largest_stall_ns[NUM_PORTS];
+    real           free_idle_ns[NUM_PORTS];
+    real           stall_bound_ns = 2000.0;
 
     // Bounds for the priority check, in ns
     real           ingress_bound_ns = 3000.0;
@@ -621,6 +623,8 @@ package nk_model_pkg;
           stalls[port]++;
           stall_ns[port] += idle;
           if (idle > largest_stall_ns[port]) largest_stall_ns[port] = idle;
+        end else if (idle > 0.0) begin
+          free_idle_ns[port] += idle;
         end
       end
       last_end[port] = t_end;
@@ -697,7 +701,7 @@ package nk_model_pkg;
       foreach (pending[port][i]) begin
         nk_copy other = pending[port][i];
         if (!other.arrived && !other.may &&
-            other.frame.t_end + ingress_bound_ns * 1ns < instant) return 1;
+            other.frame.t_end + stall_bound_ns * 1ns < instant) return 1;
       end
       return 0;
     endfunction

@@ -43,6 +43,7 @@ module nk_tb_gmii_phy
         continue;
       end
       void'(send_mbx[PORT].try_get(frame));
+      frames_taken[PORT]++;
       repeat (frame.idle_before) @(negedge i_rx_clk);
       frame.seq      = next_seq++;
       frame.t_start  = $realtime;

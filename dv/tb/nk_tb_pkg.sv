@@ -33,6 +33,7 @@ package nk_tb_pkg;
   int unsigned        wire_errors[NUM_NET_PORTS];
   int unsigned        error_marked[NUM_NET_PORTS];
   int unsigned        frames_sent[NUM_NET_PORTS];
+  int unsigned        frames_taken[NUM_NET_PORTS];
 
   int                 pcap_fd[NUM_NET_PORTS];
   int unsigned        pcap_frames[NUM_NET_PORTS];

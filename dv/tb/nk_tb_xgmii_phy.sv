@@ -88,6 +88,7 @@ module nk_tb_xgmii_phy
         if (send_mbx[PORT] != null && link_cmd[PORT] && send_mbx[PORT].try_peek(frame) != 0 &&
             $realtime >= frame.t_start + cable_delay_ns[PORT] * 1ns) begin
           void'(send_mbx[PORT].try_get(frame));
+          frames_taken[PORT]++;
           frame.seq = next_seq++;
           push_frame(frame);
         end else begin

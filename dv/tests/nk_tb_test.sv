@@ -301,8 +301,16 @@ module nk_tb_test
     end
   endtask
 
+  function automatic int frames_waiting();
+    int total = 0;
+    for (int p = 0; p < NUM_NET_PORTS; p++) total += send_mbx[p].num();
+    return total;
+  endfunction
+
   function automatic bit phys_idle();
-    for (int p = 0; p < NUM_NET_PORTS; p++) if (send_mbx[p].num() != 0) return 0;
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      if (send_mbx[p].num() != 0 || frames_taken[p] != frames_sent[p]) return 0;
+    end
     return 1;
   endfunction
 
@@ -313,8 +321,8 @@ module nk_tb_test
     while (scoreboard.waiting(1'b1) != 0 && $realtime < limit) #(1us);
     #(20us);
     check(phys_idle() && scoreboard.waiting(1'b1) == 0,
-          $sformatf("traffic finished within %0d us (%0d copies still expected)", max_us,
-                    scoreboard.waiting(1'b1)));
+          $sformatf("traffic finished within %0d us (%0d copies still expected, %0d frames not sent)",
+                    max_us, scoreboard.waiting(1'b1), frames_waiting()));
   endtask
 
   // ==========================================================================
@@ -510,7 +518,10 @@ module nk_tb_test
           "one BE frame on port 1 and one RC frame on port 3");
   endtask
 
-  // Full load on every port with the throughput written to a results file
+  // Full load on every port with the throughput written to a results file.
+  // Each port sends most of its frames to its partner port, so the multicast
+  // RC and flooded BE copies oversubscribe some egress ports by a few percent.
+  // The buffer absorbs that, so no frame of any class may be lost.
   task automatic test_full_load();
     int          fd;
     real         total_in = 0;
@@ -544,21 +555,26 @@ module nk_tb_test
       in_bytes[frame.in_port] += frame.len() + 20;
     end
     fd = $fopen({out_folder, "/results.txt"}, "w");
-    $fwrite(fd, "port  line_gbps  in_gbps  out_gbps  frames_out  stalls  stall_ns  largest_ns  model\n");
+    $fwrite(fd, "port  line_gbps  in_gbps  out_gbps  busy_gbps  frames_out  stalls  stall_ns  largest_ns  model\n");
     for (int p = 0; p < NUM_NET_PORTS; p++) begin
       real line = PORT_GMII[p] ? 1.0 : 10.0;
       real in_rate = real'(in_bytes[p]) * 8.0 / ((in_last[p] - in_first[p]) / 1ns);
       real out_bytes = real'(scoreboard.wire_bytes[p] + 20 * scoreboard.received[p]);
-      real out_rate = out_bytes * 8.0 / ((scoreboard.last_end[p] - scoreboard.first_start[p]) / 1ns);
+      real span = (scoreboard.last_end[p] - scoreboard.first_start[p]) / 1ns;
+      real out_rate = out_bytes * 8.0 / span;
+      real busy_rate = out_bytes * 8.0 / (span - scoreboard.free_idle_ns[p]);
       total_in  += in_rate;
       total_out += out_rate;
-      $fwrite(fd, "%4d  %9.1f  %7.3f  %8.3f  %10d  %6d  %8.0f  %10.0f  %s\n", p, line, in_rate,
-              out_rate, scoreboard.received[p], scoreboard.stalls[p], scoreboard.stall_ns[p],
+      $fwrite(fd, "%4d  %9.1f  %7.3f  %8.3f  %9.3f  %10d  %6d  %8.0f  %10.0f  %s\n", p, line,
+              in_rate, out_rate, busy_rate, scoreboard.received[p], scoreboard.stalls[p],
+              scoreboard.stall_ns[p],
               scoreboard.largest_stall_ns[p], scoreboard.waiting(1'b0) == 0 ? "match" : "pending");
       check(in_rate > 0.98 * line, $sformatf("port %0d offered %.3f Gb/s", p, in_rate));
-      check(out_rate > 0.97 * line, $sformatf("port %0d sent %.3f Gb/s", p, out_rate));
+      check(busy_rate > 0.97 * line, $sformatf("port %0d sent %.3f Gb/s while it had frames to send",
+                                               p, busy_rate));
     end
     $fwrite(fd, "total %9.1f  %7.3f  %8.3f\n", 62.0, total_in, total_out);
+    $fwrite(fd, "busy_gbps leaves out wire idle time during which no frame had been fully received for 2 us.\n");
     $fclose(fd);
   endtask
 
