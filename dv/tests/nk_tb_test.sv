@@ -764,24 +764,32 @@ module nk_tb_test
     return count;
   endfunction
 
-  // Holds the receive domain in reset and hands the PHY a frame on the last
-  // reset edge, so its first word reaches the MAC in the first cycle after.
-  // The frames that were waiting follow it.
+  // Asserts the receive reset while the PHY is in the middle of a frame, holds
+  // it until the PHY has finished that frame and its gap, then hands the PHY a
+  // frame between the last two reset edges, so its /S/ is driven at the release
+  // and sampled in the first cycle after it. The frames that were waiting follow.
   task automatic reset_rx_then_frame(int port, int cycles, output nk_frame frame);
     nk_frame waiting[$];
     nk_frame held;
+    realtime limit = $realtime + 50us;
+
     frame = copy_frame(case_frames[0], 8'hA5);
     frame.in_port = port;
     while (frame.data.size() < 1514) frame.data.push_back(8'h5A);
     frame.t_start = 0;
     while (send_mbx[port].try_get(held)) waiting.push_back(held);
+    while (frames_taken[port] == frames_sent[port] && $realtime < limit) #(10ns);
+    check(frames_taken[port] != frames_sent[port], "receive reset starts inside a frame");
+
     nk_tb_top.wait_rx_edge(port, 1'b0);
     nk_tb_top.rx_rst_n[port] = 1'b0;
-    repeat (cycles - 1) nk_tb_top.wait_rx_edge(port, 1'b0);
+    while (frames_taken[port] != frames_sent[port]) nk_tb_top.wait_rx_edge(port, 1'b0);
+    repeat (cycles) nk_tb_top.wait_rx_edge(port, 1'b0);
+    #(1ns);
     send_mbx[port].put(frame);
-    foreach (waiting[i]) send_mbx[port].put(waiting[i]);
     nk_tb_top.wait_rx_edge(port, 1'b0);
     nk_tb_top.rx_rst_n[port] = 1'b1;
+    foreach (waiting[i]) send_mbx[port].put(waiting[i]);
   endtask
 
   // Register map: reset values, access types, SLVERR and the quota refusal
