@@ -1525,12 +1525,14 @@ schedule table is not swept, because ENTRIES0 and ENTRIES1 reset to 0.
 
 A reset of one port's receive domain alone makes the port link down to the
 core, and its egress drains as in section 6.6. The receive crossing FIFO
-empties as a whole. A frame partly through the crossing is ended with an
-error and counted CNT_RX_CODE_ERR, and frames that already reached the core
-are not affected. After the reset ends, the port is link up again once the
-reset has passed the synchronizers (a few port and core cycles, as in section
-3.2), and the first frame whose SFD arrives after that is received. A frame
-already on the wire at that moment is ignored.
+empties as a whole. A frame partly through the crossing is ended with an error
+and counted CNT_RX_CODE_ERR, and frames that already reached the core are not
+affected. After the reset ends, the port is link up again once the reset has
+passed the synchronizers (a few port and core cycles, as in section 3.2).
+Reception does not wait for that. A frame whose start column (XGMII) or first
+preamble byte (GMII) is sampled in the first receive clock cycle after the
+reset ends, or later, is received. A frame whose start fell inside the reset
+is ignored and counted nowhere.
 
 12.3 Port transmit reset
 ------------------------
