@@ -71,7 +71,7 @@ $(TOP_BUILD)/loop/Vnk_tb_phy_loop: $(TOP_LOOP_FILES)
 define top_run
 	@rm -rf $(3) && mkdir -p $(3)
 	-$(1) +TEST=$(2) +OUT=$(3) $(TOP_RUN_FLAGS) > $(3)/sim.log 2>&1
-	@grep -v "^\[" $(3)/sim.log | tail -n 3 | head -n 2; grep "FAIL" $(3)/sim.log | head -n 20
+	@grep "FAIL" $(3)/sim.log | head -n 20 || true
 	@$(PYTHON) scripts/pcap_check.py $(3) --log $(3)/sim.log
 endef
 
