@@ -45,6 +45,7 @@ CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|enable|\ben\b|_en\b")
 SKIP = re.compile(r"^\s*(//|`|\binput\b|\boutput\b|\blogic\b|\blocalparam\b|\bparameter\b|"
                   r"\btypedef\b|\bimport\b|\bmodule\b|\bend\w*\b|\bfunction\b|\btask\b|"
                   r"\bbegin\b|\bdefault\b\s*:\s*begin|\bfor\b|\bgenvar\b|[)}\]];?\s*$)")
+LITERAL = re.compile(r"\d*'[sS]?[bdhoBDHO][0-9a-fA-FxXzZ_]+|'[01xXzZ]|\d+|[A-Z][A-Z0-9_]*")
 SIMULATION_EVIDENCE = re.compile(r"\d+ passed, \d+ failed|Assertion failed|%Fatal|Verilog \$stop|"
                                  r"[Ww]atchdog|\bFAIL\b")
 
@@ -115,7 +116,9 @@ def flip_constant(code):
 
 def stuck_at(code, value):
     match = re.match(r"^(\s*(assign\s+)?[\w.\[\]:+]+\s*(<=|=)\s*)([^;]+);(.*)$", code)
-    if not match or match.group(4).strip() in ("'0", "'1"):
+    # A constant right-hand side is left to flip_constant, because tying it to
+    # a constant would often give an equivalent mutant
+    if not match or LITERAL.fullmatch(match.group(4).strip()):
         return None
     return match.group(1) + value + ";" + match.group(5)
 
