@@ -576,7 +576,7 @@ module tb_egress_env
     tx_mode    = 0;
     cfg.port[PORT_ID].be_strict = 8'b1010_0000;
     for (int q = 0; q < 8; q++) begin
-      quantum[q] = 1600 + 400 * q;
+      quantum[q] = 700 + 150 * q;
       cfg.port[PORT_ID].be_quantum[q] = 16'(quantum[q]);
     end
 
@@ -593,7 +593,8 @@ module tb_egress_env
     for (int q = 0; q < 8; q++) begin
       if (!cfg.port[PORT_ID].be_strict[q] && q != 2) begin
         for (int i = 0; i < 5; i++) begin
-          h = commit(CLASS_BE, q, 0, 60 + $urandom_range(1500), 0, 0);
+          h = commit(CLASS_BE, q, 0, 60 + $urandom_range(640), 0, 0);
+          check(h >= 0, "buffer model holds the order test");
           wq[q].push_back(h);
           step();
         end
@@ -658,6 +659,8 @@ module tb_egress_env
         end
       end
     end
+
+    foreach (expect_seq[i]) check(expect_seq[i] >= 0, "order test frame queued");
 
     // Release the reads and compare
     sent_order.delete();
@@ -845,7 +848,8 @@ module tb_egress_env
   // Frames held at the reset are lost with the buffer, so the tallies start
   // again from the first cycle after it
   task automatic core_reset();
-    rst_n = 1'b0;
+    rst_n     = 1'b0;
+    enq_valid = 1'b0;
     for (int h = 0; h < NUM_CELLS; h++) begin
       if (frames[h].enqueued && frames[h].cells.size() != 0) free_frame(h);
       frames[h].enqueued = 0;
