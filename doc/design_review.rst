@@ -116,5 +116,7 @@ S6   An RC frame that ends with an FCS error has    medium Policing and learning
 =============
 
 One budget was found tight but not shown to fail. The low 48-bit half of the
-time base adder is a one-cycle accumulation loop at 600 MHz, and its slack is
-reported by the first synthesis run (``make synth``).
+time base adder is a one-cycle accumulation loop at 600 MHz. Synthesis of
+nk_time alone at the slow corner, with ideal clocks and no placement, gives
+the accumulation 758 ps and a slack of +900 ps at 1.667 ns. The full-size
+design has not yet been timed (``make synth``).
