@@ -56,6 +56,7 @@ package nk_model_pkg;
     nk_inject_e  inject;
     int          inject_pos;
     int          idle_before;
+    int          phase;
 
     // Filled by the PHY model
     int unsigned seq;

@@ -277,13 +277,13 @@ module nk_tb_test
       frame.inject      = nk_inject_e'(case_mem[index+2]);
       frame.inject_pos  = int'(case_mem[index+3]);
       frame.idle_before = int'(case_mem[index+4]);
-      frame.seq         = case_mem[index+5];
+      frame.phase       = int'(case_mem[index+5]);
       index += 6;
       for (int i = 0; i < length; i++) begin
         frame.data.push_back(case_mem[index + i / 4][8*(i%4)+:8]);
       end
       index += (length + 3) / 4;
-      if (int'(frame.seq) >= case_phases) case_phases = int'(frame.seq) + 1;
+      if (frame.phase >= case_phases) case_phases = frame.phase + 1;
       case_frames.push_back(frame);
     end
     check(case_frames.size() > 0 && case_mem[index] == 32'hFFFF_FFFF,
@@ -295,7 +295,7 @@ module nk_tb_test
   task automatic send_phase(int phase);
     foreach (case_frames[i]) begin
       nk_frame frame = case_frames[i];
-      if (int'(frame.seq) != phase) continue;
+      if (frame.phase != phase) continue;
       frame.t_start = $realtime;
       send_mbx[frame.in_port].put(frame);
     end
