@@ -70,6 +70,7 @@ package nk_model_pkg;
     int                   arrived_copies;
     bit                   dropped;
     bit                   may_drop;
+    bit                   may_prune;
     nk_cnt_e              drop_cnt;
     int                   drop_port;
     nk_class_e            cls;
@@ -357,6 +358,7 @@ package nk_model_pkg;
       frame.predicted = 1;
       frame.dropped   = 0;
       frame.may_drop  = 0;
+      frame.may_prune = 0;
       frame.mask      = '0;
       frame.may_mask  = '0;
 
@@ -424,7 +426,7 @@ package nk_model_pkg;
         drop(frame, port, CNT_DROP_NO_DEST);
         return;
       end
-      if ((mask & ~frame.may_mask) == '0) frame.may_drop = 1;
+      if ((mask & ~frame.may_mask) == '0) frame.may_prune = 1;
     endfunction
 
     function void predict_critical(nk_frame frame, logic [47:0] da);
@@ -690,6 +692,8 @@ package nk_model_pkg;
             model.add_uncertain(frame.in_port, 0, (NUM_CNT'(1) << CNT_RX_FRAMES) |
                                                   (NUM_CNT'(1) << CNT_RX_CODE_ERR), 0, 1);
           end
+        end else if (frame.may_prune && frame.arrived_copies == 0) begin
+          model.add_uncertain(frame.in_port, 0, NUM_CNT'(1) << CNT_DROP_NO_DEST, 0, 1);
         end else if (frame.may_drop && frame.arrived_copies == 0) begin
           model.add_uncertain(frame.in_port, 0, (NUM_CNT'(1) << CNT_DROP_QUOTA) |
                                                 (NUM_CNT'(1) << CNT_DROP_POLICE), 1, 1);
