@@ -46,6 +46,7 @@ SKIP = re.compile(r"^\s*(//|`|\binput\b|\boutput\b|\blogic\b|\blocalparam\b|\bpa
                   r"\btypedef\b|\bimport\b|\bmodule\b|\bend\w*\b|\bfunction\b|\btask\b|"
                   r"\bbegin\b|\bdefault\b\s*:\s*begin|\bfor\b|\bgenvar\b|[)}\]];?\s*$)")
 LITERAL = re.compile(r"\d*'[sS]?[bdhoBDHO][0-9a-fA-FxXzZ_]+|'[01xXzZ]|\d+|[A-Z][A-Z0-9_]*")
+COMPILE_ERROR = re.compile(r"%Error: Exiting due to")
 SIMULATION_EVIDENCE = re.compile(r"\d+ passed, \d+ failed|Assertion failed|%Fatal|Verilog \$stop|"
                                  r"[Ww]atchdog|\bFAIL\b")
 
@@ -311,8 +312,9 @@ def run_mutant(row, work, timeout):
         return "timeout", f"no result in {timeout} s"
     if outcome == "pass":
         return "survived", ""
-    if not SIMULATION_EVIDENCE.search(log):
-        return "no build", "test did not build"
+    if COMPILE_ERROR.search(log) or not SIMULATION_EVIDENCE.search(log):
+        first = re.search(r"^%(Error|Warning)[^\n]*", log, re.MULTILINE)
+        return "no build", first.group(0).replace("\t", " ") if first else "test did not build"
     shutil.rmtree(tree / "build", ignore_errors=True)
     return "killed", ""
 
@@ -354,7 +356,8 @@ def run(args):
         enabled[unit] = "yes" if outcome == "pass" else f"{target} does not pass"
         print(f"baseline {unit}: {target} {outcome}")
 
-    active = [row for row in rows if enabled[row["unit"]] == "yes"]
+    active = [row for row in rows if enabled[row["unit"]] == "yes"
+              and (not args.only or row["id"] in args.only)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(zip([row["id"] for row in active],
                            pool.map(lambda row: run_mutant(row, work, args.timeout), active)))
@@ -417,6 +420,7 @@ def main():
     run_parser.add_argument("--work", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--only", nargs="*", help="run these ids alone")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
