@@ -652,6 +652,9 @@ module tb_nk_buffer;
     if (!init_done) begin
       model.check(cell_ready == '0 && rd_req_ready == '0 && rel_ready == '0,
                   "a port is ready before the buffer is initialized");
+      model.check(!fault_valid && !ecc_corrected && !ecc_double && !enq_valid
+                  && rd_rsp_valid == '0 && cnt_ev == '0,
+                  "an output event before the buffer is initialized");
       return;
     end
     model.check($onehot0(rd_rsp_valid), "read responses to two ports at once");
