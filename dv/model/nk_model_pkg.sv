@@ -438,11 +438,6 @@ package nk_model_pkg;
       // Checks in the order of the specification
       frame.vl = vl;
       entry = vl_table.exists(int'(vl)) ? vl_table[int'(vl)] : '0;
-      if (da[15:12] != 0) begin
-        drop(frame, frame.in_port, CNT_DROP_VL);
-        add_fault(FAULT_VL_DA, frame.in_port, vl);
-        return;
-      end
       if (!entry.valid || entry.cls == CLASS_BE) begin
         drop(frame, frame.in_port, CNT_DROP_VL);
         add_fault(FAULT_VL_UNKNOWN, frame.in_port, vl);
@@ -453,13 +448,14 @@ package nk_model_pkg;
         add_fault(FAULT_VL_PORT, frame.in_port, vl);
         return;
       end
+      if (da[15:12] != 0) begin
+        drop(frame, frame.in_port, CNT_DROP_VL);
+        add_fault(FAULT_VL_DA, frame.in_port, vl);
+        return;
+      end
       frame.cls   = entry.cls;
       frame.mask  = entry.mask & ~(NUM_PORTS'(1) << frame.in_port);
       frame.queue = (entry.cls == CLASS_RC) ? entry.rc_queue : '0;
-      if (frame.mask == '0) begin
-        drop(frame, frame.in_port, CNT_DROP_NO_DEST);
-        return;
-      end
 
       // RC policing on the monotonic count, N starts at 0
       if (entry.cls == CLASS_RC && en_policing) begin
@@ -476,6 +472,12 @@ package nk_model_pkg;
           police_next[int'(vl)] = arrival;
         end
         police_next[int'(vl)] += real'(entry.rc_gap);
+      end
+
+      // Policing comes first, so a frame with an empty mask still moves N
+      if (frame.mask == '0) begin
+        drop(frame, frame.in_port, CNT_DROP_NO_DEST);
+        return;
       end
       vl_accepted[int'(vl)]++;
     endfunction
