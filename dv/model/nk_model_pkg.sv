@@ -156,6 +156,7 @@ package nk_model_pkg;
     bit                   learning;
     bit                   init_done;
     bit                   link_up[NUM_PORTS];
+    bit                   port_enabled[NUM_PORTS];
     realtime              link_change[NUM_PORTS];
 
     // RC policing state, earliest next arrival in ns
@@ -214,6 +215,7 @@ package nk_model_pkg;
         be_strict[p]   = 8'hFF;
         link_change[p] = 0;
         backlog_uncertain[p] = 0;
+        port_enabled[p] = 1'b1;
       end
       for (int c = 0; c < NUM_QCLASSES; c++) quota_uncertain[c] = 0;
       vl_table.delete();
@@ -382,7 +384,7 @@ package nk_model_pkg;
         rx_bytes[port] += len;
       end
 
-      if (!init_done) begin
+      if (!init_done || !port_enabled[port]) begin
         drop(frame, port, CNT_DROP_NOT_READY);
         return;
       end

@@ -150,6 +150,11 @@ module nk_tb_test
   task automatic set_port(int port, logic [7:0] offset, logic [31:0] value);
     wr(port_reg(port, offset), value);
     case (offset)
+      PREG_CTRL: begin
+        ref_model.port_enabled[port] = value[0];
+        ref_model.set_link(port, value[0], $realtime);
+        if (!value[0]) scoreboard.link_down(port);
+      end
       PREG_PCP_MAP: for (int i = 0; i < 8; i++) ref_model.pcp_map[port][i] = value[3*i+:3];
       PREG_VLAN: begin
         ref_model.pvid[port]        = value[11:0];
@@ -665,7 +670,7 @@ module nk_tb_test
     logic [31:0] data;
     logic [1:0]  resp;
     nk_frame     early;
-    nk_frame     ignored;
+    nk_frame     first;
 
     load_case("reset");
     start();
@@ -727,13 +732,13 @@ module nk_tb_test
     #(1us);
     ref_model.set_link(0, 1'b0, $realtime);
     scoreboard.link_down(0);
-    reset_rx_then_frame(0, 40, ignored);
+    reset_rx_then_frame(0, 40, first);
     ref_model.set_link(0, 1'b1, $realtime);
-    #(2us);
-    rx_lossy[0] = 1'b0;
     wait_done();
-    check(ignored.arrived_copies == 0,
-          "frame on the wire when the receive reset ended was ignored");
+    check(first.predicted && !first.dropped && !first.may_drop && first.mask != 0 &&
+          first.arrived_copies == $countones(first.mask),
+          $sformatf("frame started in the first cycle after the receive reset %s (%0d of %0d)",
+                    "forwarded", first.arrived_copies, $countones(first.mask)));
 
     // Transmit domain of port 2 while port 3 sends to it, then more frames
     send_phase(3);
@@ -767,7 +772,8 @@ module nk_tb_test
   // Asserts the receive reset while the PHY is in the middle of a frame, holds
   // it until the PHY has finished that frame and its gap, then hands the PHY a
   // frame between the last two reset edges, so its /S/ is driven at the release
-  // and sampled in the first cycle after it. The frames that were waiting follow.
+  // and sampled in the first cycle after it. That frame and the ones waiting
+  // behind it must be received, so the port stops being lossy at the release.
   task automatic reset_rx_then_frame(int port, int cycles, output nk_frame frame);
     nk_frame waiting[$];
     nk_frame held;
@@ -789,6 +795,7 @@ module nk_tb_test
     send_mbx[port].put(frame);
     nk_tb_top.wait_rx_edge(port, 1'b0);
     nk_tb_top.rx_rst_n[port] = 1'b1;
+    rx_lossy[port] = 1'b0;
     foreach (waiting[i]) send_mbx[port].put(waiting[i]);
   endtask
 
@@ -845,6 +852,7 @@ module nk_tb_test
 
     // Reset values of every port block
     for (int p = 0; p < NUM_PORTS; p++) begin
+      expect_reg(port_reg(p, PREG_CTRL), 32'h1, '1, $sformatf("port %0d CTRL", p));
       expect_reg(port_reg(p, PREG_PCP_MAP), 32'h00FA_C688, '1, $sformatf("port %0d PCP_MAP", p));
       expect_reg(port_reg(p, PREG_VLAN), 32'h1, '1, $sformatf("port %0d VLAN", p));
       expect_reg(port_reg(p, PREG_BACKLOG_TT), NUM_CELLS, '1, $sformatf("port %0d BACKLOG_TT", p));
@@ -892,6 +900,17 @@ module nk_tb_test
     end
     wr(REG_IRQ_MASK, 0);
     wr(REG_CT_MARKER, 0);
+
+    // Port CTRL keeps ENABLE only, and every port is enabled again after it
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wr(port_reg(p, PREG_CTRL), 32'hFFFF_FFFE);
+      expect_reg(port_reg(p, PREG_CTRL), 0, '1, $sformatf("port %0d CTRL cleared", p));
+      wr(port_reg(p, PREG_CTRL), 32'hFFFF_FFFF);
+      expect_reg(port_reg(p, PREG_CTRL), 1, '1, $sformatf("port %0d CTRL set", p));
+    end
+
+    // Links settle before the interrupt causes are checked
+    nk_tb_top.u_axil.idle_cycles(2000);
 
     // Read-only registers ignore writes and answer OKAY
     wr(REG_ID, 32'h1234_5678);
@@ -992,14 +1011,50 @@ module nk_tb_test
     be_command(2, 7, base, 0, ref_model.be_delete(12'd7, base));
     add_static(7, base ^ 48'(4) ^ (48'(4) << 11), 4);
 
-    // Policing state and per-VL counters, zero when their feature is left out
-    wr(TBL_POLICE + 24'(9 * 8), 32'h1234_5678);
-    wr(TBL_POLICE + 24'(9 * 8 + 4), 32'h0000_0009);
-    expect_reg(TBL_POLICE + 24'(9 * 8), EN_RC_POLICING ? 32'h1234_5678 : 0, '1, "policing N low");
-    expect_reg(TBL_POLICE + 24'(9 * 8 + 4), EN_RC_POLICING ? 32'h9 : 0, '1, "policing N high");
-    wr(TBL_VL_STATS + 24'(9 * 16), 32'd77);
-    expect_reg(TBL_VL_STATS + 24'(9 * 16), EN_STATISTICS ? 77 : 0, '1, "per-VL counter written");
-    expect_reg(TBL_VL_STATS + 24'(9 * 16 + 12), 0, '1, "per-VL reserved word");
+    // Policing state and per-VL counters are read only. A write answers
+    // SLVERR, or OKAY when the feature is left out, and changes nothing.
+    check_read_only(TBL_POLICE + 24'(9 * 8), 32'h1234_5678, EN_RC_POLICING, "policing N low");
+    check_read_only(TBL_POLICE + 24'(9 * 8 + 4), 32'h0000_0009, EN_RC_POLICING,
+                    "policing N high");
+    for (int w = 0; w < 4; w++) begin
+      check_read_only(TBL_VL_STATS + 24'(9 * 16 + 4 * w), 32'd77, EN_STATISTICS,
+                      $sformatf("per-VL word %0d", w));
+    end
+  endtask
+
+  task automatic check_read_only(logic [CSR_ADDR_W-1:0] addr, logic [31:0] value, bit present,
+                                 string name);
+    logic [1:0] resp;
+    expect_reg(addr, 0, '1, $sformatf("%s after the sweep", name));
+    wr_resp(addr, value, resp);
+    check(resp == (present ? 2'b10 : 2'b00), $sformatf("%s write answered %0d", name, resp));
+    expect_reg(addr, 0, '1, $sformatf("%s unchanged by the write", name));
+  endtask
+
+  // A disabled port is link down to the core in both directions
+  task automatic test_port_enable();
+    load_case("port_enable");
+    start();
+    configure_standard();
+
+    // Port 1 disabled: its egress is pruned and its ingress drops every frame
+    set_port(1, PREG_CTRL, 32'h0);
+    expect_reg(port_reg(1, PREG_CTRL), 0, '1, "port 1 CTRL cleared");
+    #(5us);
+    send_phase(0);
+    wait_done();
+    check(scoreboard.received[0] == 0 && scoreboard.received[1] == 0,
+          $sformatf("disabled port 1 sent %0d frames and forwarded %0d",
+                    scoreboard.received[1], scoreboard.received[0]));
+
+    // Enabled again, the same traffic passes
+    set_port(1, PREG_CTRL, 32'h1);
+    #(5us);
+    send_phase(1);
+    wait_done();
+    check(scoreboard.received[0] == 2 && scoreboard.received[1] == 1,
+          $sformatf("enabled port 1 sent %0d frames and forwarded %0d",
+                    scoreboard.received[1], scoreboard.received[0]));
   endtask
 
   // ==========================================================================
@@ -1022,6 +1077,7 @@ module nk_tb_test
       "link_mc":   test_link_mc();
       "reset":     test_reset();
       "regmap":    test_regmap();
+      "port_enable": test_port_enable();
       default:     check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
