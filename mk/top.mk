@@ -39,7 +39,7 @@ TOP_MIN_PARAMS := -GEN_LEARNING=0 -GEN_HOSTPORT=0 -GEN_RC_POLICING=0 \
 
 TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +SEED=$(TOP_SEED)
 
-TOP_NAMES := smoke full_load drops link_mc reset regmap port_enable
+TOP_NAMES := smoke full_load drops link_mc reset regmap policing port_enable
 
 # ----------------------------------------------------------------------------
 # Builds

@@ -35,6 +35,14 @@ module nk_tb_test
   localparam logic [CSR_ADDR_W-1:0] REG_BE_STATUS  = BLK_LOOKUP + 24'h10;
   localparam logic [CSR_ADDR_W-1:0] REG_LEARN_CTRL = BLK_LOOKUP + 24'h18;
 
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_NS_LO  = BLK_TIME + 24'h00;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_NS_HI  = BLK_TIME + 24'h04;
+  localparam logic [CSR_ADDR_W-1:0] REG_MONO_NS_LO  = BLK_TIME + 24'h0C;
+  localparam logic [CSR_ADDR_W-1:0] REG_MONO_NS_HI  = BLK_TIME + 24'h10;
+  localparam logic [CSR_ADDR_W-1:0] REG_STEP_LO     = BLK_TIME + 24'h24;
+  localparam logic [CSR_ADDR_W-1:0] REG_STEP_HI     = BLK_TIME + 24'h28;
+  localparam logic [CSR_ADDR_W-1:0] REG_TIME_STATUS = BLK_TIME + 24'h2C;
+  localparam logic [CSR_ADDR_W-1:0] REG_STEP_COUNT  = BLK_TIME + 24'h30;
 
   localparam int CASE_WORDS = 1 << 19;
   localparam int MAX_WAIT_US = 120;
@@ -1066,6 +1074,111 @@ module nk_tb_test
 
   endclass
 
+  // RC policing across local time steps and around a frame with a bad FCS
+  class policing_test extends bench;
+
+    localparam int GAP_NS = 20000;
+
+    // Steps local time by a signed number of ns and checks that local time
+    // now leads the monotonic count by the sum of every step so far
+    static task step_time(longint delta_ns, longint total_ns, int steps);
+      logic [31:0] low;
+      logic [31:0] high;
+      longint      mono;
+      longint      local_ns;
+      int          polls = 0;
+
+      wr(REG_STEP_LO, delta_ns[31:0]);
+      wr(REG_STEP_HI, delta_ns[63:32]);
+      do begin
+        rd(REG_TIME_STATUS, low);
+        polls++;
+      end while (low[0] && polls < 100);
+      check(!low[0], "step applied");
+      expect_reg(REG_STEP_COUNT, 32'(steps), '1, "STEP_COUNT");
+
+      rd(REG_MONO_NS_LO, low);
+      rd(REG_MONO_NS_HI, high);
+      mono = {high, low};
+      rd(REG_TIME_NS_LO, low);
+      rd(REG_TIME_NS_HI, high);
+      local_ns = {high, low};
+      check(local_ns - mono >= total_ns && local_ns - mono < total_ns + 2000,
+            $sformatf("local time leads the monotonic count by %0d ns, expected %0d",
+                      local_ns - mono, total_ns));
+    endtask
+
+    // N of a VL against the model, which keeps it in ns since the core reset
+    static task check_police_state(int vl);
+      logic [31:0] low;
+      logic [31:0] high;
+      real         expected = ref_model.police_next.exists(vl) ? ref_model.police_next[vl] : 0.0;
+
+      rd(TBL_POLICE + 24'(vl * 8), low);
+      rd(TBL_POLICE + 24'(vl * 8 + 4), high);
+      if (EN_RC_POLICING) begin
+        check(real'({high, low}) > expected - 100.0 && real'({high, low}) < expected + 100.0,
+              $sformatf("VL %03h policing N %0d ns, expected %.0f", vl, {high, low}, expected));
+      end else begin
+        check({high, low} == 0, $sformatf("VL %03h policing N %0d without policing", vl,
+                                          {high, low}));
+      end
+    endtask
+
+    static task wait_until(realtime instant);
+      if (instant > $realtime) #(instant - $realtime);
+    endtask
+
+    static task run();
+      realtime first_start;
+
+      load_case("policing");
+      start();
+      configure_standard();
+      set_vl(rc_vl(4), rc_entry(4, NUM_PORTS'(1) << partner(4), 4, GAP_NS, 0));
+      set_vl(rc_vl(2), rc_entry(2, NUM_PORTS'(1) << partner(2), 2, GAP_NS, 0));
+
+      // Local time 10 s ahead, then one frame
+      step_time(64'sd10_000_000_000, 64'sd10_000_000_000, 1);
+      send_phase(0);
+      wait_done();
+      check_police_state(rc_vl(4));
+
+      // Local time 5 s back, then a frame at legal spacing on the monotonic
+      // count and one right behind it, which policing drops
+      step_time(-64'sd5_000_000_000, 64'sd5_000_000_000, 2);
+      #(GAP_NS * 1ns);
+      send_phase(1);
+      wait_done();
+      check(case_frames[1].arrived_copies == 1, "frame after the backward step forwarded");
+      check(case_frames[2].arrived_copies == (EN_RC_POLICING ? 0 : 1),
+            "early frame after the backward step policed");
+      check_police_state(rc_vl(4));
+      check_vl_stats(rc_vl(4));
+
+      // A frame with a bad FCS at a legal instant must leave N as it was, so
+      // the good frame that follows it before N + G is still accepted.
+      first_start = $realtime;
+      send_phase(2);
+      wait_until(first_start + (GAP_NS + 1000) * 1ns);
+      send_phase(3);
+      wait_until(first_start + (GAP_NS + 3000) * 1ns);
+      send_phase(4);
+      wait_done();
+      check(case_frames[3].arrived_copies == 1 && case_frames[5].arrived_copies == 1,
+            "good frames around the bad FCS frame forwarded");
+      check(case_frames[4].arrived_copies == 0 && case_frames[4].drop_cnt == CNT_RX_FCS_ERR,
+            "bad FCS frame dropped as an FCS error");
+      check_police_state(rc_vl(2));
+
+      // The bad frame passed the verdict, and word 0 counts it there
+      expect_reg(TBL_VL_STATS + 24'(rc_vl(2) * 16), EN_STATISTICS ? 3 : 0, '1,
+                 "VL 102 frames counted at the verdict");
+      expect_reg(TBL_VL_STATS + 24'(rc_vl(2) * 16 + 8), 0, '1, "VL 102 policing drops");
+    endtask
+
+  endclass
+
   // A disabled port is link down to the core in both directions
   class port_enable_test extends bench;
 
@@ -1116,6 +1229,7 @@ module nk_tb_test
       "link_mc":   link_mc_test::run();
       "reset":     reset_test::run();
       "regmap":    regmap_test::run();
+      "policing":  policing_test::run();
       "port_enable": port_enable_test::run();
       default:     check(0, $sformatf("unknown test %s", test_name));
     endcase
