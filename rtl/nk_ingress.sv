@@ -98,7 +98,7 @@ module nk_ingress
         .i_port_cfg        (i_cfg.port[p]),
         .i_ct_marker       (i_cfg.ct_marker),
         .i_now             (i_now),
-        .i_ready           (ready_r),
+        .i_ready           (ready_r && i_cfg.port[p].enable),
         .i_rx_valid        (i_rx_valid[p]),
         .i_rx_word         (i_rx_word[p]),
         .i_rx_meta         (i_rx_meta[p]),
