@@ -39,10 +39,10 @@ R4   A TT frame queued when dispatch stops is sent  high   Per-VL TT queue limit
      every window sends the previous cycle's frame.        dropped and logged, and TT queues are
      A host posting two TT frames per cycle fills          drained when dispatch stops.
      the TT quota.
-R5   A host RX ring stopped by an AXI error keeps   high   Port 8 releases a class's frames while   planned: make test-top-
-     receiving RC copies until the RC quota is             that ring is stopped or out of           host_ring_stop
-     full, and RC frames are then refused on every         descriptors. Every port has a backlog
-     port.                                                 limit per class.
+R5   A host RX ring stopped by an AXI error keeps   high   Port 8 releases a class's frames while   make test-nk_buffer and make
+     receiving RC copies until the RC quota is             that ring is stopped or out of           test-top-drops (backlog
+     full, and RC frames are then refused on every         descriptors. Every port has a backlog    limits); planned: make test-
+     port.                                                 limit per class.                         top-host_ring_stop
 R6   A faulty master sends CS frames under two      high   One VL per master and one for the CP.    make model (nk_sync_startup,
      master indexes, or a CP with membership 0xFF,         The master index and allowed types come  faulty master on its own VL);
      and a cluster starts or reintegrates on that          from the VL, and a disagreeing payload   planned: make test-top-
@@ -56,15 +56,16 @@ R8   The permanence point omits the last hop's      high   Each node adds its in
      settle 495 ns apart. Residence measured from          Every timestamp refers to the SFD, and
      first word out to SFD in leaves 7 byte times          the SFD out is the launch plus the fixed
      per hop (56 ns on GMII).                              latency plus the preamble.
-R9   A BE frame whose only destination is over its  high   A frame that no port takes is freed at   planned: buffer unit test of a
-     backlog limit or down is committed with a             commit, and an assertion forbids a       commit with no taker
-     reference count of zero, is never freed, and          commit with a count of zero.
-     the leak stops BE traffic.
-R10  Seven ports release a flooded frame two cycles high   Every read-modify-write table is one     make test-nk_lookup
-     apart, each reads the stale count 7, and the          serialized pipeline that forwards        (test_learning, test_random);
-     frame leaks. Two new stations in one BE set           pending writes, and host commands and    planned: buffer unit test of
-     take the same way, or a learn overwrites a            aging use the same pipeline.             adjacent releases, formal
-     static entry written between its read and                                                      proof of the reference count
+R9   A BE frame whose only destination is over its  high   A frame that no port takes is freed at   make test-nk_buffer (link down
+     backlog limit or down is committed with a             commit, and an assertion forbids a       and backlog at commit, no
+     reference count of zero, is never freed, and          commit with a count of zero.             commit with a count of zero)
+     the leak stops BE traffic.                                                                     and make test-top-drops (no
+                                                                                                    destination)
+R10  Seven ports release a flooded frame two cycles high   Every read-modify-write table is one     make test-nk_buffer (flooded
+     apart, each reads the stale count 7, and the          serialized pipeline that forwards        frame released by eight ports
+     frame leaks. Two new stations in one BE set           pending writes, and host commands and    in adjacent cycles) and make
+     take the same way, or a learn overwrites a            aging use the same pipeline.             test-nk_lookup (test_learning,
+     static entry written between its read and                                                      test_random)
      write.
 R11  With an idle wire and 200 ns to a TT window, a high   An untimed frame is taken to start at    planned: make test-top-
      220-byte BE frame is admitted from now, starts        the later of the wire-free instant and   guard_start_delay
@@ -89,10 +90,10 @@ S2   A switch steps its clock while a sync frame is high   Sync frames are also 
      inside it. Residence time taken from local            monotonic count, and residence time is   residence_step
      time is off by the step, and every node               computed from it.
      downstream applies a wrong correction.
-S3   A clock step of minus 5 us moves the next RC   high   RC policing uses the monotonic count,    planned: make test-top-
-     frame's local timestamp before its policing           and every step is added to the egress's  police_step and test-top-
-     instant, so a conforming frame is dropped. The        wire-free instant.                       guard_step
-     egress's wire-free instant, kept in local
+S3   A clock step of minus 5 us moves the next RC   high   RC policing uses the monotonic count,    make test-top-policing
+     frame's local timestamp before its policing           and every step is added to the egress's  (backward and forward steps
+     instant, so a conforming frame is dropped. The        wire-free instant.                       between RC frames); planned:
+     egress's wire-free instant, kept in local                                                      make test-top-guard_step
      time, is also off by the step and an untimed
      frame enters a window.
 S4   The W >> 10 margin was sized for the 500 ppm   high   The margin covers the rate correction,   planned: make test-top-
@@ -105,10 +106,10 @@ S5   A swap moves a VL's window. With one window    high   Each VL holds one win
      checked against the old window and dropped,           the bank active in the ingress port's
      because the VL table cannot change at the swap        cycle that contains the SFD timestamp.
      instant.
-S6   An RC frame that ends with an FCS error has    medium Policing and learning updates wait for   planned: make test-top-
-     already advanced its policing instant, so the         the frame's good end status, are applied police_bad_frame and test-top-
-     next conforming frame is dropped. A frame with        before that port's next classification   learn_bad_frame
-     a corrupt SA is learned before its bad end is         request, and are discarded for a bad
+S6   An RC frame that ends with an FCS error has    medium Policing and learning updates wait for   make test-top-policing (frame
+     already advanced its policing instant, so the         the frame's good end status, are applied with a bad FCS between two
+     next conforming frame is dropped. A frame with        before that port's next classification   good ones); planned: make
+     a corrupt SA is learned before its bad end is         request, and are discarded for a bad     test-top-learn_bad_frame
      known.                                                frame.
 ==== ============================================== ====== ======================================== ==============================
 
