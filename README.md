@@ -9,9 +9,10 @@ rate-constrained (RC) and 802.1Q best-effort (BE) traffic.
 This release is the switch core: MACs, classification, learning, buffer,
 queues, priority egress, time base and registers, all working end to end.
 Schedules, TT dispatch, the synchronization unit and the host DMA port are not
-built yet (see the known issues). The behaviour at the pins and registers is
-specified in `doc/interface.rst`, the units in `doc/architecture.rst`, and the
-plan review findings with their tests in `doc/design_review.rst`.
+built yet (see the known issues). The documents in `doc/` are the Interface
+Specification, which specifies the behaviour at the pins and registers, the
+Architecture description of the units, the Plan Review with the test that
+covers each finding, and the Verification Plan.
 
 ## Block diagram
 
@@ -63,7 +64,7 @@ make target named beside each.
 | Lookup unit test | `make test-nk_lookup` | 32,628 checks, 0 failed |
 | Mutants of the units with their own testbench | `make mutants` | 7 of 7 killed (23 rows not run, see the known issues) |
 | Sync startup model | `make model` | no error in 264 states; the three variants that break a limit fail as expected |
-| Synthesis, slow corner, unit by unit | `make synth` (unit runs) | see known issues 7 to 9 |
+| Synthesis, slow corner, each unit alone at full size | the ORFS synthesis step run on each unit (no make target yet) | see known issues 7 to 9 |
 | Dispatch target (within 6.4 ns XGMII, 8 ns GMII) | `make test-dispatch` | not measured, see the known issues |
 | Precision target (100 ns) | `make test-precision` | not measured, see the known issues |
 | Full CI run (`.ci/run`) on 8 cores | `make ci` | 27 of 27 targets pass in 16.6 minutes, 49 CPU-minutes |
