@@ -79,7 +79,7 @@ testbench, and ends with one `N passed, M failed` line. CI calls it through
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both builds; waivers with reasons in `lint/` |
-| `make test` | unit tests (`test-common*`, `test-nk_buffer`, `test-nk_queue`, `test-nk_lookup`, `test-regs`) and top-level tests (`test-top-*`, each also as `-min`) |
+| `make test` | unit tests (`test-common*`, `test-nk_buffer`, `test-nk_queue`, `test-nk_lookup`, `test-regs`) and top-level tests (`test-top-*`, each but the loopback check also as `-min` on the build with all five features left out) |
 | `make elab` | Yosys with read_slang on both builds; fails on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `make model` | rumur check of the sync startup protocol (outside CI) |
