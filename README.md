@@ -31,7 +31,7 @@ covers each finding, and the Verification Plan.
 
 | Unit | What works |
 |---|---|
-| nk_mac (8) | XGMII or GMII per port by `PORT_GMII`; lane-0 and lane-4 starts; preamble, SFD and FCS check and generation; 64 to 9,216-byte frames; /E/, RX_ER, local and remote fault; SFD timestamps (local and monotonic) with the crossing compensated; untimed and timed transmit crossings; deficit idle count for full line rate; link-down flush |
+| nk_mac (8) | XGMII or GMII per port by `PORT_GMII`; lane-0 and lane-4 starts; preamble, SFD and FCS check and generation; 64 to 9,216-byte frames; /E/ and RX_ER; a received local fault takes the link down and sends remote fault; SFD timestamps (local and monotonic) with the crossing compensated; untimed and timed transmit crossings; deficit idle count for full line rate; link-down flush |
 | nk_ingress | nine port parsers (DA, SA, 802.1Q, EtherType), CT marker and VL classification, PCP-to-queue map, cell FIFOs, shared request pipeline (one request every two cycles, round robin), RC gap and jitter policing on the monotonic count, updates held until the frame ends good, per-VL statistics |
 | nk_lookup | VL table with atomic 8-word writes, VLAN membership, 2,048-set 4-way BE table with hash, flooding, host insert and delete, learning and aging, all through one serialized read-modify-write pipeline with forwarding |
 | nk_buffer | 16,384 cells in two single-port banks, (72,64) SECDED, linked free list with prefetch, multicast reference counts with forwarding, class quotas, per-port backlog limits, round-robin write and read arbiters |
