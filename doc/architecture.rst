@@ -94,8 +94,9 @@ nk_buffer          nk_queue (all)   One commit per cycle at most, with the final
                                     mask.
 nk_egress          nk_buffer        Cell read requests, one cell every second cycle over
                                     all ports, and one release per frame and port.
-nk_sched           nk_egress        Next windows of the port, with look-ahead across the
-                                    cycle boundary.
+nk_sched           nk_egress        Windows of the port in start order, with look-ahead
+                                    across the cycle boundary, the longest gap of the
+                                    active bank and the TT dispatch state.
 nk_sched           nk_ingress       Cycle start and active bank of each port's current
                                     and previous cycle.
 nk_egress          nk_mac           Untimed and timed word streams and the launch pulse.
@@ -107,6 +108,92 @@ nk_csr             every unit       Register and table requests, one outstanding
                                     unit, and the configuration held in nk_csr.
 every unit         nk_csr           Counter events per port, fault records, init done.
 ================== ================ ===================================================
+
+3.1 Schedule to egress
+----------------------
+
+nk_sched is one unit with a scheduler per network port and one register
+port. Each scheduler offers its port's windows, TT and sync alike, in start
+order as one stream (o_win_valid, o_win, i_win_take). The head window is
+offered as soon as it is known, which may be a whole cycle ahead, so that
+the egress can use its start as T_next for the guard band. The egress takes
+the head window once local time reaches its start minus L_TT, and a window
+is taken at most once. Windows of cycles skipped after a step are never
+offered. A window whose start has already passed when it is taken is not
+sent, and its queue is left as it is. Each window carries its absolute start
+in local time, the cycle length of its bank, its length, its VL and its
+SYNC bit. The scheduler also gives
+the longest gap of its active bank (o_max_gap, 0 until it is known, which
+drops nothing), o_running and o_tt_active (running and either synchronized
+or CTRL.FREE_RUN).
+
+A head window that has not been taken can be withdrawn, or replaced by one
+with a later start, without a take. This happens in the cycle that shows a
+stepped time, when the schedule stops, when a swap that takes effect at the
+boundary before its start is requested, and when the cycle it belongs to
+ends before it is taken. The swap rule keeps every withdrawn window at least
+T_LOOKAHEAD + W_max after the request, so no frame admitted against it can
+reach the window that replaces it. After a step the reached cycle is walked
+from its first entry, so a window whose start has passed can be offered.
+
+Each scheduler reads its own 1R1W RAM of both banks one entry at a time,
+with the output register and one stage behind it holding the next two
+windows, and walks at most one cycle ahead of the current one. Register
+reads of the table take the RAM read port for one cycle. The cycle start is
+tracked with split 32-bit adds and compares, and a catch-up walks whole
+cycles on shadow copies of the start and count, one per core cycle, before
+it measures the distance to the new time again.
+
+The egress keeps every taken window until its end. A TT window stages the
+head of its VL queue at once and launches it at the window start. The wire
+is reserved from the window start to its end whether or not a frame was
+staged, so the wire-free instant F is moved to the window end when the
+window starts. A port holding a staged timed frame raises o_staged, and the
+OR over all ports holds clock steps in nk_time.
+
+3.2 Acceptance windows
+----------------------
+
+Each scheduler gives the ingress its current cycle start and bank and its
+previous cycle start and bank (nk_sched_cyc_t), updated as each cycle
+starts. The ingress selects the cycle that contains the SFD timestamp and
+checks the VL's window for that cycle's bank without a divide.
+
+3.3 Synchronization
+-------------------
+
+The ingress passes every sync frame that passed its VL and payload checks
+and ended good to nk_sync as one record (nk_sync_rec_t) with its payload
+fields, transparent clock as received, and local and monotonic SFD
+timestamps, whatever its egress mask. nk_sync adds the ingress port's
+CABLE_DELAY itself. It drives the rate, offset and step commands of nk_time
+(nk_time_cmd_t), SYNC_STATUS state and SYNCED, and offers each frame it
+generates (nk_sync_gen_t, with its launch instant) to the egress of every
+port in SYNC_PORTS at once, holding it until every one of them has taken
+it. Each valid bit of nk_time_cmd_t is a command of one
+cycle. The step is a signed delta in ns, the offset replaces the remaining
+slew, and the rate replaces RATE. nk_time answers a step with i_step_valid
+and the delta in the cycle in which local time moves, which may be many
+cycles after the request, and nk_sync derives its cycle again from there. The egress builds the 64-byte frame from these fields, CT_MARKER and the
+VL, stages it in the timed FIFO and launches it at the given instant.
+
+The egress patches the transparent clock of a forwarded sync frame as its
+first word passes to the timed FIFO. It adds the ingress port's CABLE_DELAY
+and the residence time, the monotonic count at the SFD out minus the
+monotonic SFD timestamp in the frame descriptor.
+
+3.4 Host port
+-------------
+
+nk_hostport presents host frames to the ingress as port 8 on the receive
+stream of a network port, with the local time and monotonic count of entry
+in the receive timestamps. It takes port 8's untimed transmit stream, with
+the frame's class, ingress port, VL and timestamp (nk_host_meta_t) beside
+the first word of each frame. It tells the port 8 egress which receive
+rings can take a frame (o_ring_ok, ring 0 for TT and sync, 1 for RC, 2 for
+BE). The port 8 egress releases a frame whose ring cannot take it, counts
+CNT_DROP_HOST_RING, and does not count CNT_TX_FRAMES, which the host port
+counts at write-back together with the TX byte count.
 
 4 Clocks and crossings
 ======================

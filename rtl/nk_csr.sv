@@ -64,6 +64,8 @@ module nk_csr
     input logic       [  CELL_CNT_W-1:0]                 i_free_cells,
     input logic       [NUM_QCLASSES-1:0][CELL_CNT_W-1:0] i_used_cells,
     input logic       [             1:0]                 i_sync_state,
+    input logic                                          i_sched_irq,
+    input logic                                          i_host_irq,
 
     output logic o_irq
 );
@@ -141,6 +143,8 @@ module nk_csr
       .i_free_cells   (i_free_cells),
       .i_used_cells   (i_used_cells),
       .i_sync_state   (i_sync_state),
+      .i_sched_irq    (i_sched_irq),
+      .i_host_irq     (i_host_irq),
       .i_fault_logged (fault_logged),
       .i_fault_lost   (fault_lost),
       .o_quota_refused(quota_refused),

@@ -30,6 +30,8 @@ module nk_csr_regs
     input logic [  CELL_CNT_W-1:0]                 i_free_cells,
     input logic [NUM_QCLASSES-1:0][CELL_CNT_W-1:0] i_used_cells,
     input logic [             1:0]                 i_sync_state,
+    input logic                                    i_sched_irq,
+    input logic                                    i_host_irq,
 
     // Fault log events
     input  logic i_fault_logged,
@@ -178,6 +180,8 @@ module nk_csr_regs
   logic                                    ecc_double_r;
   logic [             1:0]                 sync_state_r;
   logic [             1:0]                 sync_state_prev_r;
+  logic                                    sched_irq_r;
+  logic                                    host_irq_r;
   logic [  CELL_CNT_W-1:0]                 free_cells_r;
   logic [NUM_QCLASSES-1:0][CELL_CNT_W-1:0] used_cells_r;
   logic [            31:0]                 ecc_corrected_count_r;
@@ -192,6 +196,8 @@ module nk_csr_regs
       ecc_double_r          <= 1'b0;
       sync_state_r          <= '0;
       sync_state_prev_r     <= '0;
+      sched_irq_r           <= 1'b0;
+      host_irq_r            <= 1'b0;
       free_cells_r          <= '0;
       used_cells_r          <= '0;
       ecc_corrected_count_r <= '0;
@@ -204,6 +210,8 @@ module nk_csr_regs
       ecc_double_r          <= i_ecc_double;
       sync_state_r          <= i_sync_state;
       sync_state_prev_r     <= sync_state_r;
+      sched_irq_r           <= i_sched_irq;
+      host_irq_r            <= i_host_irq;
       free_cells_r          <= i_free_cells;
       used_cells_r          <= i_used_cells;
       ecc_corrected_count_r <= ecc_corrected_count_r + 32'(ecc_corrected_r);
@@ -271,6 +279,8 @@ module nk_csr_regs
     irq_set[IRQ_LINK]       = link_r != link_prev_r;
     irq_set[IRQ_ECC_DOUBLE] = ecc_double_r;
     irq_set[IRQ_SYNC]       = sync_state_r != sync_state_prev_r;
+    irq_set[IRQ_HOST]       = host_irq_r;
+    irq_set[IRQ_SCHED]      = sched_irq_r;
 
     irq_clear               = '0;
     if (global_wr && global_sel_d1 == G_IRQ_CAUSE) begin

@@ -8,47 +8,47 @@ package nk_pkg;
   // Ports and sizes
   // ==========================================================================
 
-  localparam int NUM_NET_PORTS    = 8;
-  localparam int NUM_PORTS        = 9;
-  localparam int HOST_PORT        = 8;
-  localparam int PORT_W           = 4;
+  localparam int NUM_NET_PORTS = 8;
+  localparam int NUM_PORTS = 9;
+  localparam int HOST_PORT = 8;
+  localparam int PORT_W = 4;
 
-  localparam int WORD_W           = 256;
-  localparam int WORD_BYTES       = 32;
-  localparam int CELL_BYTES       = 64;
-  localparam int WORDS_PER_CELL   = 2;
-  localparam int WORD_NB_W        = 6;
-  localparam int CELL_NB_W        = 7;
+  localparam int WORD_W = 256;
+  localparam int WORD_BYTES = 32;
+  localparam int CELL_BYTES = 64;
+  localparam int WORDS_PER_CELL = 2;
+  localparam int WORD_NB_W = 6;
+  localparam int CELL_NB_W = 7;
 
   // Stored frames exclude the FCS: 60 to 9,212 bytes, 1 to 144 cells
-  localparam int MIN_FRAME_BYTES  = 64;
-  localparam int MAX_FRAME_BYTES  = 9216;
-  localparam int FCS_BYTES        = 4;
+  localparam int MIN_FRAME_BYTES = 64;
+  localparam int MAX_FRAME_BYTES = 9216;
+  localparam int FCS_BYTES = 4;
   localparam int MAX_STORED_BYTES = MAX_FRAME_BYTES - FCS_BYTES;
-  localparam int MAX_FRAME_CELLS  = 144;
-  localparam int LEN_W            = 14;
-  localparam int CELLS_W          = 8;
+  localparam int MAX_FRAME_CELLS = 144;
+  localparam int LEN_W = 14;
+  localparam int CELLS_W = 8;
 
   // Struct fields are sized for the largest build
-  localparam int CELL_IDX_W       = 14;
-  localparam int VL_W             = 12;
-  localparam int VID_W            = 12;
-  localparam int PCP_W            = 3;
-  localparam int QUEUE_W          = 3;
+  localparam int CELL_IDX_W = 14;
+  localparam int VL_W = 12;
+  localparam int VID_W = 12;
+  localparam int PCP_W = 3;
+  localparam int QUEUE_W = 3;
   localparam int NUM_CLASS_QUEUES = 8;
-  localparam int REFCNT_W         = 4;
-  localparam int CELL_CNT_W       = 15;
+  localparam int REFCNT_W = 4;
+  localparam int CELL_CNT_W = 15;
 
-  localparam int DEFAULT_NUM_CELLS     = 16384;
-  localparam int DEFAULT_NUM_VLS       = 4096;
+  localparam int DEFAULT_NUM_CELLS = 16384;
+  localparam int DEFAULT_NUM_VLS = 4096;
   localparam int DEFAULT_BE_TABLE_SETS = 2048;
-  localparam int DEFAULT_SCHED_DEPTH   = 4096;
-  localparam int BE_WAYS               = 4;
+  localparam int DEFAULT_SCHED_DEPTH = 4096;
+  localparam int BE_WAYS = 4;
 
   localparam logic [NUM_NET_PORTS-1:0] DEFAULT_PORT_GMII = 8'b1100_0000;
 
   // Host DMA master
-  localparam int AXI_ID_W   = 4;
+  localparam int AXI_ID_W = 4;
   localparam int AXI_ADDR_W = 48;
   localparam int AXI_DATA_W = 128;
 
@@ -56,10 +56,10 @@ package nk_pkg;
   // Time
   // ==========================================================================
 
-  localparam int TIME_NS_W   = 64;
+  localparam int TIME_NS_W = 64;
   localparam int TIME_FRAC_W = 32;
-  localparam int TS_FRAC_W   = 16;
-  localparam int TS_W        = TIME_NS_W + TS_FRAC_W;
+  localparam int TS_FRAC_W = 16;
+  localparam int TS_W = TIME_NS_W + TS_FRAC_W;
 
   typedef struct packed {
     logic [TIME_NS_W-1:0]   ns;
@@ -97,7 +97,7 @@ package nk_pkg;
   } nk_qid_base_e;
 
   localparam int NUM_REG_QUEUES = 17;
-  localparam int REG_QUEUE_W    = 5;
+  localparam int REG_QUEUE_W = 5;
 
   // ==========================================================================
   // Frame words and cells
@@ -136,14 +136,14 @@ package nk_pkg;
 
   // Verdict of a forwarded frame, held on every cell of the frame
   typedef struct packed {
-    nk_class_e              cls;
-    logic [NUM_PORTS-1:0]   mask;
-    logic [QUEUE_W-1:0]     queue;
-    logic [VL_W-1:0]        vl;
-    logic [PORT_W-1:0]      in_port;
-    nk_ts_t                 ts;
-    logic [LEN_W-1:0]       len;
-    logic [3:0]             tt_limit;
+    nk_class_e            cls;
+    logic [NUM_PORTS-1:0] mask;
+    logic [QUEUE_W-1:0]   queue;
+    logic [VL_W-1:0]      vl;
+    logic [PORT_W-1:0]    in_port;
+    nk_ts_t               ts;
+    logic [LEN_W-1:0]     len;
+    logic [3:0]           tt_limit;
   } nk_frame_info_t;
 
   // ==========================================================================
@@ -173,23 +173,23 @@ package nk_pkg;
 
   // VL table entry, host words 0 to 7 in the order of the fields below
   typedef struct packed {
-    logic [31:0]       reserved7;
-    logic [31:0]       rc_jitter;
-    logic [31:0]       rc_gap;
-    logic [31:0]       win_width1;
-    logic [31:0]       win_offset1;
-    logic [31:0]       win_width0;
-    logic [31:0]       win_offset0;
-    logic              reserved0;
-    logic [3:0]        sync_types;
-    logic [2:0]        sync_master;
-    logic              win_enable;
-    logic [3:0]        tt_limit;
-    logic [QUEUE_W-1:0] rc_queue;
+    logic [31:0]          reserved7;
+    logic [31:0]          rc_jitter;
+    logic [31:0]          rc_gap;
+    logic [31:0]          win_width1;
+    logic [31:0]          win_offset1;
+    logic [31:0]          win_width0;
+    logic [31:0]          win_offset0;
+    logic                 reserved0;
+    logic [3:0]           sync_types;
+    logic [2:0]           sync_master;
+    logic                 win_enable;
+    logic [3:0]           tt_limit;
+    logic [QUEUE_W-1:0]   rc_queue;
     logic [NUM_PORTS-1:0] mask;
-    logic [3:0]        in_port;
-    nk_class_e         cls;
-    logic              valid;
+    logic [3:0]           in_port;
+    nk_class_e            cls;
+    logic                 valid;
   } nk_vl_entry_t;
 
   typedef struct packed {
@@ -248,9 +248,7 @@ package nk_pkg;
     nk_desc_t              desc;
   } nk_rd_rsp_t;
 
-  typedef struct packed {
-    logic [CELL_IDX_W-1:0] head;
-  } nk_release_t;
+  typedef struct packed {logic [CELL_IDX_W-1:0] head;} nk_release_t;
 
   // ==========================================================================
   // Register access between nk_csr and the units
@@ -274,66 +272,66 @@ package nk_pkg;
   // ==========================================================================
 
   // Global block, held in nk_csr
-  localparam logic [CSR_ADDR_W-1:0] REG_ID            = 24'h00_0000;
-  localparam logic [CSR_ADDR_W-1:0] REG_BUILD         = 24'h00_0004;
-  localparam logic [CSR_ADDR_W-1:0] REG_CTRL          = 24'h00_0008;
-  localparam logic [CSR_ADDR_W-1:0] REG_STATUS        = 24'h00_000C;
-  localparam logic [CSR_ADDR_W-1:0] REG_CT_MARKER     = 24'h00_0010;
-  localparam logic [CSR_ADDR_W-1:0] REG_IRQ_CAUSE     = 24'h00_0014;
-  localparam logic [CSR_ADDR_W-1:0] REG_IRQ_MASK      = 24'h00_0018;
-  localparam logic [CSR_ADDR_W-1:0] REG_LINK_STATUS   = 24'h00_001C;
-  localparam logic [CSR_ADDR_W-1:0] REG_FAULT_STATUS  = 24'h00_0020;
-  localparam logic [CSR_ADDR_W-1:0] REG_FAULT_POP     = 24'h00_0024;
+  localparam logic [CSR_ADDR_W-1:0] REG_ID = 24'h00_0000;
+  localparam logic [CSR_ADDR_W-1:0] REG_BUILD = 24'h00_0004;
+  localparam logic [CSR_ADDR_W-1:0] REG_CTRL = 24'h00_0008;
+  localparam logic [CSR_ADDR_W-1:0] REG_STATUS = 24'h00_000C;
+  localparam logic [CSR_ADDR_W-1:0] REG_CT_MARKER = 24'h00_0010;
+  localparam logic [CSR_ADDR_W-1:0] REG_IRQ_CAUSE = 24'h00_0014;
+  localparam logic [CSR_ADDR_W-1:0] REG_IRQ_MASK = 24'h00_0018;
+  localparam logic [CSR_ADDR_W-1:0] REG_LINK_STATUS = 24'h00_001C;
+  localparam logic [CSR_ADDR_W-1:0] REG_FAULT_STATUS = 24'h00_0020;
+  localparam logic [CSR_ADDR_W-1:0] REG_FAULT_POP = 24'h00_0024;
   localparam logic [CSR_ADDR_W-1:0] REG_FAULT_TIME_LO = 24'h00_0028;
   localparam logic [CSR_ADDR_W-1:0] REG_FAULT_TIME_HI = 24'h00_002C;
-  localparam logic [CSR_ADDR_W-1:0] REG_FAULT_INFO    = 24'h00_0030;
+  localparam logic [CSR_ADDR_W-1:0] REG_FAULT_INFO = 24'h00_0030;
   localparam logic [CSR_ADDR_W-1:0] REG_ECC_CORRECTED = 24'h00_0034;
-  localparam logic [CSR_ADDR_W-1:0] REG_ECC_DOUBLE    = 24'h00_0038;
-  localparam logic [CSR_ADDR_W-1:0] REG_STATS_CLEAR   = 24'h00_003C;
+  localparam logic [CSR_ADDR_W-1:0] REG_ECC_DOUBLE = 24'h00_0038;
+  localparam logic [CSR_ADDR_W-1:0] REG_STATS_CLEAR = 24'h00_003C;
 
   // Buffer quotas and occupancy, held in nk_csr
-  localparam logic [CSR_ADDR_W-1:0] REG_QUOTA_TT      = 24'h00_0100;
-  localparam logic [CSR_ADDR_W-1:0] REG_QUOTA_RC      = 24'h00_0104;
-  localparam logic [CSR_ADDR_W-1:0] REG_QUOTA_BE      = 24'h00_0108;
-  localparam logic [CSR_ADDR_W-1:0] REG_QUOTA_STATUS  = 24'h00_010C;
-  localparam logic [CSR_ADDR_W-1:0] REG_FREE_CELLS    = 24'h00_0110;
-  localparam logic [CSR_ADDR_W-1:0] REG_USED_TT       = 24'h00_0114;
-  localparam logic [CSR_ADDR_W-1:0] REG_USED_RC       = 24'h00_0118;
-  localparam logic [CSR_ADDR_W-1:0] REG_USED_BE       = 24'h00_011C;
+  localparam logic [CSR_ADDR_W-1:0] REG_QUOTA_TT = 24'h00_0100;
+  localparam logic [CSR_ADDR_W-1:0] REG_QUOTA_RC = 24'h00_0104;
+  localparam logic [CSR_ADDR_W-1:0] REG_QUOTA_BE = 24'h00_0108;
+  localparam logic [CSR_ADDR_W-1:0] REG_QUOTA_STATUS = 24'h00_010C;
+  localparam logic [CSR_ADDR_W-1:0] REG_FREE_CELLS = 24'h00_0110;
+  localparam logic [CSR_ADDR_W-1:0] REG_USED_TT = 24'h00_0114;
+  localparam logic [CSR_ADDR_W-1:0] REG_USED_RC = 24'h00_0118;
+  localparam logic [CSR_ADDR_W-1:0] REG_USED_BE = 24'h00_011C;
 
   // Unit register blocks, decoded by their owners
-  localparam logic [CSR_ADDR_W-1:0] BLK_TIME          = 24'h00_0200;
-  localparam logic [CSR_ADDR_W-1:0] BLK_SYNC          = 24'h00_0300;
-  localparam logic [CSR_ADDR_W-1:0] BLK_LOOKUP        = 24'h00_0400;
-  localparam logic [CSR_ADDR_W-1:0] BLK_HOST          = 24'h00_0500;
-  localparam logic [CSR_ADDR_W-1:0] BLK_SCHED         = 24'h00_0800;
-  localparam int                    BLK_REGS_SIZE     = 'h100;
-  localparam int                    BLK_SCHED_SIZE    = 'h800;
+  localparam logic [CSR_ADDR_W-1:0] BLK_TIME = 24'h00_0200;
+  localparam logic [CSR_ADDR_W-1:0] BLK_SYNC = 24'h00_0300;
+  localparam logic [CSR_ADDR_W-1:0] BLK_LOOKUP = 24'h00_0400;
+  localparam logic [CSR_ADDR_W-1:0] BLK_HOST = 24'h00_0500;
+  localparam logic [CSR_ADDR_W-1:0] BLK_SCHED = 24'h00_0800;
+  localparam int BLK_REGS_SIZE = 'h100;
+  localparam int BLK_SCHED_SIZE = 'h800;
 
   // Per-port block: configuration at 0x00, statistics at 0x80
-  localparam logic [CSR_ADDR_W-1:0] BLK_PORT          = 24'h00_1000;
-  localparam int                    PORT_STRIDE       = 'h100;
-  localparam int                    PORT_STATS_OFFSET = 'h80;
+  localparam logic [CSR_ADDR_W-1:0] BLK_PORT = 24'h00_1000;
+  localparam int PORT_STRIDE = 'h100;
+  localparam int PORT_STATS_OFFSET = 'h80;
 
-  localparam logic [7:0] PREG_CTRL        = 8'h00;
-  localparam logic [7:0] PREG_PCP_MAP     = 8'h04;
-  localparam logic [7:0] PREG_VLAN        = 8'h08;
-  localparam logic [7:0] PREG_BACKLOG_TT  = 8'h0C;
-  localparam logic [7:0] PREG_BACKLOG_RC  = 8'h10;
-  localparam logic [7:0] PREG_BACKLOG_BE  = 8'h14;
-  localparam logic [7:0] PREG_BE_STRICT   = 8'h18;
+  localparam logic [7:0] PREG_CTRL = 8'h00;
+  localparam logic [7:0] PREG_PCP_MAP = 8'h04;
+  localparam logic [7:0] PREG_VLAN = 8'h08;
+  localparam logic [7:0] PREG_BACKLOG_TT = 8'h0C;
+  localparam logic [7:0] PREG_BACKLOG_RC = 8'h10;
+  localparam logic [7:0] PREG_BACKLOG_BE = 8'h14;
+  localparam logic [7:0] PREG_BE_STRICT = 8'h18;
   localparam logic [7:0] PREG_CABLE_DELAY = 8'h1C;
   localparam logic [7:0] PREG_BE_QUANTUM0 = 8'h20;
 
   // Table windows
-  localparam logic [CSR_ADDR_W-1:0] TBL_VL            = 24'h10_0000;
-  localparam int                    TBL_VL_STRIDE     = 32;
-  localparam logic [CSR_ADDR_W-1:0] TBL_VLAN          = 24'h12_0000;
-  localparam logic [CSR_ADDR_W-1:0] TBL_BE            = 24'h13_0000;
-  localparam int                    TBL_BE_STRIDE     = 16;
-  localparam logic [CSR_ADDR_W-1:0] TBL_POLICE        = 24'h15_0000;
-  localparam logic [CSR_ADDR_W-1:0] TBL_VL_STATS      = 24'h16_0000;
-  localparam logic [CSR_ADDR_W-1:0] TBL_SCHED         = 24'h20_0000;
+  localparam logic [CSR_ADDR_W-1:0] TBL_VL = 24'h10_0000;
+  localparam int TBL_VL_STRIDE = 32;
+  localparam logic [CSR_ADDR_W-1:0] TBL_VLAN = 24'h12_0000;
+  localparam logic [CSR_ADDR_W-1:0] TBL_BE = 24'h13_0000;
+  localparam int TBL_BE_STRIDE = 16;
+  localparam logic [CSR_ADDR_W-1:0] TBL_POLICE = 24'h15_0000;
+  localparam logic [CSR_ADDR_W-1:0] TBL_VL_STATS = 24'h16_0000;
+  localparam logic [CSR_ADDR_W-1:0] TBL_SCHED = 24'h20_0000;
 
   // ==========================================================================
   // Statistics
@@ -380,22 +378,23 @@ package nk_pkg;
   // ==========================================================================
 
   typedef enum logic [7:0] {
-    FAULT_NONE          = 8'h00,
-    FAULT_VL_UNKNOWN    = 8'h01,
-    FAULT_VL_PORT       = 8'h02,
-    FAULT_VL_DA         = 8'h03,
-    FAULT_TT_WINDOW     = 8'h04,
-    FAULT_QUOTA_TT      = 8'h05,
-    FAULT_QUOTA_RC      = 8'h06,
-    FAULT_ECC_DOUBLE    = 8'h07,
-    FAULT_TT_LONG       = 8'h08,
-    FAULT_TT_STALE      = 8'h09,
-    FAULT_TT_LIMIT      = 8'h0A,
-    FAULT_SCHED_ORDER   = 8'h0B,
-    FAULT_SYNC_PAYLOAD  = 8'h0C,
-    FAULT_AXI_ERROR     = 8'h0D,
-    FAULT_QUOTA_CONFIG  = 8'h0E,
-    FAULT_SYNC_WINDOW   = 8'h0F
+    FAULT_NONE         = 8'h00,
+    FAULT_VL_UNKNOWN   = 8'h01,
+    FAULT_VL_PORT      = 8'h02,
+    FAULT_VL_DA        = 8'h03,
+    FAULT_TT_WINDOW    = 8'h04,
+    FAULT_QUOTA_TT     = 8'h05,
+    FAULT_QUOTA_RC     = 8'h06,
+    FAULT_ECC_DOUBLE   = 8'h07,
+    FAULT_TT_LONG      = 8'h08,
+    FAULT_TT_STALE     = 8'h09,
+    FAULT_TT_LIMIT     = 8'h0A,
+    FAULT_SCHED_ORDER  = 8'h0B,
+    FAULT_SYNC_PAYLOAD = 8'h0C,
+    FAULT_AXI_ERROR    = 8'h0D,
+    FAULT_QUOTA_CONFIG = 8'h0E,
+    FAULT_SYNC_WINDOW  = 8'h0F,
+    FAULT_HOST_LEN     = 8'h10
   } nk_fault_e;
 
   typedef struct packed {
@@ -405,35 +404,35 @@ package nk_pkg;
   } nk_fault_t;
 
   // Interrupt cause bits
-  localparam int IRQ_FAULT       = 0;
-  localparam int IRQ_FAULT_OVF   = 1;
-  localparam int IRQ_LINK        = 2;
-  localparam int IRQ_ECC_DOUBLE  = 3;
-  localparam int IRQ_SYNC        = 4;
-  localparam int IRQ_HOST        = 5;
-  localparam int IRQ_SCHED       = 6;
-  localparam int NUM_IRQ         = 7;
+  localparam int IRQ_FAULT = 0;
+  localparam int IRQ_FAULT_OVF = 1;
+  localparam int IRQ_LINK = 2;
+  localparam int IRQ_ECC_DOUBLE = 3;
+  localparam int IRQ_SYNC = 4;
+  localparam int IRQ_HOST = 5;
+  localparam int IRQ_SCHED = 6;
+  localparam int NUM_IRQ = 7;
 
   // ==========================================================================
   // Configuration held in nk_csr
   // ==========================================================================
 
   typedef struct packed {
-    logic [NUM_CLASS_QUEUES-1:0][15:0]         be_quantum;
-    logic [NUM_CLASS_QUEUES-1:0]               be_strict;
-    logic [NUM_QCLASSES-1:0][CELL_CNT_W-1:0]   backlog;
-    logic [NUM_CLASS_QUEUES-1:0][QUEUE_W-1:0]  pcp_map;
-    logic [PCP_W-1:0]                          default_pcp;
-    logic [VID_W-1:0]                          pvid;
-    logic [15:0]                               cable_delay;
-    logic                                      enable;
+    logic [NUM_CLASS_QUEUES-1:0][15:0]        be_quantum;
+    logic [NUM_CLASS_QUEUES-1:0]              be_strict;
+    logic [NUM_QCLASSES-1:0][CELL_CNT_W-1:0]  backlog;
+    logic [NUM_CLASS_QUEUES-1:0][QUEUE_W-1:0] pcp_map;
+    logic [PCP_W-1:0]                         default_pcp;
+    logic [VID_W-1:0]                         pvid;
+    logic [15:0]                              cable_delay;
+    logic                                     enable;
   } nk_port_cfg_t;
 
   typedef struct packed {
-    logic [31:0]                               ct_marker;
-    logic                                      free_run;
-    logic [NUM_QCLASSES-1:0][CELL_CNT_W-1:0]   quota;
-    nk_port_cfg_t [NUM_PORTS-1:0]              port;
+    logic [31:0]                             ct_marker;
+    logic                                    free_run;
+    logic [NUM_QCLASSES-1:0][CELL_CNT_W-1:0] quota;
+    nk_port_cfg_t [NUM_PORTS-1:0]            port;
   } nk_cfg_t;
 
   // ==========================================================================
@@ -453,25 +452,111 @@ package nk_pkg;
 
   // Fault sources: ingress, buffer, the nine egress ports, sched, sync, host
   localparam int FSRC_INGRESS = 0;
-  localparam int FSRC_BUFFER  = 1;
+  localparam int FSRC_BUFFER = 1;
   localparam int FSRC_EGRESS0 = 2;
-  localparam int FSRC_SCHED   = 11;
-  localparam int FSRC_SYNC    = 12;
-  localparam int FSRC_HOST    = 13;
-  localparam int NUM_FSRC     = 14;
+  localparam int FSRC_SCHED = 11;
+  localparam int FSRC_SYNC = 12;
+  localparam int FSRC_HOST = 13;
+  localparam int NUM_FSRC = 14;
 
   // ==========================================================================
   // Commands from nk_sync to nk_time
   // ==========================================================================
 
   typedef struct packed {
-    logic               rate_valid;
-    logic signed [31:0] rate;
-    logic               offset_valid;
-    logic signed [47:0] offset;
-    logic               step_valid;
+    logic                 rate_valid;
+    logic signed [31:0]   rate;
+    logic                 offset_valid;
+    logic signed [47:0]   offset;
+    logic                 step_valid;
     logic [TIME_NS_W-1:0] step_ns;
   } nk_time_cmd_t;
+
+  // ==========================================================================
+  // Schedules
+  // ==========================================================================
+
+  // TT lead time, swap look-ahead and worst delay from choice to first word
+  localparam int L_TT_NS = 1000;
+  localparam int T_LOOKAHEAD_NS = 1000;
+  localparam int D_START_NS = 100;
+
+  // One schedule window in absolute local time
+  typedef struct packed {
+    logic [TIME_NS_W-1:0] start;
+    logic [31:0]          cycle_len;
+    logic [31:0]          len;
+    logic [VL_W-1:0]      vl;
+    logic                 sync;
+  } nk_win_t;
+
+  // Current and previous cycle of one port, for the acceptance windows
+  typedef struct packed {
+    logic                 running;
+    logic [TIME_NS_W-1:0] cur_start;
+    logic                 cur_bank;
+    logic                 prev_valid;
+    logic [TIME_NS_W-1:0] prev_start;
+    logic                 prev_bank;
+  } nk_sched_cyc_t;
+
+  // ==========================================================================
+  // Synchronization frames
+  // ==========================================================================
+
+  localparam logic [15:0] SYNC_ETHERTYPE = 16'h88B5;
+
+  typedef enum logic [7:0] {
+    SYNC_TYPE_IN = 8'd1,
+    SYNC_TYPE_CS = 8'd2,
+    SYNC_TYPE_CA = 8'd3,
+    SYNC_TYPE_CP = 8'd4
+  } nk_sync_type_e;
+
+  // Payload byte offsets, all in the first word
+  localparam int SYNC_OFF_TYPE = 14;
+  localparam int SYNC_OFF_MASTER = 15;
+  localparam int SYNC_OFF_CYCLE = 16;
+  localparam int SYNC_OFF_MEMBER = 18;
+  localparam int SYNC_OFF_TC = 20;
+
+  // A received sync frame that passed its VL checks and ended good
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [VL_W-1:0]   vl;
+    nk_sync_type_e     ftype;
+    logic [2:0]        master;
+    logic [15:0]       cycle;
+    logic [7:0]        membership;
+    logic [63:0]       tc;
+    nk_ts_t            ts;
+    nk_ts_t            ts_mono;
+  } nk_sync_rec_t;
+
+  // A sync frame generated by the node, sent as a timed frame
+  typedef struct packed {
+    logic [TIME_NS_W-1:0] launch;
+    nk_sync_type_e        ftype;
+    logic [15:0]          cycle;
+    logic [7:0]           membership;
+    logic [VL_W-1:0]      vl;
+    logic [47:0]          sa;
+  } nk_sync_gen_t;
+
+  // ==========================================================================
+  // Host port
+  // ==========================================================================
+
+  // Receive rings by class: TT and sync frames share ring 0
+  localparam int NUM_HOST_RINGS = 3;
+
+  // Frame details handed to the host port with the first word of a frame
+  typedef struct packed {
+    nk_class_e         cls;
+    logic [PORT_W-1:0] in_port;
+    logic [VL_W-1:0]   vl;
+    nk_ts_t            ts;
+  } nk_host_meta_t;
 
   // ==========================================================================
   // Fixed latencies

@@ -9,10 +9,7 @@ module nk_top
     parameter int                       NUM_CELLS      = DEFAULT_NUM_CELLS,
     parameter int                       NUM_VLS        = DEFAULT_NUM_VLS,
     parameter int                       BE_TABLE_SETS  = DEFAULT_BE_TABLE_SETS,
-    // Schedule depth has no user until the schedules are built
-    /* verilator lint_off UNUSEDPARAM */
     parameter int                       SCHED_DEPTH    = DEFAULT_SCHED_DEPTH,
-    /* verilator lint_on UNUSEDPARAM */
     parameter bit                       EN_LEARNING    = 1'b1,
     parameter bit                       EN_HOSTPORT    = 1'b1,
     parameter bit                       EN_RC_POLICING = 1'b1,
@@ -106,86 +103,110 @@ module nk_top
   // Core-side signals
   // ==========================================================================
 
-  nk_cfg_t                                            cfg;
-  nk_time_t                                           now;
-  nk_time_t                                           now_mono;
-  nk_time_cmd_t                                       time_cmd;
-  logic                                               time_step_valid;
-  logic signed    [    TIME_NS_W-1:0]                 time_step_delta;
+  nk_cfg_t                                             cfg;
+  nk_time_t                                            now;
+  nk_time_t                                            now_mono;
+  nk_time_cmd_t                                        time_cmd;
+  logic                                                time_step_valid;
+  logic signed    [     TIME_NS_W-1:0]                 time_step_delta;
 
   // Receive streams, ports 0 to 7 from the MACs, port 8 from the host port
-  logic           [    NUM_PORTS-1:0]                 rx_valid;
-  nk_word_t       [    NUM_PORTS-1:0]                 rx_word;
-  nk_rx_meta_t    [    NUM_PORTS-1:0]                 rx_meta;
-  logic           [    NUM_PORTS-1:0]                 rx_ready;
+  logic           [     NUM_PORTS-1:0]                 rx_valid;
+  nk_word_t       [     NUM_PORTS-1:0]                 rx_word;
+  nk_rx_meta_t    [     NUM_PORTS-1:0]                 rx_meta;
+  logic           [     NUM_PORTS-1:0]                 rx_ready;
 
   // Transmit streams, untimed and timed
-  logic           [    NUM_PORTS-1:0]                 tx_valid;
-  nk_word_t       [    NUM_PORTS-1:0]                 tx_word;
-  logic           [    NUM_PORTS-1:0]                 tx_ready;
-  logic           [    NUM_PORTS-1:0]                 ttx_valid;
-  nk_word_t       [    NUM_PORTS-1:0]                 ttx_word;
-  logic           [    NUM_PORTS-1:0]                 ttx_ready;
-  logic           [    NUM_PORTS-1:0]                 ttx_launch;
+  logic           [     NUM_PORTS-1:0]                 tx_valid;
+  nk_word_t       [     NUM_PORTS-1:0]                 tx_word;
+  logic           [     NUM_PORTS-1:0]                 tx_ready;
+  logic           [     NUM_PORTS-1:0]                 ttx_valid;
+  nk_word_t       [     NUM_PORTS-1:0]                 ttx_word;
+  logic           [     NUM_PORTS-1:0]                 ttx_ready;
+  logic           [     NUM_PORTS-1:0]                 ttx_launch;
 
-  logic           [NUM_NET_PORTS-1:0]                 mac_link_up;
-  logic           [    NUM_PORTS-1:0]                 link_up;
-  logic           [    NUM_PORTS-1:0]                 tt_active;
+  // Schedules, synchronization and host port
+  logic           [ NUM_NET_PORTS-1:0]                 win_valid;
+  nk_win_t        [ NUM_NET_PORTS-1:0]                 win;
+  logic           [ NUM_NET_PORTS-1:0]                 win_take;
+  logic           [ NUM_NET_PORTS-1:0][          31:0] max_gap;
+  logic           [ NUM_NET_PORTS-1:0]                 sched_running;
+  logic           [ NUM_NET_PORTS-1:0]                 sched_tt_active;
+  nk_sched_cyc_t  [ NUM_NET_PORTS-1:0]                 sched_cyc;
+  logic                                                sched_irq;
+  logic                                                sync_rec_valid;
+  nk_sync_rec_t                                        sync_rec;
+  logic           [ NUM_NET_PORTS-1:0]                 gen_valid;
+  nk_sync_gen_t                                        gen;
+  logic           [ NUM_NET_PORTS-1:0]                 gen_ready;
+  logic           [               1:0]                 sync_state;
+  logic                                                synced;
+  logic           [     NUM_PORTS-1:0]                 staged;
+  logic                                                step_hold;
+  nk_host_meta_t  [     NUM_PORTS-1:0]                 tx_meta;
+  logic           [NUM_HOST_RINGS-1:0]                 ring_ok;
+  logic                                                host_irq;
+  nk_len_ev_t                                          host_tx_len_ev;
+  nk_len_ev_t     [     NUM_PORTS-1:0]                 egress_tx_len_ev;
+
+  logic           [ NUM_NET_PORTS-1:0]                 mac_link_up;
+  logic           [     NUM_PORTS-1:0]                 link_up;
+  logic           [     NUM_PORTS-1:0]                 tt_active;
 
   // Classification
-  logic                                               lk_req_valid;
-  nk_lkup_req_t                                       lk_req;
-  logic                                               lk_req_ready;
-  logic                                               lk_rsp_valid;
-  nk_lkup_rsp_t                                       lk_rsp;
-  logic                                               learn_valid;
-  nk_learn_t                                          learn;
+  logic                                                lk_req_valid;
+  nk_lkup_req_t                                        lk_req;
+  logic                                                lk_req_ready;
+  logic                                                lk_rsp_valid;
+  nk_lkup_rsp_t                                        lk_rsp;
+  logic                                                learn_valid;
+  nk_learn_t                                           learn;
 
   // Buffer write
-  logic           [    NUM_PORTS-1:0]                 cell_valid;
-  nk_cell_t       [    NUM_PORTS-1:0]                 wr_cell;
-  nk_frame_info_t [    NUM_PORTS-1:0]                 cell_info;
-  logic           [    NUM_PORTS-1:0]                 cell_ready;
+  logic           [     NUM_PORTS-1:0]                 cell_valid;
+  nk_cell_t       [     NUM_PORTS-1:0]                 wr_cell;
+  nk_frame_info_t [     NUM_PORTS-1:0]                 cell_info;
+  logic           [     NUM_PORTS-1:0]                 cell_ready;
 
   // Commit broadcast
-  logic                                               enq_valid;
-  nk_enq_t                                            enq;
+  logic                                                enq_valid;
+  nk_enq_t                                             enq;
 
   // Buffer read and release
-  logic           [    NUM_PORTS-1:0]                 rd_req_valid;
-  nk_rd_req_t     [    NUM_PORTS-1:0]                 rd_req;
-  logic           [    NUM_PORTS-1:0]                 rd_req_ready;
-  logic           [    NUM_PORTS-1:0]                 rd_rsp_valid;
-  nk_rd_rsp_t                                         rd_rsp;
-  logic           [    NUM_PORTS-1:0]                 rel_valid;
-  nk_release_t    [    NUM_PORTS-1:0]                 rel;
-  logic           [    NUM_PORTS-1:0]                 rel_ready;
+  logic           [     NUM_PORTS-1:0]                 rd_req_valid;
+  nk_rd_req_t     [     NUM_PORTS-1:0]                 rd_req;
+  logic           [     NUM_PORTS-1:0]                 rd_req_ready;
+  logic           [     NUM_PORTS-1:0]                 rd_rsp_valid;
+  nk_rd_rsp_t                                          rd_rsp;
+  logic           [     NUM_PORTS-1:0]                 rel_valid;
+  nk_release_t    [     NUM_PORTS-1:0]                 rel;
+  logic           [     NUM_PORTS-1:0]                 rel_ready;
 
   // Register access into the units
-  logic                                               unit_req_valid   [NUM_UNITS];
-  nk_csr_req_t                                        unit_req;
-  logic                                               unit_req_ready   [NUM_UNITS];
-  logic                                               unit_rsp_valid   [NUM_UNITS];
-  nk_csr_rsp_t                                        unit_rsp         [NUM_UNITS];
+  logic                                                unit_req_valid   [NUM_UNITS];
+  nk_csr_req_t                                         unit_req;
+  logic                                                unit_req_ready   [NUM_UNITS];
+  logic                                                unit_rsp_valid   [NUM_UNITS];
+  nk_csr_rsp_t                                         unit_rsp         [NUM_UNITS];
 
   // Statistics and faults
-  nk_cnt_ev_t     [    NUM_PORTS-1:0]                 cnt_ev_mac;
-  nk_cnt_ev_t     [    NUM_PORTS-1:0]                 cnt_ev_ingress;
-  nk_cnt_ev_t     [    NUM_PORTS-1:0]                 cnt_ev_buffer;
-  nk_cnt_ev_t     [    NUM_PORTS-1:0]                 cnt_ev_egress;
-  nk_cnt_ev_t     [    NUM_PORTS-1:0]                 cnt_ev;
-  nk_len_ev_t     [    NUM_PORTS-1:0]                 rx_len_ev;
-  nk_len_ev_t     [    NUM_PORTS-1:0]                 tx_len_ev;
-  logic           [     NUM_FSRC-1:0]                 fault_valid;
-  nk_fault_t      [     NUM_FSRC-1:0]                 fault;
-  logic                                               ecc_corrected;
-  logic                                               ecc_double;
-  logic           [   CELL_CNT_W-1:0]                 free_cells;
-  logic           [ NUM_QCLASSES-1:0][CELL_CNT_W-1:0] used_cells;
-  logic                                               lookup_init_done;
-  logic                                               buffer_init_done;
-  logic           [    NUM_PORTS-1:0]                 queue_init_done;
-  logic                                               init_done;
+  nk_cnt_ev_t     [     NUM_PORTS-1:0]                 cnt_ev_mac;
+  nk_cnt_ev_t     [     NUM_PORTS-1:0]                 cnt_ev_ingress;
+  nk_cnt_ev_t     [     NUM_PORTS-1:0]                 cnt_ev_buffer;
+  nk_cnt_ev_t     [     NUM_PORTS-1:0]                 cnt_ev_egress;
+  nk_cnt_ev_t     [     NUM_PORTS-1:0]                 cnt_ev;
+  nk_len_ev_t     [     NUM_PORTS-1:0]                 rx_len_ev;
+  nk_len_ev_t     [     NUM_PORTS-1:0]                 tx_len_ev;
+  logic           [      NUM_FSRC-1:0]                 fault_valid;
+  nk_fault_t      [      NUM_FSRC-1:0]                 fault;
+  logic                                                ecc_corrected;
+  logic                                                ecc_double;
+  logic           [    CELL_CNT_W-1:0]                 free_cells;
+  logic           [  NUM_QCLASSES-1:0][CELL_CNT_W-1:0] used_cells;
+  logic                                                lookup_init_done;
+  logic                                                buffer_init_done;
+  logic           [     NUM_PORTS-1:0]                 queue_init_done;
+  logic                                                init_done;
 
   // ==========================================================================
   // Network port MACs
@@ -238,59 +259,118 @@ module nk_top
   // Host port
   // ==========================================================================
 
-  // The DMA engine is not part of this build; port 8 is held down and idle.
-  // Its AXI4 inputs and transmit streams have no reader until it is.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_host;
-  assign unused_host = ^{i_axi_awready, i_axi_wready, i_axi_bid, i_axi_bresp, i_axi_bvalid,
-                         i_axi_arready, i_axi_rid, i_axi_rdata, i_axi_rresp, i_axi_rlast,
-                         i_axi_rvalid, rx_ready[HOST_PORT], tx_valid[HOST_PORT],
-                         tx_word[HOST_PORT], ttx_valid[HOST_PORT], ttx_word[HOST_PORT],
-                         ttx_launch[HOST_PORT]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  if (EN_HOSTPORT) begin : g_host
+    nk_hostport u_hostport (
+        .i_clk        (i_core_clk),
+        .i_rst_n      (i_core_rst_n),
+        .i_now        (now),
+        .i_now_mono   (now_mono),
+        .i_req_valid  (unit_req_valid[UNIT_HOST]),
+        .i_req        (unit_req),
+        .o_req_ready  (unit_req_ready[UNIT_HOST]),
+        .o_rsp_valid  (unit_rsp_valid[UNIT_HOST]),
+        .o_rsp        (unit_rsp[UNIT_HOST]),
+        .o_rx_valid   (rx_valid[HOST_PORT]),
+        .o_rx_word    (rx_word[HOST_PORT]),
+        .o_rx_meta    (rx_meta[HOST_PORT]),
+        .i_rx_ready   (rx_ready[HOST_PORT]),
+        .i_tx_valid   (tx_valid[HOST_PORT]),
+        .i_tx_word    (tx_word[HOST_PORT]),
+        .i_tx_meta    (tx_meta[HOST_PORT]),
+        .o_tx_ready   (tx_ready[HOST_PORT]),
+        .o_ring_ok    (ring_ok),
+        .o_link_up    (link_up[HOST_PORT]),
+        .o_cnt_ev     (cnt_ev_mac[HOST_PORT]),
+        .o_rx_len_ev  (rx_len_ev[HOST_PORT]),
+        .o_tx_len_ev  (host_tx_len_ev),
+        .o_irq        (host_irq),
+        .o_fault_valid(fault_valid[FSRC_HOST]),
+        .o_fault      (fault[FSRC_HOST]),
+        .o_axi_awid   (o_axi_awid),
+        .o_axi_awaddr (o_axi_awaddr),
+        .o_axi_awlen  (o_axi_awlen),
+        .o_axi_awsize (o_axi_awsize),
+        .o_axi_awburst(o_axi_awburst),
+        .o_axi_awvalid(o_axi_awvalid),
+        .i_axi_awready(i_axi_awready),
+        .o_axi_wdata  (o_axi_wdata),
+        .o_axi_wstrb  (o_axi_wstrb),
+        .o_axi_wlast  (o_axi_wlast),
+        .o_axi_wvalid (o_axi_wvalid),
+        .i_axi_wready (i_axi_wready),
+        .i_axi_bid    (i_axi_bid),
+        .i_axi_bresp  (i_axi_bresp),
+        .i_axi_bvalid (i_axi_bvalid),
+        .o_axi_bready (o_axi_bready),
+        .o_axi_arid   (o_axi_arid),
+        .o_axi_araddr (o_axi_araddr),
+        .o_axi_arlen  (o_axi_arlen),
+        .o_axi_arsize (o_axi_arsize),
+        .o_axi_arburst(o_axi_arburst),
+        .o_axi_arvalid(o_axi_arvalid),
+        .i_axi_arready(i_axi_arready),
+        .i_axi_rid    (i_axi_rid),
+        .i_axi_rdata  (i_axi_rdata),
+        .i_axi_rresp  (i_axi_rresp),
+        .i_axi_rlast  (i_axi_rlast),
+        .i_axi_rvalid (i_axi_rvalid),
+        .o_axi_rready (o_axi_rready)
+    );
+  end else begin : g_no_host
+    // Port 8 is permanently down and its register window reads as zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_host;
+    assign unused_host = ^{i_axi_awready, i_axi_wready, i_axi_bid, i_axi_bresp, i_axi_bvalid,
+                           i_axi_arready, i_axi_rid, i_axi_rdata, i_axi_rresp, i_axi_rlast,
+                           i_axi_rvalid, rx_ready[HOST_PORT], tx_valid[HOST_PORT],
+                           tx_word[HOST_PORT], tx_meta[HOST_PORT]};
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rx_valid[HOST_PORT] = 1'b0;
-  assign rx_word[HOST_PORT] = '0;
-  assign rx_meta[HOST_PORT] = '0;
-  assign tx_ready[HOST_PORT] = 1'b1;
+    assign rx_valid[HOST_PORT] = 1'b0;
+    assign rx_word[HOST_PORT] = '0;
+    assign rx_meta[HOST_PORT] = '0;
+    assign tx_ready[HOST_PORT] = 1'b1;
+    assign ring_ok = '0;
+    assign link_up[HOST_PORT] = 1'b0;
+    assign cnt_ev_mac[HOST_PORT] = '0;
+    assign rx_len_ev[HOST_PORT] = '0;
+    assign host_tx_len_ev = '0;
+    assign host_irq = 1'b0;
+    assign fault_valid[FSRC_HOST] = 1'b0;
+    assign fault[FSRC_HOST] = '0;
+    assign unit_req_ready[UNIT_HOST] = 1'b1;
+    assign unit_rsp_valid[UNIT_HOST] = 1'b0;
+    assign unit_rsp[UNIT_HOST] = '0;
+
+    assign o_axi_awid = '0;
+    assign o_axi_awaddr = '0;
+    assign o_axi_awlen = '0;
+    assign o_axi_awsize = '0;
+    assign o_axi_awburst = '0;
+    assign o_axi_awvalid = 1'b0;
+    assign o_axi_wdata = '0;
+    assign o_axi_wstrb = '0;
+    assign o_axi_wlast = 1'b0;
+    assign o_axi_wvalid = 1'b0;
+    assign o_axi_bready = 1'b1;
+    assign o_axi_arid = '0;
+    assign o_axi_araddr = '0;
+    assign o_axi_arlen = '0;
+    assign o_axi_arsize = '0;
+    assign o_axi_arburst = '0;
+    assign o_axi_arvalid = 1'b0;
+    assign o_axi_rready = 1'b1;
+  end
+
+  // The host port has no timed stream, and the port 8 egress does not count
+  // its sent frames, because the host port counts them at write-back
   assign ttx_ready[HOST_PORT] = 1'b1;
-  assign link_up[HOST_PORT] = 1'b0;
-  assign cnt_ev_mac[HOST_PORT] = '0;
-  assign rx_len_ev[HOST_PORT] = '0;
-  assign fault_valid[FSRC_HOST] = 1'b0;
-  assign fault[FSRC_HOST] = '0;
-
-  assign o_axi_awid = '0;
-  assign o_axi_awaddr = '0;
-  assign o_axi_awlen = '0;
-  assign o_axi_awsize = '0;
-  assign o_axi_awburst = '0;
-  assign o_axi_awvalid = 1'b0;
-  assign o_axi_wdata = '0;
-  assign o_axi_wstrb = '0;
-  assign o_axi_wlast = 1'b0;
-  assign o_axi_wvalid = 1'b0;
-  assign o_axi_bready = 1'b1;
-  assign o_axi_arid = '0;
-  assign o_axi_araddr = '0;
-  assign o_axi_arlen = '0;
-  assign o_axi_arsize = '0;
-  assign o_axi_arburst = '0;
-  assign o_axi_arvalid = 1'b0;
-  assign o_axi_rready = 1'b1;
 
   // ==========================================================================
   // Time base
   // ==========================================================================
 
-  // No synchronization master drives the time base in this build, and the
-  // step report has no reader until the schedules are built
-  assign time_cmd = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_step;
-  assign unused_step = ^{time_step_valid, time_step_delta};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign step_hold = |staged;
 
   nk_time u_time (
       .i_clk       (i_core_clk),
@@ -301,7 +381,7 @@ module nk_top
       .o_rsp_valid (unit_rsp_valid[UNIT_TIME]),
       .o_rsp       (unit_rsp[UNIT_TIME]),
       .i_cmd       (time_cmd),
-      .i_step_hold (1'b0),
+      .i_step_hold (step_hold),
       .o_now       (now),
       .o_now_mono  (now_mono),
       .o_step_valid(time_step_valid),
@@ -317,34 +397,37 @@ module nk_top
       .EN_RC_POLICING(EN_RC_POLICING),
       .EN_STATISTICS (EN_STATISTICS)
   ) u_ingress (
-      .i_clk         (i_core_clk),
-      .i_rst_n       (i_core_rst_n),
-      .i_cfg         (cfg),
-      .i_now         (now),
-      .i_init_done   (init_done),
-      .i_rx_valid    (rx_valid),
-      .i_rx_word     (rx_word),
-      .i_rx_meta     (rx_meta),
-      .o_rx_ready    (rx_ready),
-      .o_lk_req_valid(lk_req_valid),
-      .o_lk_req      (lk_req),
-      .i_lk_req_ready(lk_req_ready),
-      .i_lk_rsp_valid(lk_rsp_valid),
-      .i_lk_rsp      (lk_rsp),
-      .o_learn_valid (learn_valid),
-      .o_learn       (learn),
-      .o_cell_valid  (cell_valid),
-      .o_cell        (wr_cell),
-      .o_cell_info   (cell_info),
-      .i_cell_ready  (cell_ready),
-      .i_req_valid   (unit_req_valid[UNIT_INGRESS]),
-      .i_req         (unit_req),
-      .o_req_ready   (unit_req_ready[UNIT_INGRESS]),
-      .o_rsp_valid   (unit_rsp_valid[UNIT_INGRESS]),
-      .o_rsp         (unit_rsp[UNIT_INGRESS]),
-      .o_cnt_ev      (cnt_ev_ingress),
-      .o_fault_valid (fault_valid[FSRC_INGRESS]),
-      .o_fault       (fault[FSRC_INGRESS])
+      .i_clk           (i_core_clk),
+      .i_rst_n         (i_core_rst_n),
+      .i_cfg           (cfg),
+      .i_now           (now),
+      .i_init_done     (init_done),
+      .i_sched_cyc     (sched_cyc),
+      .o_sync_rec_valid(sync_rec_valid),
+      .o_sync_rec      (sync_rec),
+      .i_rx_valid      (rx_valid),
+      .i_rx_word       (rx_word),
+      .i_rx_meta       (rx_meta),
+      .o_rx_ready      (rx_ready),
+      .o_lk_req_valid  (lk_req_valid),
+      .o_lk_req        (lk_req),
+      .i_lk_req_ready  (lk_req_ready),
+      .i_lk_rsp_valid  (lk_rsp_valid),
+      .i_lk_rsp        (lk_rsp),
+      .o_learn_valid   (learn_valid),
+      .o_learn         (learn),
+      .o_cell_valid    (cell_valid),
+      .o_cell          (wr_cell),
+      .o_cell_info     (cell_info),
+      .i_cell_ready    (cell_ready),
+      .i_req_valid     (unit_req_valid[UNIT_INGRESS]),
+      .i_req           (unit_req),
+      .o_req_ready     (unit_req_ready[UNIT_INGRESS]),
+      .o_rsp_valid     (unit_rsp_valid[UNIT_INGRESS]),
+      .o_rsp           (unit_rsp[UNIT_INGRESS]),
+      .o_cnt_ev        (cnt_ev_ingress),
+      .o_fault_valid   (fault_valid[FSRC_INGRESS]),
+      .o_fault         (fault[FSRC_INGRESS])
   );
 
   nk_lookup #(
@@ -407,15 +490,74 @@ module nk_top
   );
 
   // ==========================================================================
+  // Schedules
+  // ==========================================================================
+
+  nk_sched #(
+      .PORT_GMII  (PORT_GMII),
+      .SCHED_DEPTH(SCHED_DEPTH)
+  ) u_sched (
+      .i_clk        (i_core_clk),
+      .i_rst_n      (i_core_rst_n),
+      .i_cfg        (cfg),
+      .i_now        (now),
+      .i_step_valid (time_step_valid),
+      .i_step_delta (time_step_delta),
+      .i_synced     (synced),
+      .i_req_valid  (unit_req_valid[UNIT_SCHED]),
+      .i_req        (unit_req),
+      .o_req_ready  (unit_req_ready[UNIT_SCHED]),
+      .o_rsp_valid  (unit_rsp_valid[UNIT_SCHED]),
+      .o_rsp        (unit_rsp[UNIT_SCHED]),
+      .o_win_valid  (win_valid),
+      .o_win        (win),
+      .i_win_take   (win_take),
+      .o_max_gap    (max_gap),
+      .o_running    (sched_running),
+      .o_tt_active  (sched_tt_active),
+      .o_cyc        (sched_cyc),
+      .o_swap_irq   (sched_irq),
+      .o_fault_valid(fault_valid[FSRC_SCHED]),
+      .o_fault      (fault[FSRC_SCHED])
+  );
+
+  // Port 8 has no schedule, so its TT queue is always served
+  assign tt_active = {1'b1, sched_tt_active};
+
+  // ==========================================================================
+  // Synchronization
+  // ==========================================================================
+
+  nk_sync u_sync (
+      .i_clk        (i_core_clk),
+      .i_rst_n      (i_core_rst_n),
+      .i_cfg        (cfg),
+      .i_now        (now),
+      .i_now_mono   (now_mono),
+      .i_step_valid (time_step_valid),
+      .i_step_delta (time_step_delta),
+      .i_req_valid  (unit_req_valid[UNIT_SYNC]),
+      .i_req        (unit_req),
+      .o_req_ready  (unit_req_ready[UNIT_SYNC]),
+      .o_rsp_valid  (unit_rsp_valid[UNIT_SYNC]),
+      .o_rsp        (unit_rsp[UNIT_SYNC]),
+      .i_rec_valid  (sync_rec_valid),
+      .i_rec        (sync_rec),
+      .o_gen_valid  (gen_valid),
+      .o_gen        (gen),
+      .i_gen_ready  (gen_ready),
+      .o_time_cmd   (time_cmd),
+      .o_state      (sync_state),
+      .o_synced     (synced),
+      .o_fault_valid(fault_valid[FSRC_SYNC]),
+      .o_fault      (fault[FSRC_SYNC])
+  );
+
+  // ==========================================================================
   // Queues and egress
   // ==========================================================================
 
-  // TT dispatch needs the schedules, which are not part of this build
-  assign tt_active = '0;
-
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    // BEGIN queue-egress block (owned by the queue and egress design)
-
     logic                     [NUM_REG_QUEUES-1:0] rq_nonempty;
     logic                     [NUM_REG_QUEUES-1:0] rq_ready;
     nk_queue_pkg::nk_qhead_t  [NUM_REG_QUEUES-1:0] rq_head;
@@ -455,87 +597,107 @@ module nk_top
         .o_init_done   (queue_init_done[p])
     );
 
-    nk_egress #(
-        .PORT_ID(p),
-        .GMII   ((p < NUM_NET_PORTS) ? PORT_GMII[p%NUM_NET_PORTS] : 1'b0),
-        .NUM_VLS(NUM_VLS)
-    ) u_egress (
-        .i_clk         (i_core_clk),
-        .i_rst_n       (i_core_rst_n),
-        .i_cfg         (cfg),
-        .i_now         (now),
-        .i_link_up     (link_up[p]),
-        .i_tt_active   (tt_active[p]),
-        .i_rq_nonempty (rq_nonempty),
-        .i_rq_ready    (rq_ready),
-        .i_rq_head     (rq_head),
-        .o_deq_valid   (deq_valid),
-        .o_deq_qid     (deq_qid),
-        .o_tt_req_valid(tt_req_valid),
-        .o_tt_req      (tt_req),
-        .i_tt_req_ready(tt_req_ready),
-        .i_tt_rsp_valid(tt_rsp_valid),
-        .i_tt_rsp      (tt_rsp),
-        .i_tt_nonempty (tt_nonempty),
-        .i_refuse_valid(refuse_valid),
-        .i_refuse      (refuse),
-        .o_rd_req_valid(rd_req_valid[p]),
-        .o_rd_req      (rd_req[p]),
-        .i_rd_req_ready(rd_req_ready[p]),
-        .i_rd_rsp_valid(rd_rsp_valid[p]),
-        .i_rd_rsp      (rd_rsp),
-        .o_rel_valid   (rel_valid[p]),
-        .o_rel         (rel[p]),
-        .i_rel_ready   (rel_ready[p]),
-        .o_tx_valid    (tx_valid[p]),
-        .o_tx_word     (tx_word[p]),
-        .i_tx_ready    (tx_ready[p]),
-        .o_ttx_valid   (ttx_valid[p]),
-        .o_ttx_word    (ttx_word[p]),
-        .i_ttx_ready   (ttx_ready[p]),
-        .o_ttx_launch  (ttx_launch[p]),
-        .o_cnt_ev      (cnt_ev_egress[p]),
-        .o_tx_len_ev   (tx_len_ev[p]),
-        .o_fault_valid (fault_valid[FSRC_EGRESS0+p]),
-        .o_fault       (fault[FSRC_EGRESS0+p])
-    );
-    // END queue-egress block
-  end
+    // Port 8 has no schedule, no timed stream and no generated frames
+    logic           port_win_valid;
+    nk_win_t        port_win;
+    logic    [31:0] port_max_gap;
+    logic           port_running;
+    logic           port_gen_valid;
+    logic           port_win_take;
+    logic           port_gen_ready;
 
-  // ==========================================================================
-  // Units not part of this build
-  // ==========================================================================
+    if (p < NUM_NET_PORTS) begin : g_net
+      assign port_win_valid             = win_valid[p%NUM_NET_PORTS];
+      assign port_win                   = win[p%NUM_NET_PORTS];
+      assign port_max_gap               = max_gap[p%NUM_NET_PORTS];
+      assign port_running               = sched_running[p%NUM_NET_PORTS];
+      assign port_gen_valid             = gen_valid[p%NUM_NET_PORTS];
+      assign win_take[p%NUM_NET_PORTS]  = port_win_take;
+      assign gen_ready[p%NUM_NET_PORTS] = port_gen_ready;
+      assign tx_len_ev[p]               = egress_tx_len_ev[p];
+    end else begin : g_host_port
+      assign port_win_valid = 1'b0;
+      assign port_win       = '0;
+      assign port_max_gap   = '0;
+      assign port_running   = 1'b0;
+      assign port_gen_valid = 1'b0;
+      assign tx_len_ev[p]   = host_tx_len_ev;
 
-  // Schedules, synchronization and the host port answer register accesses
-  // with SLVERR until they are built
-  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_absent_unit
-    if (u == int'(UNIT_SYNC) || u == int'(UNIT_HOST) || u == int'(UNIT_SCHED)) begin : g_absent
-      logic rsp_pending_r;
-
-      always_ff @(posedge i_core_clk) begin
-        if (!i_core_rst_n) begin
-          rsp_pending_r <= 1'b0;
-        end else begin
-          rsp_pending_r <= unit_req_valid[u] && !rsp_pending_r;
-        end
-      end
-
-      assign unit_req_ready[u] = !rsp_pending_r;
-      assign unit_rsp_valid[u] = rsp_pending_r;
-      assign unit_rsp[u]       = '{rdata: 32'd0, err: 1'b1};
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_port;
+      assign unused_port = ^{
+          port_win_take, port_gen_ready, egress_tx_len_ev[p], ttx_valid[p], ttx_word[p], ttx_launch[p]
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
     end
-  end
 
-  assign fault_valid[FSRC_SCHED] = 1'b0;
-  assign fault[FSRC_SCHED]       = '0;
-  assign fault_valid[FSRC_SYNC]  = 1'b0;
-  assign fault[FSRC_SYNC]        = '0;
+    nk_egress #(
+        .PORT_ID     (p),
+        .GMII        ((p < NUM_NET_PORTS) ? PORT_GMII[p%NUM_NET_PORTS] : 1'b0),
+        .NUM_VLS     (NUM_VLS),
+        .EN_RESIDENCE(EN_RESIDENCE)
+    ) u_egress (
+        .i_clk          (i_core_clk),
+        .i_rst_n        (i_core_rst_n),
+        .i_cfg          (cfg),
+        .i_now          (now),
+        .i_link_up      (link_up[p]),
+        .i_tt_active    (tt_active[p]),
+        .i_now_mono     (now_mono),
+        .i_step_valid   (time_step_valid),
+        .i_step_delta   (time_step_delta),
+        .i_synced       (synced),
+        .i_sched_running(port_running),
+        .i_win_valid    (port_win_valid),
+        .i_win          (port_win),
+        .i_max_gap      (port_max_gap),
+        .i_gen_valid    (port_gen_valid),
+        .i_gen          (gen),
+        .i_ring_ok      (ring_ok),
+        .o_win_take     (port_win_take),
+        .o_gen_ready    (port_gen_ready),
+        .o_staged       (staged[p]),
+        .o_tx_meta      (tx_meta[p]),
+        .i_rq_nonempty  (rq_nonempty),
+        .i_rq_ready     (rq_ready),
+        .i_rq_head      (rq_head),
+        .o_deq_valid    (deq_valid),
+        .o_deq_qid      (deq_qid),
+        .o_tt_req_valid (tt_req_valid),
+        .o_tt_req       (tt_req),
+        .i_tt_req_ready (tt_req_ready),
+        .i_tt_rsp_valid (tt_rsp_valid),
+        .i_tt_rsp       (tt_rsp),
+        .i_tt_nonempty  (tt_nonempty),
+        .i_refuse_valid (refuse_valid),
+        .i_refuse       (refuse),
+        .o_rd_req_valid (rd_req_valid[p]),
+        .o_rd_req       (rd_req[p]),
+        .i_rd_req_ready (rd_req_ready[p]),
+        .i_rd_rsp_valid (rd_rsp_valid[p]),
+        .i_rd_rsp       (rd_rsp),
+        .o_rel_valid    (rel_valid[p]),
+        .o_rel          (rel[p]),
+        .i_rel_ready    (rel_ready[p]),
+        .o_tx_valid     (tx_valid[p]),
+        .o_tx_word      (tx_word[p]),
+        .i_tx_ready     (tx_ready[p]),
+        .o_ttx_valid    (ttx_valid[p]),
+        .o_ttx_word     (ttx_word[p]),
+        .i_ttx_ready    (ttx_ready[p]),
+        .o_ttx_launch   (ttx_launch[p]),
+        .o_cnt_ev       (cnt_ev_egress[p]),
+        .o_tx_len_ev    (egress_tx_len_ev[p]),
+        .o_fault_valid  (fault_valid[FSRC_EGRESS0+p]),
+        .o_fault        (fault[FSRC_EGRESS0+p])
+    );
+  end
 
   // ==========================================================================
   // Registers, statistics and faults
   // ==========================================================================
 
-  assign init_done               = lookup_init_done && buffer_init_done && (&queue_init_done);
+  assign init_done = lookup_init_done && buffer_init_done && (&queue_init_done);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cnt_ev
     assign cnt_ev[p] = cnt_ev_mac[p] | cnt_ev_ingress[p] | cnt_ev_buffer[p] | cnt_ev_egress[p];
@@ -589,7 +751,9 @@ module nk_top
       .i_ecc_double    (ecc_double),
       .i_free_cells    (free_cells),
       .i_used_cells    (used_cells),
-      .i_sync_state    (2'd0),
+      .i_sync_state    (sync_state),
+      .i_sched_irq     (sched_irq),
+      .i_host_irq      (host_irq),
       .o_irq           (o_irq)
   );
 
