@@ -74,7 +74,17 @@ package nk_classify_pkg;
     logic                 police;
     logic [TIME_NS_W-1:0] police_next;
     logic                 learn;
+    logic                 sync_rec;
   } nk_verdict_t;
+
+  // Header fields of the frame between its request and its verdict
+  typedef struct packed {
+    logic [TIME_NS_W-1:0] arrival;
+    logic [TIME_NS_W-1:0] ts_ns;
+    logic [7:0]           sync_type;
+    logic [7:0]           sync_master;
+    logic                 sync_format;
+  } nk_flight_t;
 
   // Work left for a frame after its good end
   typedef struct packed {
@@ -83,6 +93,8 @@ package nk_classify_pkg;
     logic [TIME_NS_W-1:0] police_next;
     logic                 learn;
     nk_learn_t            learn_req;
+    logic                 sync;
+    nk_sync_rec_t         sync_rec;
   } nk_retire_t;
 
 endpackage

@@ -15,9 +15,17 @@ module nk_ingress
     // Quotas, backlog limits and egress settings belong to other units
     // verilator lint_off UNUSEDSIGNAL
     input nk_cfg_t  i_cfg,
-    // verilator lint_on UNUSEDSIGNAL
+    // Every frame carries its own timestamps, the host port's included
     input nk_time_t i_now,
+    // verilator lint_on UNUSEDSIGNAL
     input logic     i_init_done,
+
+    // Schedule cycles of the network ports, for the acceptance windows
+    input nk_sched_cyc_t [NUM_NET_PORTS-1:0] i_sched_cyc,
+
+    // Received sync frames
+    output logic         o_sync_rec_valid,
+    output nk_sync_rec_t o_sync_rec,
 
     // Receive streams
     input  logic        [NUM_PORTS-1:0] i_rx_valid,
@@ -63,22 +71,21 @@ module nk_ingress
   // Ports
   // ==========================================================================
 
-  logic                                        police_init_done;
-  logic                                        stats_init_done;
-  logic                                        ready_r;
+  logic                         police_init_done;
+  logic                         stats_init_done;
+  logic                         ready_r;
 
-  logic         [NUM_PORTS-1:0]                req_valid;
-  nk_lkup_req_t [NUM_PORTS-1:0]                req;
-  logic         [NUM_PORTS-1:0]                req_grant;
-  logic         [NUM_PORTS-1:0][TIME_NS_W-1:0] flight_arrival;
-  logic         [NUM_PORTS-1:0][          3:0] flight_da_nibble;
-  logic         [NUM_PORTS-1:0]                verdict_valid;
-  nk_verdict_t                                 verdict;
-  logic         [NUM_PORTS-1:0]                retire_valid;
-  nk_retire_t   [NUM_PORTS-1:0]                retire;
-  logic         [NUM_PORTS-1:0]                retire_ready;
-  logic         [NUM_PORTS-1:0]                drop_not_ready;
-  nk_cnt_ev_t   [NUM_PORTS-1:0]                pipe_cnt_ev;
+  logic         [NUM_PORTS-1:0] req_valid;
+  nk_lkup_req_t [NUM_PORTS-1:0] req;
+  logic         [NUM_PORTS-1:0] req_grant;
+  nk_flight_t   [NUM_PORTS-1:0] flight;
+  logic         [NUM_PORTS-1:0] verdict_valid;
+  nk_verdict_t                  verdict;
+  logic         [NUM_PORTS-1:0] retire_valid;
+  nk_retire_t   [NUM_PORTS-1:0] retire;
+  logic         [NUM_PORTS-1:0] retire_ready;
+  logic         [NUM_PORTS-1:0] drop_not_ready;
+  nk_cnt_ev_t   [NUM_PORTS-1:0] pipe_cnt_ev;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,31 +100,29 @@ module nk_ingress
         .PORT_ID   (p),
         .WORD_DEPTH(WORD_DEPTH)
     ) u_port (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_port_cfg        (i_cfg.port[p]),
-        .i_ct_marker       (i_cfg.ct_marker),
-        .i_now             (i_now),
-        .i_ready           (ready_r && i_cfg.port[p].enable),
-        .i_rx_valid        (i_rx_valid[p]),
-        .i_rx_word         (i_rx_word[p]),
-        .i_rx_meta         (i_rx_meta[p]),
-        .o_rx_ready        (o_rx_ready[p]),
-        .o_req_valid       (req_valid[p]),
-        .o_req             (req[p]),
-        .i_req_grant       (req_grant[p]),
-        .o_flight_arrival  (flight_arrival[p]),
-        .o_flight_da_nibble(flight_da_nibble[p]),
-        .i_verdict_valid   (verdict_valid[p]),
-        .i_verdict         (verdict),
-        .o_retire_valid    (retire_valid[p]),
-        .o_retire          (retire[p]),
-        .i_retire_ready    (retire_ready[p]),
-        .o_cell_valid      (o_cell_valid[p]),
-        .o_cell            (o_cell[p]),
-        .o_cell_info       (o_cell_info[p]),
-        .i_cell_ready      (i_cell_ready[p]),
-        .o_drop_not_ready  (drop_not_ready[p])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_port_cfg      (i_cfg.port[p]),
+        .i_ct_marker     (i_cfg.ct_marker),
+        .i_ready         (ready_r && i_cfg.port[p].enable),
+        .i_rx_valid      (i_rx_valid[p]),
+        .i_rx_word       (i_rx_word[p]),
+        .i_rx_meta       (i_rx_meta[p]),
+        .o_rx_ready      (o_rx_ready[p]),
+        .o_req_valid     (req_valid[p]),
+        .o_req           (req[p]),
+        .i_req_grant     (req_grant[p]),
+        .o_flight        (flight[p]),
+        .i_verdict_valid (verdict_valid[p]),
+        .i_verdict       (verdict),
+        .o_retire_valid  (retire_valid[p]),
+        .o_retire        (retire[p]),
+        .i_retire_ready  (retire_ready[p]),
+        .o_cell_valid    (o_cell_valid[p]),
+        .o_cell          (o_cell[p]),
+        .o_cell_info     (o_cell_info[p]),
+        .i_cell_ready    (i_cell_ready[p]),
+        .o_drop_not_ready(drop_not_ready[p])
     );
 
     always_comb begin
@@ -150,8 +155,8 @@ module nk_ingress
       .i_req_valid         (req_valid),
       .i_req               (req),
       .o_req_grant         (req_grant),
-      .i_flight_arrival    (flight_arrival),
-      .i_flight_da_nibble  (flight_da_nibble),
+      .i_flight            (flight),
+      .i_sched_cyc         (i_sched_cyc),
       .o_lk_req_valid      (o_lk_req_valid),
       .o_lk_req            (o_lk_req),
       .i_lk_req_ready      (i_lk_req_ready),
@@ -164,6 +169,8 @@ module nk_ingress
       .o_retire_ready      (retire_ready),
       .o_learn_valid       (o_learn_valid),
       .o_learn             (o_learn),
+      .o_sync_rec_valid    (o_sync_rec_valid),
+      .o_sync_rec          (o_sync_rec),
       .o_police_read_valid (police_read_valid),
       .o_police_read_vl    (police_read_vl),
       .i_police_data_valid (police_data_valid),

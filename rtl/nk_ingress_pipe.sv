@@ -14,11 +14,13 @@ module nk_ingress_pipe
     input logic i_rst_n,
 
     // Port requests and frames in flight
-    input  logic         [NUM_PORTS-1:0]                i_req_valid,
-    input  nk_lkup_req_t [NUM_PORTS-1:0]                i_req,
-    output logic         [NUM_PORTS-1:0]                o_req_grant,
-    input  logic         [NUM_PORTS-1:0][TIME_NS_W-1:0] i_flight_arrival,
-    input  logic         [NUM_PORTS-1:0][          3:0] i_flight_da_nibble,
+    input  logic         [NUM_PORTS-1:0] i_req_valid,
+    input  nk_lkup_req_t [NUM_PORTS-1:0] i_req,
+    output logic         [NUM_PORTS-1:0] o_req_grant,
+    input  nk_flight_t   [NUM_PORTS-1:0] i_flight,
+
+    // Schedule cycles of the network ports
+    input nk_sched_cyc_t [NUM_NET_PORTS-1:0] i_sched_cyc,
 
     // Lookup
     output logic         o_lk_req_valid,
@@ -32,11 +34,13 @@ module nk_ingress_pipe
     output nk_verdict_t                 o_verdict,
 
     // Retirement after a good end
-    input  logic       [NUM_PORTS-1:0] i_retire_valid,
-    input  nk_retire_t [NUM_PORTS-1:0] i_retire,
-    output logic       [NUM_PORTS-1:0] o_retire_ready,
-    output logic                       o_learn_valid,
-    output nk_learn_t                  o_learn,
+    input  logic         [NUM_PORTS-1:0] i_retire_valid,
+    input  nk_retire_t   [NUM_PORTS-1:0] i_retire,
+    output logic         [NUM_PORTS-1:0] o_retire_ready,
+    output logic                         o_learn_valid,
+    output nk_learn_t                    o_learn,
+    output logic                         o_sync_rec_valid,
+    output nk_sync_rec_t                 o_sync_rec,
 
     // Policing state
     output logic                 o_police_read_valid,
@@ -124,28 +128,38 @@ module nk_ingress_pipe
     nk_lkup_rsp_t         rsp;
     logic                 police;
     logic [TIME_NS_W-1:0] arrival;
-    logic [3:0]           da_nibble;
+    logic [TIME_NS_W-1:0] ts_ns;
+    logic                 sync_ok;
   } stage_t;
 
-  logic   [6:1] valid_r;
-  stage_t       s1_r;
-  stage_t       s2_r;
-  stage_t       s3_r;
-  stage_t       s4_r;
-  stage_t       s5_r;
-  // The last stage no longer needs the arrival time
+  logic       [6:1] valid_r;
+  stage_t           s1_r;
+  stage_t           s2_r;
+  stage_t           s3_r;
+  stage_t           s4_r;
+  stage_t           s5_r;
+  // The later stages no longer need the timestamps
   // verilator lint_off UNUSEDSIGNAL
-  stage_t       s6_r;
+  stage_t           s6_r;
   // verilator lint_on UNUSEDSIGNAL
-  stage_t       s1_nxt;
+  stage_t           s1_nxt;
+  nk_flight_t       flight;
+  logic       [7:0] sync_type;
 
+  assign flight    = i_flight[i_lk_rsp.port];
+  assign sync_type = flight.sync_type;
+
+  // The payload of a sync frame must agree with its VL entry
   always_comb begin
     s1_nxt = '0;
     s1_nxt.rsp = i_lk_rsp;
-    s1_nxt.police    = EN_RC_POLICING && i_lk_rsp.verdict == VERDICT_FORWARD
-                    && i_lk_rsp.cls == CLASS_RC;
-    s1_nxt.arrival = i_flight_arrival[i_lk_rsp.port];
-    s1_nxt.da_nibble = i_flight_da_nibble[i_lk_rsp.port];
+    s1_nxt.police  = EN_RC_POLICING && i_lk_rsp.verdict == VERDICT_FORWARD
+                  && i_lk_rsp.cls == CLASS_RC;
+    s1_nxt.arrival = flight.arrival;
+    s1_nxt.ts_ns = flight.ts_ns;
+    s1_nxt.sync_ok = flight.sync_format && sync_type >= SYNC_TYPE_IN && sync_type <= SYNC_TYPE_CP
+                  && i_lk_rsp.entry.sync_types[sync_type[1:0]-2'd1]
+                  && flight.sync_master == {5'd0, i_lk_rsp.entry.sync_master};
   end
 
   always_ff @(posedge i_clk) begin
@@ -249,6 +263,98 @@ module nk_ingress_pipe
   assign police_next   = {c_next_lo_r[32] ? c_base_hi_inc_r : c_base_hi_r, c_next_lo_r[31:0]};
 
   // ==========================================================================
+  // Acceptance window
+  // ==========================================================================
+
+  // The SFD time t is placed in the current or previous cycle of the ingress
+  // port and t - C is compared with the window of that cycle's bank. Whole ns
+  // decide, because C and the window edges are whole ns. Every 64-bit compare
+  // and difference is split into halves over four stages.
+  nk_sched_cyc_t        cyc;
+  logic                 w1_sched_r;
+  logic                 w1_running_r;
+  logic                 w1_prev_valid_r;
+  logic                 w1_cur_bank_r;
+  logic                 w1_prev_bank_r;
+  logic                 w1_cur_hi_gt_r;
+  logic                 w1_cur_hi_eq_r;
+  logic                 w1_cur_lo_ge_r;
+  logic          [32:0] w1_cur_dlo_r;
+  logic          [31:0] w1_cur_dhi_r;
+  logic                 w1_prev_hi_gt_r;
+  logic                 w1_prev_hi_eq_r;
+  logic                 w1_prev_lo_ge_r;
+  logic          [32:0] w1_prev_dlo_r;
+  logic          [31:0] w1_prev_dhi_r;
+
+  logic                 in_cur;
+  logic                 in_prev;
+  logic          [32:0] sel_dlo;
+  logic          [31:0] sel_dhi;
+  logic                 sel_bank;
+  logic                 sel_near;
+  logic                 w2_valid_r;
+  logic          [31:0] w2_dist_r;
+  logic          [31:0] w2_offset_r;
+  logic          [31:0] w2_width_r;
+
+  logic                 w3_valid_r;
+  logic          [31:0] w3_dist_r;
+  logic                 w3_ge_r;
+  logic          [32:0] w3_end_r;
+  logic                 w4_inside_r;
+
+  assign cyc = i_sched_cyc[s2_r.rsp.port[$clog2(NUM_NET_PORTS)-1:0]];
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[2]) begin
+      w1_sched_r      <= 32'(s2_r.rsp.port) < NUM_NET_PORTS;
+      w1_running_r    <= cyc.running;
+      w1_prev_valid_r <= cyc.prev_valid;
+      w1_cur_bank_r   <= cyc.cur_bank;
+      w1_prev_bank_r  <= cyc.prev_bank;
+      w1_cur_hi_gt_r  <= s2_r.ts_ns[63:32] > cyc.cur_start[63:32];
+      w1_cur_hi_eq_r  <= s2_r.ts_ns[63:32] == cyc.cur_start[63:32];
+      w1_cur_lo_ge_r  <= s2_r.ts_ns[31:0] >= cyc.cur_start[31:0];
+      w1_cur_dlo_r    <= {1'b0, s2_r.ts_ns[31:0]} - {1'b0, cyc.cur_start[31:0]};
+      w1_cur_dhi_r    <= s2_r.ts_ns[63:32] - cyc.cur_start[63:32];
+      w1_prev_hi_gt_r <= s2_r.ts_ns[63:32] > cyc.prev_start[63:32];
+      w1_prev_hi_eq_r <= s2_r.ts_ns[63:32] == cyc.prev_start[63:32];
+      w1_prev_lo_ge_r <= s2_r.ts_ns[31:0] >= cyc.prev_start[31:0];
+      w1_prev_dlo_r   <= {1'b0, s2_r.ts_ns[31:0]} - {1'b0, cyc.prev_start[31:0]};
+      w1_prev_dhi_r   <= s2_r.ts_ns[63:32] - cyc.prev_start[63:32];
+    end
+  end
+
+  // Cycle that contains t, and t - C when it is below 2^32 ns
+  assign in_cur = w1_sched_r && w1_running_r
+               && (w1_cur_hi_gt_r || (w1_cur_hi_eq_r && w1_cur_lo_ge_r));
+  assign in_prev = w1_sched_r && w1_running_r && w1_prev_valid_r
+                && (w1_prev_hi_gt_r || (w1_prev_hi_eq_r && w1_prev_lo_ge_r));
+  assign sel_dlo = in_cur ? w1_cur_dlo_r : w1_prev_dlo_r;
+  assign sel_dhi = in_cur ? w1_cur_dhi_r : w1_prev_dhi_r;
+  assign sel_bank = in_cur ? w1_cur_bank_r : w1_prev_bank_r;
+  assign sel_near = (sel_dhi == '0 && !sel_dlo[32]) || (sel_dhi == 32'd1 && sel_dlo[32]);
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[3]) begin
+      w2_valid_r  <= (in_cur || in_prev) && sel_near;
+      w2_dist_r   <= sel_dlo[31:0];
+      w2_offset_r <= sel_bank ? s3_r.rsp.entry.win_offset1 : s3_r.rsp.entry.win_offset0;
+      w2_width_r  <= sel_bank ? s3_r.rsp.entry.win_width1 : s3_r.rsp.entry.win_width0;
+    end
+    if (valid_r[4]) begin
+      w3_valid_r <= w2_valid_r;
+      w3_dist_r  <= w2_dist_r;
+      w3_ge_r    <= w2_dist_r >= w2_offset_r;
+      w3_end_r   <= {1'b0, w2_offset_r} + {1'b0, w2_width_r};
+    end
+    if (valid_r[5]) begin
+      w4_inside_r <= w3_valid_r && w3_ge_r && ({1'b0, w3_dist_r} < w3_end_r);
+    end
+  end
+
+  // ==========================================================================
   // Verdict
   // ==========================================================================
 
@@ -258,28 +364,30 @@ module nk_ingress_pipe
   logic         vlan_drop;
   logic         window_drop;
   logic         police_drop;
+  logic         sync_drop;
   logic         no_dest;
   logic         forward;
   logic         critical;
   nk_fault_e    fault_code;
   nk_verdict_t  verdict;
 
-  assign rsp             = s6_r.rsp;
+  assign rsp = s6_r.rsp;
   assign forward_verdict = rsp.verdict == VERDICT_FORWARD;
-  assign vl_error        = rsp.verdict == VERDICT_VL_ERROR;
-  assign vlan_drop       = rsp.verdict == VERDICT_VLAN;
-  assign police_drop     = s6_r.police && !police_accept;
-  assign no_dest         = forward_verdict && !window_drop && !police_drop && rsp.mask == '0;
-  assign forward         = forward_verdict && !window_drop && !police_drop && rsp.mask != '0;
-
-  // No port has a running schedule in this build, so every TT frame with a
-  // window to check is outside it
-  assign window_drop     = forward_verdict && rsp.cls == CLASS_TT && rsp.entry.win_enable;
-  assign critical        = forward_verdict && rsp.cls != CLASS_BE;
+  assign vl_error = rsp.verdict == VERDICT_VL_ERROR;
+  assign vlan_drop = rsp.verdict == VERDICT_VLAN;
+  assign sync_drop = forward_verdict && rsp.cls == CLASS_SYNC && !s6_r.sync_ok;
+  assign window_drop     = forward_verdict && rsp.cls == CLASS_TT && rsp.entry.win_enable
+                        && !w4_inside_r;
+  assign police_drop = s6_r.police && !police_accept;
+  assign no_dest = forward_verdict && !sync_drop && !window_drop && !police_drop && rsp.mask == '0;
+  assign forward = forward_verdict && !sync_drop && !window_drop && !police_drop && rsp.mask != '0;
+  assign critical = forward_verdict && rsp.cls != CLASS_BE;
 
   // Fault code, the reason of a VL error taken from the entry and DA
   always_comb begin
-    if (window_drop) begin
+    if (sync_drop) begin
+      fault_code = FAULT_SYNC_PAYLOAD;
+    end else if (window_drop) begin
       fault_code = FAULT_TT_WINDOW;
     end else if (!rsp.entry.valid || rsp.entry.cls == CLASS_BE) begin
       fault_code = FAULT_VL_UNKNOWN;
@@ -301,6 +409,7 @@ module nk_ingress_pipe
     verdict.police      = s6_r.police && police_accept;
     verdict.police_next = police_next;
     verdict.learn       = forward_verdict && rsp.cls == CLASS_BE;
+    verdict.sync_rec    = forward_verdict && rsp.cls == CLASS_SYNC && !sync_drop;
   end
 
   always_ff @(posedge i_clk) begin
@@ -312,11 +421,11 @@ module nk_ingress_pipe
     end else begin
       o_verdict_valid <= '0;
       o_cnt_ev        <= '0;
-      o_fault_valid   <= valid_r[6] && (vl_error || window_drop);
+      o_fault_valid   <= valid_r[6] && (vl_error || sync_drop || window_drop);
       o_stats_valid   <= valid_r[6] && critical && (forward || window_drop || police_drop);
       if (valid_r[6]) begin
         o_verdict_valid[rsp.port]            <= 1'b1;
-        o_cnt_ev[rsp.port][CNT_DROP_VL]      <= vl_error;
+        o_cnt_ev[rsp.port][CNT_DROP_VL]      <= vl_error || sync_drop;
         o_cnt_ev[rsp.port][CNT_DROP_VLAN]    <= vlan_drop;
         o_cnt_ev[rsp.port][CNT_DROP_WINDOW]  <= window_drop;
         o_cnt_ev[rsp.port][CNT_DROP_POLICE]  <= police_drop;
@@ -361,15 +470,18 @@ module nk_ingress_pipe
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_learn_valid <= 1'b0;
+      o_learn_valid    <= 1'b0;
+      o_sync_rec_valid <= 1'b0;
     end else begin
-      o_learn_valid <= |retire_pick && retire.learn;
+      o_learn_valid    <= |retire_pick && retire.learn;
+      o_sync_rec_valid <= |retire_pick && retire.sync;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (|retire_pick) begin
-      o_learn <= retire.learn_req;
+      o_learn    <= retire.learn_req;
+      o_sync_rec <= retire.sync_rec;
     end
   end
 

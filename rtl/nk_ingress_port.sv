@@ -11,27 +11,27 @@ module nk_ingress_port
 ) (
     input logic                i_clk,
     input logic                i_rst_n,
-    // The port uses its PCP and VLAN defaults, and the host port takes its
-    // timestamps from local time in place of receive metadata
+    // The port uses its PCP and VLAN defaults only
     // verilator lint_off UNUSEDSIGNAL
     input nk_port_cfg_t        i_port_cfg,
+    // verilator lint_on UNUSEDSIGNAL
     input logic         [31:0] i_ct_marker,
-    input nk_time_t            i_now,
     input logic                i_ready,
 
     // Receive words
     input  logic        i_rx_valid,
+    // The receive error code is the MAC's to count
+    // verilator lint_off UNUSEDSIGNAL
     input  nk_word_t    i_rx_word,
-    input  nk_rx_meta_t i_rx_meta,
     // verilator lint_on UNUSEDSIGNAL
+    input  nk_rx_meta_t i_rx_meta,
     output logic        o_rx_ready,
 
     // Classification request, one frame in flight
-    output logic                         o_req_valid,
-    output nk_lkup_req_t                 o_req,
-    input  logic                         i_req_grant,
-    output logic         [TIME_NS_W-1:0] o_flight_arrival,
-    output logic         [          3:0] o_flight_da_nibble,
+    output logic         o_req_valid,
+    output nk_lkup_req_t o_req,
+    input  logic         i_req_grant,
+    output nk_flight_t   o_flight,
 
     // Verdict and retirement
     input  logic        i_verdict_valid,
@@ -54,10 +54,21 @@ module nk_ingress_port
   localparam int END_DEPTH = 8;
   localparam int STORED_W = $bits(nk_word_t);
 
+  // Sync payload fields ride with every header, as the VL is not known yet
   typedef struct packed {
-    nk_lkup_req_t         req;
-    nk_ts_t               ts;
-    logic [TIME_NS_W-1:0] arrival;
+    logic [7:0]  ftype;
+    logic [7:0]  master;
+    logic [15:0] cycle;
+    logic [7:0]  membership;
+    logic [63:0] tc;
+    logic        format;
+  } sync_fields_t;
+
+  typedef struct packed {
+    nk_lkup_req_t req;
+    nk_ts_t       ts;
+    nk_ts_t       ts_mono;
+    sync_fields_t sync;
   } header_t;
 
   // Verdict fields that travel with the words
@@ -88,11 +99,6 @@ module nk_ingress_port
   logic    [15:0] type_inner;
   logic           has_tag;
   header_t        header;
-  nk_ts_t         sof_ts;
-  // Policing works in whole nanoseconds
-  // verilator lint_off UNUSEDSIGNAL
-  nk_ts_t         sof_ts_mono;
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [7:0] frame_byte(input logic [WORD_W-1:0] data, input int index);
     return data[8*index+:8];
@@ -119,28 +125,31 @@ module nk_ingress_port
   assign type_inner = {frame_byte(i_rx_word.data, 16), frame_byte(i_rx_word.data, 17)};
   assign has_tag = (type_outer == 16'h8100);
 
-  // The host port has no MAC, so its frames are stamped on entry
-  if (PORT_ID == HOST_PORT) begin : g_host_ts
-    assign sof_ts      = {i_now.ns, i_now.frac[TIME_FRAC_W-1-:TS_FRAC_W]};
-    assign sof_ts_mono = sof_ts;
-  end else begin : g_mac_ts
-    assign sof_ts      = i_rx_meta.ts;
-    assign sof_ts_mono = i_rx_meta.ts_mono;
-  end
-
   always_comb begin
-    header               = '0;
-    header.req.port      = PORT_ID[PORT_W-1:0];
-    header.req.da        = da;
-    header.req.sa        = sa;
-    header.req.has_tag   = has_tag;
-    header.req.pcp       = has_tag ? tci[15:13] : i_port_cfg.default_pcp;
-    header.req.vid       = (has_tag && tci[11:0] != '0) ? tci[11:0] : i_port_cfg.pvid;
+    header = '0;
+    header.req.port = PORT_ID[PORT_W-1:0];
+    header.req.da = da;
+    header.req.sa = sa;
+    header.req.has_tag = has_tag;
+    header.req.pcp = has_tag ? tci[15:13] : i_port_cfg.default_pcp;
+    header.req.vid = (has_tag && tci[11:0] != '0) ? tci[11:0] : i_port_cfg.pvid;
     header.req.ethertype = has_tag ? type_inner : type_outer;
-    header.req.critical  = (da[47:16] == i_ct_marker);
-    header.req.vl        = da[VL_W-1:0];
-    header.ts            = sof_ts;
-    header.arrival       = sof_ts_mono[TS_W-1:TS_FRAC_W];
+    header.req.critical = (da[47:16] == i_ct_marker);
+    header.req.vl = da[VL_W-1:0];
+    header.ts = i_rx_meta.ts;
+    header.ts_mono = i_rx_meta.ts_mono;
+
+    // Sync payload, big-endian fields of the first word
+    header.sync.ftype = frame_byte(i_rx_word.data, SYNC_OFF_TYPE);
+    header.sync.master = frame_byte(i_rx_word.data, SYNC_OFF_MASTER);
+    header.sync.cycle = {
+      frame_byte(i_rx_word.data, SYNC_OFF_CYCLE), frame_byte(i_rx_word.data, SYNC_OFF_CYCLE + 1)
+    };
+    header.sync.membership = frame_byte(i_rx_word.data, SYNC_OFF_MEMBER);
+    for (int i = 0; i < 8; i++) begin
+      header.sync.tc[63-8*i-:8] = frame_byte(i_rx_word.data, SYNC_OFF_TC + i);
+    end
+    header.sync.format = !has_tag && (type_outer == SYNC_ETHERTYPE);
   end
 
   // ==========================================================================
@@ -276,12 +285,18 @@ module nk_ingress_port
   stream_t     stream_entry;
   logic        retire_work;
 
-  assign o_req_valid        = hdr_valid && !flight_r && stream_space;
-  assign o_req              = hdr_head.req;
-  assign o_flight_arrival   = flight_hdr_r.arrival;
-  assign o_flight_da_nibble = flight_hdr_r.req.da[15:12];
+  assign o_req_valid = hdr_valid && !flight_r && stream_space;
+  assign o_req       = hdr_head.req;
+  always_comb begin
+    o_flight             = '0;
+    o_flight.arrival     = flight_hdr_r.ts_mono[TS_W-1:TS_FRAC_W];
+    o_flight.ts_ns       = flight_hdr_r.ts[TS_W-1:TS_FRAC_W];
+    o_flight.sync_type   = flight_hdr_r.sync.ftype;
+    o_flight.sync_master = flight_hdr_r.sync.master;
+    o_flight.sync_format = flight_hdr_r.sync.format;
+  end
 
-  assign stream_push        = i_verdict_valid;
+  assign stream_push = i_verdict_valid;
 
   always_comb begin
     stream_entry          = '0;
@@ -291,23 +306,36 @@ module nk_ingress_port
     stream_entry.queue    = i_verdict.queue;
     stream_entry.vl       = i_verdict.vl;
     stream_entry.tt_limit = i_verdict.tt_limit;
-    stream_entry.ts       = flight_hdr_r.ts;
+    // Residence time of a sync frame is taken on the monotonic count
+    stream_entry.ts       = (i_verdict.cls == CLASS_SYNC) ? flight_hdr_r.ts_mono : flight_hdr_r.ts;
   end
 
   // Retire once the verdict is back and the frame has ended
-  assign retire_work = flight_verdict_r.police || flight_verdict_r.learn;
+  assign retire_work = flight_verdict_r.police || flight_verdict_r.learn
+                    || flight_verdict_r.sync_rec;
   assign end_pop = flight_back_r && end_valid && (!end_good || !retire_work || i_retire_ready);
   assign o_retire_valid = flight_back_r && end_valid && end_good && retire_work;
 
   always_comb begin
-    o_retire                = '0;
-    o_retire.police         = flight_verdict_r.police;
-    o_retire.vl             = flight_verdict_r.vl;
-    o_retire.police_next    = flight_verdict_r.police_next;
-    o_retire.learn          = flight_verdict_r.learn;
-    o_retire.learn_req.port = PORT_ID[PORT_W-1:0];
-    o_retire.learn_req.sa   = flight_hdr_r.req.sa;
-    o_retire.learn_req.vid  = flight_hdr_r.req.vid;
+    o_retire                     = '0;
+    o_retire.police              = flight_verdict_r.police;
+    o_retire.vl                  = flight_verdict_r.vl;
+    o_retire.police_next         = flight_verdict_r.police_next;
+    o_retire.learn               = flight_verdict_r.learn;
+    o_retire.learn_req.port      = PORT_ID[PORT_W-1:0];
+    o_retire.learn_req.sa        = flight_hdr_r.req.sa;
+    o_retire.learn_req.vid       = flight_hdr_r.req.vid;
+
+    o_retire.sync                = flight_verdict_r.sync_rec;
+    o_retire.sync_rec.port       = PORT_ID[PORT_W-1:0];
+    o_retire.sync_rec.vl         = flight_verdict_r.vl;
+    o_retire.sync_rec.ftype      = nk_sync_type_e'(flight_hdr_r.sync.ftype);
+    o_retire.sync_rec.master     = flight_hdr_r.sync.master[2:0];
+    o_retire.sync_rec.cycle      = flight_hdr_r.sync.cycle;
+    o_retire.sync_rec.membership = flight_hdr_r.sync.membership;
+    o_retire.sync_rec.tc         = flight_hdr_r.sync.tc;
+    o_retire.sync_rec.ts         = flight_hdr_r.ts;
+    o_retire.sync_rec.ts_mono    = flight_hdr_r.ts_mono;
   end
 
   always_ff @(posedge i_clk) begin
