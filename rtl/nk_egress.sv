@@ -6,19 +6,37 @@ module nk_egress
   import nk_pkg::*;
   import nk_queue_pkg::*;
 #(
-    parameter int PORT_ID = 0,
-    parameter bit GMII    = 1'b0,
-    parameter int NUM_VLS = DEFAULT_NUM_VLS
+    parameter int PORT_ID      = 0,
+    parameter bit GMII         = 1'b0,
+    parameter int NUM_VLS      = DEFAULT_NUM_VLS,
+    parameter bit EN_RESIDENCE = 1'b1
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only this port's BE settings are read, and the time's fraction is not
+    // Only this port's settings are read, and the host port keeps no time
     input nk_cfg_t  i_cfg,
     input nk_time_t i_now,
     // verilator lint_on UNUSEDSIGNAL
     input logic     i_link_up,
     input logic     i_tt_active,
+
+    // Schedule, time corrections and generated sync frames
+    input  nk_time_t                           i_now_mono,
+    input  logic                               i_step_valid,
+    input  logic signed   [     TIME_NS_W-1:0] i_step_delta,
+    input  logic                               i_synced,
+    input  logic                               i_sched_running,
+    input  logic                               i_win_valid,
+    input  nk_win_t                            i_win,
+    input  logic          [              31:0] i_max_gap,
+    input  logic                               i_gen_valid,
+    input  nk_sync_gen_t                       i_gen,
+    input  logic          [NUM_HOST_RINGS-1:0] i_ring_ok,
+    output logic                               o_win_take,
+    output logic                               o_gen_ready,
+    output logic                               o_staged,
+    output nk_host_meta_t                      o_tx_meta,
 
     input  logic       [NUM_REG_QUEUES-1:0] i_rq_nonempty,
     input  logic       [NUM_REG_QUEUES-1:0] i_rq_ready,
@@ -48,10 +66,7 @@ module nk_egress
     input  logic     i_tx_ready,
     output logic     o_ttx_valid,
     output nk_word_t o_ttx_word,
-    // verilator lint_off UNUSEDSIGNAL
-    // The timed stream carries nothing until TT dispatch is built
     input  logic     i_ttx_ready,
-    // verilator lint_on UNUSEDSIGNAL
     output logic     o_ttx_launch,
 
     output nk_cnt_ev_t o_cnt_ev,
@@ -63,12 +78,14 @@ module nk_egress
   localparam bit IS_HOST = (PORT_ID == HOST_PORT);
   localparam int TT_QUEUES = IS_HOST ? 1 : NUM_VLS;
   localparam int REFUSE_DEPTH = 16;
-  localparam int WIRE_OVERHEAD = 24;
-  localparam int CHOICE_DELAY_NS = 100;
   localparam int DRAIN_PEND_W = 3;
+  localparam int OWNER_DEPTH = 8;
+
+  // First word on the pins after the launch instant, measured
+  localparam int T_FIX_PS = GMII ? 43500 : 36400;
+  localparam int T_FIX_NS = (T_FIX_PS + 999) / 1000;
 
   logic link_up_r;
-  logic abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -79,23 +96,101 @@ module nk_egress
   end
 
   // ==========================================================================
+  // Guard band and window take
+  // ==========================================================================
+
+  logic [  NUM_REG_QUEUES-1:0] rq_fit;
+  logic [  NUM_REG_QUEUES-1:0] rq_drop;
+  logic [NUM_CLASS_QUEUES-1:0] rc_first;
+  logic                        hold;
+  logic                        tt_win_valid;
+  logic                        job_room;
+  logic                        placed_valid;
+  logic [                31:0] placed_launch;
+  logic [           LEN_W-1:0] placed_len;
+  logic                        next_valid;
+  logic [                31:0] next_launch;
+  logic                        launched_valid;
+  logic [                31:0] launched_end;
+  logic                        pick_drop;
+
+  if (IS_HOST) begin : g_no_guard
+    assign rq_fit       = '1;
+    assign rq_drop      = '0;
+    assign rc_first     = '0;
+    assign hold         = 1'b0;
+    assign tt_win_valid = 1'b0;
+    assign o_win_take   = 1'b0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_sched;
+    assign unused_sched = ^{i_step_valid, i_step_delta, i_synced, i_sched_running, i_win_valid,
+                            i_win, i_max_gap, job_room, placed_valid, placed_launch, placed_len,
+                            pick_drop, next_valid, next_launch, launched_valid, launched_end};
+    // verilator lint_on UNUSEDSIGNAL
+  end else begin : g_guard
+    nk_egress_guard #(
+        .GMII    (GMII),
+        .T_FIX_NS(T_FIX_NS)
+    ) u_guard (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_now           (i_now),
+        .i_step_valid    (i_step_valid),
+        .i_step_delta    (i_step_delta),
+        .i_synced        (i_synced),
+        .i_sched_running (i_sched_running),
+        .i_link_up       (link_up_r),
+        .i_win_valid     (i_win_valid),
+        .i_win           (i_win),
+        .o_win_take      (o_win_take),
+        .i_max_gap       (i_max_gap),
+        .i_job_room      (job_room),
+        .o_tt_win_valid  (tt_win_valid),
+        .i_rq_nonempty   (i_rq_nonempty),
+        .i_rq_head       (i_rq_head),
+        .o_rq_fit        (rq_fit),
+        .o_rq_drop       (rq_drop),
+        .o_rc_first      (rc_first),
+        .o_hold          (hold),
+        .i_deq_valid     (o_deq_valid),
+        .i_deq_qid       (o_deq_qid),
+        .i_deq_drop      (pick_drop),
+        .i_timed_valid   (placed_valid),
+        .i_timed_launch  (placed_launch),
+        .i_timed_len     (placed_len),
+        .i_next_valid    (next_valid),
+        .i_next_launch   (next_launch),
+        .i_launched_valid(launched_valid),
+        .i_launched_end  (launched_end)
+    );
+  end
+
+  // ==========================================================================
   // Frame choice
   // ==========================================================================
 
-  logic      pick_valid;
-  nk_qhead_t pick;
-  logic      pick_drain;
-  logic      pick_ready;
-  logic      fetch_pick_ready;
-  logic      rel_take_pick;
-  logic      fetch_pick_valid;
-  nk_qhead_t fetch_pick;
-  logic      tt_fetch_take;
-  logic      tt_out_valid_r;
-  logic      tt_out_send_r;
-  nk_qhead_t tt_out_r;
-  logic      tt_out_send;
-  logic      tt_out_drain;
+  logic            pick_valid;
+  nk_qhead_t       pick;
+  logic            pick_drain;
+  logic            pick_guard;
+  logic            pick_ready;
+  logic            pick_sync;
+  logic            pick_ring;
+  logic            pick_release;
+  logic            sync_ready;
+  logic            fetch_pick_ready;
+  logic            rel_take_pick;
+  logic            fetch_pick_valid;
+  nk_qhead_t       fetch_pick;
+  logic            tt_fetch_take;
+  logic            tt_out_valid_r;
+  logic            tt_out_send_r;
+  logic            tt_out_ring_r;
+  nk_qhead_t       tt_out_r;
+  logic            tt_out_send;
+  logic            tt_out_drain;
+  logic      [1:0] pick_ring_index;
 
   nk_egress_select u_select (
       .i_clk        (i_clk),
@@ -103,6 +198,10 @@ module nk_egress
       .i_drain      (!link_up_r),
       .i_be_strict  (i_cfg.port[PORT_ID].be_strict),
       .i_be_quantum (i_cfg.port[PORT_ID].be_quantum),
+      .i_rq_fit     (rq_fit),
+      .i_rq_drop    (rq_drop),
+      .i_rc_first   (rc_first),
+      .i_hold       (hold),
       .i_rq_nonempty(i_rq_nonempty),
       .i_rq_ready   (i_rq_ready),
       .i_rq_head    (i_rq_head),
@@ -111,40 +210,75 @@ module nk_egress
       .o_pick_valid (pick_valid),
       .o_pick       (pick),
       .o_pick_drain (pick_drain),
+      .o_pick_guard (pick_guard),
       .i_pick_ready (pick_ready)
   );
 
+  // Receive ring of a host frame: TT and sync 0, RC 1, BE 2
+  always_comb begin
+    if (o_deq_qid == QID_SYNC) begin
+      pick_ring_index = 2'd0;
+    end else if (o_deq_qid >= QID_BE0) begin
+      pick_ring_index = 2'd2;
+    end else begin
+      pick_ring_index = 2'd1;
+    end
+  end
+
+  // Sync frames of a network port leave on the timed stream
+  assign pick_sync        = !IS_HOST && pick_valid && !pick_drain && (o_deq_qid == QID_SYNC);
+  assign pick_ring        = IS_HOST && pick_valid && !pick_drain && !i_ring_ok[pick_ring_index];
+  assign pick_release     = pick_drain || pick_ring;
+  assign pick_drop        = pick_drain;
+
   // A host TT frame goes ahead of the selected frame
-  assign fetch_pick_valid = tt_out_send || (pick_valid && !pick_drain);
+  assign fetch_pick_valid = tt_out_send || (pick_valid && !pick_release && !pick_sync);
   assign fetch_pick       = tt_out_send ? tt_out_r : pick;
   assign tt_fetch_take    = tt_out_send && fetch_pick_ready;
-  assign pick_ready       = pick_drain ? rel_take_pick : (fetch_pick_ready && !tt_out_send);
+  always_comb begin
+    if (pick_release) begin
+      pick_ready = rel_take_pick;
+    end else if (pick_sync) begin
+      pick_ready = sync_ready;
+    end else begin
+      pick_ready = fetch_pick_ready && !tt_out_send;
+    end
+  end
 
   // ==========================================================================
-  // Fetch and transmit
+  // Untimed fetch
   // ==========================================================================
 
-  logic                  fetch_rel_valid;
-  logic [CELL_IDX_W-1:0] fetch_rel_head;
-  logic                  fetch_rel_drain;
-  logic                  rel_take_fetch;
-  logic                  sent;
-  logic [     LEN_W-1:0] sent_len;
-  logic                  ecc_abort;
-  logic                  abort_eof;
+  logic                           fetch_rel_valid;
+  logic          [CELL_IDX_W-1:0] fetch_rel_head;
+  logic                           fetch_rel_drain;
+  logic                           rel_take_fetch;
+  logic                           sent;
+  logic          [     LEN_W-1:0] sent_len;
+  logic                           ecc_abort;
+  logic                           abort_eof;
+  logic                           u_rd_valid;
+  nk_rd_req_t                     u_rd_req;
+  logic                           u_rd_ready;
+  logic                           u_rsp_valid;
+  nk_host_meta_t                  tx_meta;
 
-  nk_egress_fetch u_fetch (
+  nk_egress_fetch #(
+      .WITH_META(IS_HOST)
+  ) u_fetch (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_link_up     (i_link_up),
-      .o_abort       (abort),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_abort       (),
+      // verilator lint_on PINCONNECTEMPTY
       .i_pick_valid  (fetch_pick_valid),
       .i_pick        (fetch_pick),
       .o_pick_ready  (fetch_pick_ready),
-      .o_rd_req_valid(o_rd_req_valid),
-      .o_rd_req      (o_rd_req),
-      .i_rd_req_ready(i_rd_req_ready),
-      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .o_rd_req_valid(u_rd_valid),
+      .o_rd_req      (u_rd_req),
+      .i_rd_req_ready(u_rd_ready),
+      .i_rd_rsp_valid(u_rsp_valid),
       .i_rd_rsp      (i_rd_rsp),
       .o_rel_valid   (fetch_rel_valid),
       .o_rel_head    (fetch_rel_head),
@@ -152,6 +286,7 @@ module nk_egress
       .i_rel_ready   (rel_take_fetch),
       .o_tx_valid    (o_tx_valid),
       .o_tx_word     (o_tx_word),
+      .o_tx_meta     (tx_meta),
       .i_tx_ready    (i_tx_ready),
       .o_sent        (sent),
       .o_sent_len    (sent_len),
@@ -159,57 +294,185 @@ module nk_egress
       .o_abort_eof   (abort_eof)
   );
 
-  // TT frames will leave on the timed stream once dispatch from the schedules
-  // is built. Until then the stream stays idle.
-  assign o_ttx_valid  = 1'b0;
-  assign o_ttx_word   = '0;
-  assign o_ttx_launch = 1'b0;
+  assign o_tx_meta = IS_HOST ? tx_meta : '0;
 
   // ==========================================================================
-  // Wire-free instant
+  // Timed frames
   // ==========================================================================
 
-  // Kept in the low 32 bits of local time and compared modulo 2^32, which
-  // covers every schedule cycle. It feeds the guard band of the TT windows.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [31:0] wire_free_r;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [31:0] now_plus_r;
-  logic        wire_a_valid_r;
-  logic [31:0] wire_a_ns_r;
-  logic        wire_b_valid_r;
-  logic [31:0] wire_b_ns_r;
-  logic [31:0] wire_base_r;
-  logic [15:0] wire_bytes;
-  logic        wire_start;
+  logic                        tt_busy;
+  logic                        st_tt_req_valid;
+  nk_tt_req_t                  st_tt_req;
+  logic                        t_rd_valid;
+  nk_rd_req_t                  t_rd_req;
+  logic                        t_rd_ready;
+  logic                        t_rsp_valid;
+  logic                        t_rel_valid;
+  logic       [CELL_IDX_W-1:0] t_rel_head;
+  logic                        t_rel_drain;
+  logic                        t_rel_long;
+  logic                        rel_take_timed;
+  logic                        t_sent;
+  logic       [     LEN_W-1:0] t_sent_len;
+  logic                        t_ecc_abort;
+  logic                        t_abort_eof;
+  logic                        t_stale;
+  logic       [      VL_W-1:0] t_stale_vl;
+  logic                        sweep_idle;
 
-  assign wire_start = fetch_pick_valid && fetch_pick_ready && link_up_r && !abort;
-  assign wire_bytes = 16'(fetch_pick.len) + 16'(WIRE_OVERHEAD);
+  if (IS_HOST) begin : g_no_timed
+    assign job_room        = 1'b0;
+    assign o_gen_ready     = 1'b0;
+    assign sync_ready      = 1'b0;
+    assign tt_busy         = 1'b0;
+    assign st_tt_req_valid = 1'b0;
+    assign st_tt_req       = '0;
+    assign t_rd_valid      = 1'b0;
+    assign t_rd_req        = '0;
+    assign t_rel_valid     = 1'b0;
+    assign t_rel_head      = '0;
+    assign t_rel_drain     = 1'b0;
+    assign t_rel_long      = 1'b0;
+    assign o_ttx_valid     = 1'b0;
+    assign o_ttx_word      = '0;
+    assign o_ttx_launch    = 1'b0;
+    assign o_staged        = 1'b0;
+    assign placed_valid    = 1'b0;
+    assign placed_launch   = '0;
+    assign placed_len      = '0;
+    assign next_valid      = 1'b0;
+    assign next_launch     = '0;
+    assign launched_valid  = 1'b0;
+    assign launched_end    = '0;
+    assign t_sent          = 1'b0;
+    assign t_sent_len      = '0;
+    assign t_ecc_abort     = 1'b0;
+    assign t_abort_eof     = 1'b0;
+    assign t_stale         = 1'b0;
+    assign t_stale_vl      = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_timed;
+    assign unused_timed = ^{i_now_mono, i_gen_valid, i_gen, i_ttx_ready, t_rd_ready, t_rsp_valid,
+                            rel_take_timed, tt_win_valid, sweep_idle};
+    // verilator lint_on UNUSEDSIGNAL
+  end else begin : g_timed
+    nk_egress_tt #(
+        .PORT_ID     (PORT_ID),
+        .GMII        (GMII),
+        .EN_RESIDENCE(EN_RESIDENCE),
+        .T_FIX_PS    (T_FIX_PS),
+        .T_FIX_NS    (T_FIX_NS)
+    ) u_tt (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_cfg           (i_cfg),
+        .i_now           (i_now),
+        .i_now_mono      (i_now_mono),
+        .i_link_up       (i_link_up),
+        .i_tt_active     (i_tt_active),
+        .i_win_valid     (tt_win_valid),
+        .i_win           (i_win),
+        .o_job_room      (job_room),
+        .i_gen_valid     (i_gen_valid),
+        .i_gen           (i_gen),
+        .o_gen_ready     (o_gen_ready),
+        .i_sync_valid    (pick_sync),
+        .i_sync          (pick),
+        .o_sync_ready    (sync_ready),
+        .i_sweep_idle    (sweep_idle),
+        .o_busy          (tt_busy),
+        .o_tt_req_valid  (st_tt_req_valid),
+        .o_tt_req        (st_tt_req),
+        .i_tt_req_ready  (i_tt_req_ready),
+        .i_tt_rsp_valid  (i_tt_rsp_valid),
+        .i_tt_rsp        (i_tt_rsp),
+        .o_rd_req_valid  (t_rd_valid),
+        .o_rd_req        (t_rd_req),
+        .i_rd_req_ready  (t_rd_ready),
+        .i_rd_rsp_valid  (t_rsp_valid),
+        .i_rd_rsp        (i_rd_rsp),
+        .o_rel_valid     (t_rel_valid),
+        .o_rel_head      (t_rel_head),
+        .o_rel_drain     (t_rel_drain),
+        .o_rel_long      (t_rel_long),
+        .i_rel_ready     (rel_take_timed),
+        .o_ttx_valid     (o_ttx_valid),
+        .o_ttx_word      (o_ttx_word),
+        .i_ttx_ready     (i_ttx_ready),
+        .o_ttx_launch    (o_ttx_launch),
+        .o_staged        (o_staged),
+        .o_placed_valid  (placed_valid),
+        .o_placed_launch (placed_launch),
+        .o_placed_len    (placed_len),
+        .o_next_valid    (next_valid),
+        .o_next_launch   (next_launch),
+        .o_launched_valid(launched_valid),
+        .o_launched_end  (launched_end),
+        .o_sent          (t_sent),
+        .o_sent_len      (t_sent_len),
+        .o_ecc_abort     (t_ecc_abort),
+        .o_abort_eof     (t_abort_eof),
+        .o_stale         (t_stale),
+        .o_stale_vl      (t_stale_vl)
+    );
+  end
+
+  // ==========================================================================
+  // Buffer read port
+  // ==========================================================================
+
+  // A request stays on the port until it is granted. Responses return in
+  // grant order, so the owner of each is queued at its grant.
+  logic lock_r;
+  logic lock_timed_r;
+  logic sel_timed;
+  logic grant;
+  logic owner_valid;
+  logic owner_timed;
+  logic owner_room;
+  logic owner_pop;
+
+  assign sel_timed = lock_r ? lock_timed_r : t_rd_valid;
+  assign o_rd_req_valid = sel_timed ? t_rd_valid : u_rd_valid;
+  assign o_rd_req = sel_timed ? t_rd_req : u_rd_req;
+  assign grant = o_rd_req_valid && i_rd_req_ready;
+  assign t_rd_ready = i_rd_req_ready && sel_timed;
+  assign u_rd_ready = i_rd_req_ready && !sel_timed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wire_a_valid_r <= 1'b0;
-      wire_b_valid_r <= 1'b0;
-      wire_free_r    <= '0;
+      lock_r       <= 1'b0;
+      lock_timed_r <= 1'b0;
     end else begin
-      wire_a_valid_r <= wire_start;
-      wire_b_valid_r <= wire_a_valid_r;
-      if (wire_b_valid_r) begin
-        wire_free_r <= wire_base_r + wire_b_ns_r;
-      end
+      lock_r       <= o_rd_req_valid && !i_rd_req_ready;
+      lock_timed_r <= sel_timed;
     end
   end
 
-  // 0.8 ns per byte at 10 Gb/s is rounded up so the instant is never early
-  always_ff @(posedge i_clk) begin
-    now_plus_r <= i_now.ns[31:0] + 32'(CHOICE_DELAY_NS);
-    wire_a_ns_r <= GMII ? (32'(wire_bytes) << 3) : ((32'(wire_bytes) * 32'd52429 + 32'hFFFF) >> 16);
-    wire_b_ns_r <= wire_a_ns_r;
-    wire_base_r <= ($signed(wire_free_r - now_plus_r) > 0) ? wire_free_r : now_plus_r;
-  end
+  nk_fifo #(
+      .WIDTH(1),
+      .DEPTH(OWNER_DEPTH)
+  ) u_owner_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(grant),
+      .i_wr_data (sel_timed),
+      .o_wr_ready(owner_room),
+      .o_rd_valid(owner_valid),
+      .o_rd_data (owner_timed),
+      .i_rd_ready(owner_pop),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count   ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign owner_pop   = i_rd_rsp_valid && i_rd_rsp.word_idx;
+  assign t_rsp_valid = i_rd_rsp_valid && owner_timed;
+  assign u_rsp_valid = i_rd_rsp_valid && !owner_timed;
 
   // ==========================================================================
-  // TT queues
+  // TT queue sweep
   // ==========================================================================
 
   // The host port has no schedule, so its single TT queue is served first
@@ -226,33 +489,41 @@ module nk_egress
 
   localparam int TT_INDEX_W = (TT_QUEUES > 1) ? $clog2(TT_QUEUES) : 1;
 
-  td_state_e                  td_state_r;
-  logic      [TT_INDEX_W-1:0] td_index_r;
-  logic      [CELL_IDX_W-1:0] td_head_r;
-  logic      [     LEN_W-1:0] td_len_r;
-  logic                       tt_take;
-  logic                       tt_sweep;
-  logic                       rel_take_tt;
-  logic                       drain_tt;
-  logic      [TT_INDEX_W-1:0] td_index_next;
+  td_state_e                   td_state_r;
+  logic       [TT_INDEX_W-1:0] td_index_r;
+  logic       [CELL_IDX_W-1:0] td_head_r;
+  logic       [     LEN_W-1:0] td_len_r;
+  logic                        tt_take;
+  logic                        tt_sweep;
+  logic                        rel_take_tt;
+  logic                        drain_tt;
+  logic       [TT_INDEX_W-1:0] td_index_next;
+  logic                        td_req_valid;
+  nk_tt_req_t                  td_req;
+  logic                        td_rsp_valid;
 
   assign drain_tt      = !link_up_r || !i_tt_active;
-  assign tt_sweep      = i_tt_nonempty && (IS_HOST || drain_tt);
+  assign tt_sweep      = i_tt_nonempty && (IS_HOST || drain_tt) && !tt_busy;
   assign tt_take       = rel_take_tt || tt_fetch_take;
   assign tt_out_send   = tt_out_valid_r && tt_out_send_r;
   assign tt_out_drain  = tt_out_valid_r && !tt_out_send_r;
   assign td_index_next = (td_index_r == TT_INDEX_W'(TT_QUEUES - 1)) ? '0 : td_index_r + 1'b1;
+  assign sweep_idle    = (td_state_r == TD_IDLE);
+  assign td_rsp_valid  = i_tt_rsp_valid && !sweep_idle;
 
   always_comb begin
-    o_tt_req_valid = 1'b0;
-    o_tt_req       = '{op: TT_PEEK, vl: VL_W'(td_index_r), head: td_head_r};
+    td_req_valid = 1'b0;
+    td_req       = '{op: TT_PEEK, vl: VL_W'(td_index_r), head: td_head_r};
     if (td_state_r == TD_PEEK) begin
-      o_tt_req_valid = 1'b1;
+      td_req_valid = 1'b1;
     end else if (td_state_r == TD_POP) begin
-      o_tt_req_valid = !tt_out_valid_r;
-      o_tt_req.op    = TT_POP;
+      td_req_valid = !tt_out_valid_r;
+      td_req.op    = TT_POP;
     end
   end
+
+  assign o_tt_req_valid = sweep_idle ? st_tt_req_valid : td_req_valid;
+  assign o_tt_req       = sweep_idle ? st_tt_req : td_req;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -275,7 +546,7 @@ module nk_egress
           end
         end
         TD_PEEK_WAIT: begin
-          if (i_tt_rsp_valid) begin
+          if (td_rsp_valid) begin
             if (i_tt_rsp.count == '0) begin
               td_index_r <= td_index_next;
               td_state_r <= tt_sweep ? TD_PEEK : TD_IDLE;
@@ -285,12 +556,12 @@ module nk_egress
           end
         end
         TD_POP: begin
-          if (o_tt_req_valid && i_tt_req_ready) begin
+          if (td_req_valid && i_tt_req_ready) begin
             td_state_r <= TD_POP_WAIT;
           end
         end
         TD_POP_WAIT: begin
-          if (i_tt_rsp_valid) begin
+          if (td_rsp_valid) begin
             tt_out_valid_r <= 1'b1;
             if (i_tt_rsp.count == '0) begin
               td_index_r <= td_index_next;
@@ -308,13 +579,14 @@ module nk_egress
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_tt_rsp_valid) begin
+    if (td_rsp_valid) begin
       td_head_r <= i_tt_rsp.head.head;
       td_len_r  <= i_tt_rsp.head.len;
     end
-    if ((td_state_r == TD_POP) && o_tt_req_valid && i_tt_req_ready) begin
+    if ((td_state_r == TD_POP) && td_req_valid && i_tt_req_ready) begin
       tt_out_r      <= '{head: td_head_r, len: td_len_r};
-      tt_out_send_r <= IS_HOST && link_up_r;
+      tt_out_send_r <= IS_HOST && link_up_r && i_ring_ok[0];
+      tt_out_ring_r <= IS_HOST && link_up_r && !i_ring_ok[0];
     end
   end
 
@@ -328,6 +600,9 @@ module nk_egress
   logic                  rel_take_refuse;
   logic                  rel_load;
   logic                  rel_drain;
+  logic                  rel_guard;
+  logic                  rel_ring;
+  logic                  rel_long;
 
   nk_fifo #(
       .WIDTH(CELL_IDX_W),
@@ -350,16 +625,25 @@ module nk_egress
   assign rel_load = !o_rel_valid || i_rel_ready;
   assign rel_take_refuse = rel_load && refuse_valid;
   assign rel_take_fetch = rel_load && !refuse_valid && fetch_rel_valid;
-  assign rel_take_tt = rel_load && !refuse_valid && !fetch_rel_valid && tt_out_drain;
-  assign rel_take_pick   = rel_load && !refuse_valid && !fetch_rel_valid && !tt_out_drain
-                         && pick_valid && pick_drain;
-  assign rel_drain = (rel_take_fetch && fetch_rel_drain) || rel_take_tt || rel_take_pick;
+  assign rel_take_timed = rel_load && !refuse_valid && !fetch_rel_valid && t_rel_valid;
+  assign rel_take_tt = rel_load && !refuse_valid && !fetch_rel_valid && !t_rel_valid
+                     && tt_out_drain;
+  assign rel_take_pick   = rel_load && !refuse_valid && !fetch_rel_valid && !t_rel_valid
+                         && !tt_out_drain && pick_valid && pick_release;
+
+  assign rel_drain = (rel_take_fetch && fetch_rel_drain) || (rel_take_timed && t_rel_drain)
+                   || (rel_take_tt && !tt_out_ring_r)
+                   || (rel_take_pick && pick_drain && !pick_guard);
+  assign rel_guard = rel_take_pick && pick_guard;
+  assign rel_ring = (rel_take_pick && pick_ring) || (rel_take_tt && tt_out_ring_r);
+  assign rel_long = rel_take_timed && t_rel_long;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rel_valid <= 1'b0;
     end else if (rel_load) begin
-      o_rel_valid <= refuse_valid || fetch_rel_valid || tt_out_drain || (pick_valid && pick_drain);
+      o_rel_valid <= refuse_valid || fetch_rel_valid || t_rel_valid || tt_out_drain
+                   || (pick_valid && pick_release);
     end
   end
 
@@ -369,6 +653,8 @@ module nk_egress
         o_rel.head <= refuse_head;
       end else if (fetch_rel_valid) begin
         o_rel.head <= fetch_rel_head;
+      end else if (t_rel_valid) begin
+        o_rel.head <= t_rel_head;
       end else if (tt_out_drain) begin
         o_rel.head <= tt_out_r.head;
       end else begin
@@ -381,44 +667,126 @@ module nk_egress
   // Counters and faults
   // ==========================================================================
 
-  logic [DRAIN_PEND_W-1:0] drain_pend_r;
-  logic [       LEN_W-1:0] sent_len_r;
+  logic      [DRAIN_PEND_W-1:0] drain_pend_r;
+  logic      [       LEN_W-1:0] sent_len_r;
+  logic                         t_sent_pend_r;
+  logic                         t_ecc_pend_r;
+  logic      [       LEN_W-1:0] t_sent_len_r;
+  logic                         t_emit;
+  logic                         tt_fault_pend_r;
+  nk_fault_t                    tt_fault_r;
+  logic                         fault_push;
+  nk_fault_t                    fault_in;
+  logic                         fault_room;
+  logic                         fault_valid;
+  nk_fault_t                    fault_head;
 
-  // A drained release and an aborted frame end can meet in one cycle, so
+  // A drained release and aborted frame ends can meet in one cycle, so
   // drain events are queued and counted one per cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_pend_r <= '0;
     end else begin
       drain_pend_r <= drain_pend_r + DRAIN_PEND_W'(rel_drain) + DRAIN_PEND_W'(abort_eof)
-                    - DRAIN_PEND_W'(drain_pend_r != '0);
+                    + DRAIN_PEND_W'(t_abort_eof) - DRAIN_PEND_W'(drain_pend_r != '0);
+    end
+  end
+
+  // Timed frame ends wait a cycle when they meet an untimed one
+  assign t_emit = t_sent_pend_r && !sent && !ecc_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t_sent_pend_r <= 1'b0;
+      t_ecc_pend_r  <= 1'b0;
+    end else if (t_sent || t_ecc_abort) begin
+      t_sent_pend_r <= 1'b1;
+      t_ecc_pend_r  <= t_ecc_abort;
+    end else if (t_emit) begin
+      t_sent_pend_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t_sent || t_ecc_abort) begin
+      t_sent_len_r <= t_sent_len;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_fault_valid <= 1'b0;
-      o_cnt_ev      <= '0;
+      o_cnt_ev <= '0;
     end else begin
-      o_fault_valid               <= i_refuse_valid;
-      o_cnt_ev                    <= '0;
-      o_cnt_ev[CNT_DROP_TT_LIMIT] <= i_refuse_valid;
-      o_cnt_ev[CNT_TX_FRAMES]     <= sent;
-      o_cnt_ev[CNT_TX_ECC_ABORT]  <= ecc_abort;
-      o_cnt_ev[CNT_DROP_DRAIN]    <= (drain_pend_r != '0);
+      o_cnt_ev                     <= '0;
+      o_cnt_ev[CNT_DROP_TT_LIMIT]  <= i_refuse_valid;
+      o_cnt_ev[CNT_TX_FRAMES]      <= !IS_HOST && (sent || (t_emit && !t_ecc_pend_r));
+      o_cnt_ev[CNT_TX_ECC_ABORT]   <= ecc_abort || (t_emit && t_ecc_pend_r);
+      o_cnt_ev[CNT_DROP_DRAIN]     <= (drain_pend_r != '0);
+      o_cnt_ev[CNT_DROP_GUARD]     <= rel_guard;
+      o_cnt_ev[CNT_DROP_HOST_RING] <= rel_ring;
+      o_cnt_ev[CNT_DROP_TT_LATE]   <= rel_long || t_stale;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_fault <= '{code: FAULT_TT_LIMIT, port: PORT_W'(PORT_ID), vl: i_refuse.vl};
-  end
-
-  always_ff @(posedge i_clk) begin
-    sent_len_r <= sent_len;
+    sent_len_r <= (sent || ecc_abort) ? sent_len : t_sent_len_r;
   end
 
   assign o_tx_len_ev.valid = o_cnt_ev[CNT_TX_FRAMES];
   assign o_tx_len_ev.len   = sent_len_r;
+
+  // Refusals go straight in, a TT drop waits for a free cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tt_fault_pend_r <= 1'b0;
+    end else if (rel_long || t_stale) begin
+      tt_fault_pend_r <= 1'b1;
+    end else if (!i_refuse_valid && fault_room) begin
+      tt_fault_pend_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t_stale) begin
+      tt_fault_r <= '{code: FAULT_TT_STALE, port: PORT_W'(PORT_ID), vl: t_stale_vl};
+    end else if (rel_long) begin
+      tt_fault_r <= '{code: FAULT_TT_LONG, port: PORT_W'(PORT_ID), vl: t_stale_vl};
+    end
+  end
+
+  assign fault_push = i_refuse_valid || tt_fault_pend_r;
+  assign fault_in = i_refuse_valid ?
+      '{code: FAULT_TT_LIMIT, port: PORT_W'(PORT_ID), vl: i_refuse.vl}
+      : tt_fault_r;
+
+  nk_fifo #(
+      .WIDTH($bits(nk_fault_t)),
+      .DEPTH(4)
+  ) u_fault_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(fault_push),
+      .i_wr_data (fault_in),
+      .o_wr_ready(fault_room),
+      .o_rd_valid(fault_valid),
+      .o_rd_data (fault_head),
+      .i_rd_ready(1'b1),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count   ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_fault_valid <= 1'b0;
+    end else begin
+      o_fault_valid <= fault_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_fault <= fault_head;
+  end
 
   // ==========================================================================
   // Assertions
@@ -445,15 +813,26 @@ module nk_egress
 
   a_tt_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_tt_rsp_valid || (td_state_r == TD_PEEK_WAIT)
-                   || (td_state_r == TD_POP_WAIT))
+                   !td_rsp_valid || (td_state_r == TD_PEEK_WAIT) || (td_state_r == TD_POP_WAIT))
   else $error("nk_egress: TT response with no request");
 
   a_tt_rsp_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_tt_rsp_valid || ((i_tt_rsp.op == TT_POP) == (td_state_r == TD_POP_WAIT))
+                   !td_rsp_valid || ((i_tt_rsp.op == TT_POP) == (td_state_r == TD_POP_WAIT))
                    && (TT_INDEX_W'(i_tt_rsp.vl) == td_index_r))
   else $error("nk_egress: TT response does not match the request");
+
+  a_owner_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !grant || owner_room)
+  else $error("nk_egress: read owner FIFO overflow");
+
+  a_rsp_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_rsp_valid || owner_valid)
+  else $error("nk_egress: read response with no grant");
+
+  a_fault_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fault_push || fault_room)
+  else $error("nk_egress: fault FIFO overflow");
 
   a_drain_pend_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_pend_r != '1)

@@ -7,7 +7,8 @@ module nk_egress_fetch
   import nk_queue_pkg::*;
 #(
     parameter int TX_DEPTH  = 8,
-    parameter int REL_DEPTH = 4
+    parameter int REL_DEPTH = 4,
+    parameter bit WITH_META = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -33,9 +34,10 @@ module nk_egress_fetch
     output logic                  o_rel_drain,
     input  logic                  i_rel_ready,
 
-    output logic     o_tx_valid,
-    output nk_word_t o_tx_word,
-    input  logic     i_tx_ready,
+    output logic          o_tx_valid,
+    output nk_word_t      o_tx_word,
+    output nk_host_meta_t o_tx_meta,
+    input  logic          i_tx_ready,
 
     output logic             o_sent,
     output logic [LEN_W-1:0] o_sent_len,
@@ -57,6 +59,7 @@ module nk_egress_fetch
 
   typedef struct packed {
     nk_word_t         word;
+    nk_host_meta_t    meta;
     logic             ecc;
     logic [LEN_W-1:0] tx_bytes;
   } tx_entry_t;
@@ -304,6 +307,7 @@ module nk_egress_fetch
           err: 1'b1,
           err_code: RXERR_FCS
       };
+      push_r.meta <= '0;
       push_r.ecc <= ecc_r;
       push_r.tx_bytes <= cur_len_r + LEN_W'(FCS_BYTES);
     end else begin
@@ -315,6 +319,14 @@ module nk_egress_fetch
           err: word_eof && (ecc_r || i_rd_rsp.dbl_err),
           err_code: RXERR_FCS
       };
+      push_r.meta <= WITH_META ?
+      '{
+          cls: i_rd_rsp.desc.cls,
+          in_port: i_rd_rsp.desc.in_port,
+          vl: i_rd_rsp.desc.vl,
+          ts: i_rd_rsp.desc.ts
+      }
+      : '0;
       push_r.ecc <= ecc_r || i_rd_rsp.dbl_err;
       push_r.tx_bytes <= tag.len + LEN_W'(FCS_BYTES);
     end
@@ -361,6 +373,8 @@ module nk_egress_fetch
     o_tx_word     = tx_head.word;
     o_tx_word.err = tx_head.word.err || (abort_r && tx_head.word.eof);
   end
+
+  assign o_tx_meta = tx_head.meta;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

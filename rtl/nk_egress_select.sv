@@ -13,6 +13,11 @@ module nk_egress_select
     input logic [NUM_CLASS_QUEUES-1:0]       i_be_strict,
     input logic [NUM_CLASS_QUEUES-1:0][15:0] i_be_quantum,
 
+    input logic [  NUM_REG_QUEUES-1:0] i_rq_fit,
+    input logic [  NUM_REG_QUEUES-1:0] i_rq_drop,
+    input logic [NUM_CLASS_QUEUES-1:0] i_rc_first,
+    input logic                        i_hold,
+
     input  logic      [NUM_REG_QUEUES-1:0] i_rq_nonempty,
     input  logic      [NUM_REG_QUEUES-1:0] i_rq_ready,
     input  nk_qhead_t [NUM_REG_QUEUES-1:0] i_rq_head,
@@ -22,6 +27,7 @@ module nk_egress_select
     output logic      o_pick_valid,
     output nk_qhead_t o_pick,
     output logic      o_pick_drain,
+    output logic      o_pick_guard,
     input  logic      i_pick_ready
 );
 
@@ -63,6 +69,9 @@ module nk_egress_select
   qmask_t strict_nonempty;
   qmask_t weighted_nonempty;
   qmask_t be_ready;
+  qmask_t rc_fit;
+  qmask_t be_fit;
+  qmask_t rc_first;
   logic   sync_nonempty;
   logic   slot_free;
 
@@ -71,8 +80,11 @@ module nk_egress_select
   assign be_ready          = i_rq_ready[QID_BE0+:NQ];
   assign strict_nonempty   = be_nonempty & i_be_strict;
   assign weighted_nonempty = be_nonempty & ~i_be_strict;
-  assign sync_nonempty     = i_rq_nonempty[QID_SYNC];
-  assign slot_free         = !o_pick_valid;
+  assign sync_nonempty     = i_rq_nonempty[QID_SYNC] && i_rq_fit[QID_SYNC];
+  assign slot_free         = !o_pick_valid && !i_hold;
+  assign rc_fit            = i_rq_fit[QID_RC0+:NQ];
+  assign be_fit            = i_rq_fit[QID_BE0+:NQ];
+  assign rc_first          = i_rc_first & rc_nonempty;
 
   // ==========================================================================
   // Deficit round robin
@@ -94,7 +106,8 @@ module nk_egress_select
 
   // A head that is waiting for its link is neither served nor skipped
   assign dwrr_hold = weighted_nonempty[dwrr_ptr_r] && !be_ready[dwrr_ptr_r];
-  assign dwrr_ok = weighted_nonempty[dwrr_ptr_r] && be_ready[dwrr_ptr_r] && enough[dwrr_ptr_r];
+  assign dwrr_ok = weighted_nonempty[dwrr_ptr_r] && be_ready[dwrr_ptr_r] && enough[dwrr_ptr_r]
+                && be_fit[dwrr_ptr_r];
   assign dwrr_advance = !i_drain && !dwrr_ok && !dwrr_hold && !dwrr_stale_r
                       && (weighted_nonempty != '0);
   assign dwrr_next = rr_next(weighted_nonempty, dwrr_ptr_r);
@@ -123,7 +136,10 @@ module nk_egress_select
       if (!weighted_nonempty[dwrr_ptr_r]) begin
         deficit_r[dwrr_ptr_r] <= '0;
       end
-      deficit_r[dwrr_next] <= deficit_r[dwrr_next] + DEFICIT_W'(i_be_quantum[dwrr_next]);
+      // A head passed over by the guard band keeps its deficit without growing it
+      if (be_fit[dwrr_next]) begin
+        deficit_r[dwrr_next] <= deficit_r[dwrr_next] + DEFICIT_W'(i_be_quantum[dwrr_next]);
+      end
     end
   end
 
@@ -131,15 +147,23 @@ module nk_egress_select
   // Class order
   // ==========================================================================
 
-  qidx_t                   rc_last_r;
-  qidx_t                   rc_winner;
-  qidx_t                   strict_winner;
-  logic                    pick;
-  logic  [REG_QUEUE_W-1:0] pick_qid;
-  logic  [REG_QUEUE_W-1:0] drain_qid;
+  qidx_t                    rc_last_r;
+  qidx_t                    rc_winner;
+  qidx_t                    strict_winner;
+  qmask_t                   rc_cand;
+  qmask_t                   strict_cand;
+  logic                     pick;
+  logic   [REG_QUEUE_W-1:0] pick_qid;
+  logic   [REG_QUEUE_W-1:0] drain_qid;
+  logic   [REG_QUEUE_W-1:0] guard_qid;
+  logic                     guard_drop;
 
-  assign rc_winner     = rr_next(rc_nonempty, rc_last_r);
-  assign strict_winner = highest(strict_nonempty);
+  // An RC head passed over for a whole cycle holds back every other RC and
+  // BE head until a gap fits it
+  assign rc_cand       = ((rc_first != '0) ? rc_first : rc_nonempty) & rc_fit;
+  assign strict_cand   = strict_nonempty & be_fit;
+  assign rc_winner     = rr_next(rc_cand, rc_last_r);
+  assign strict_winner = highest(strict_cand);
 
   // The class is chosen on occupancy and waits a cycle for a pending head
   always_comb begin
@@ -149,16 +173,18 @@ module nk_egress_select
     if (sync_nonempty) begin
       pick_qid = QID_SYNC;
       pick     = i_rq_ready[QID_SYNC];
-    end else if (rc_nonempty != '0) begin
+    end else if (rc_cand != '0) begin
       pick_qid = QID_RC0 + REG_QUEUE_W'(rc_winner);
       pick     = i_rq_ready[pick_qid];
-    end else if (strict_nonempty != '0) begin
+    end else if (rc_first != '0) begin
+      pick = 1'b0;
+    end else if (strict_cand != '0) begin
       pick_qid = QID_BE0 + REG_QUEUE_W'(strict_winner);
       pick     = i_rq_ready[pick_qid];
     end else if (dwrr_ok) begin
       pick_qid  = QID_BE0 + REG_QUEUE_W'(dwrr_ptr_r);
       pick      = 1'b1;
-      take_dwrr = slot_free && !i_drain;
+      take_dwrr = slot_free && !i_drain && !guard_drop;
     end
   end
 
@@ -172,10 +198,22 @@ module nk_egress_select
     end
   end
 
+  // Heads that fit no gap of the schedule
+  always_comb begin
+    guard_qid = '0;
+    for (int q = NUM_REG_QUEUES - 1; q >= 0; q--) begin
+      if (i_rq_ready[q] && i_rq_drop[q]) begin
+        guard_qid = REG_QUEUE_W'(q);
+      end
+    end
+  end
+
+  assign guard_drop = (i_rq_ready & i_rq_drop) != '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rc_last_r <= qidx_t'(NQ - 1);
-    end else if (slot_free && !i_drain && pick && (pick_qid < QID_BE0)) begin
+    end else if (slot_free && !i_drain && !guard_drop && pick && (pick_qid < QID_BE0)) begin
       rc_last_r <= rc_winner;
     end
   end
@@ -196,6 +234,9 @@ module nk_egress_select
         if (i_drain) begin
           o_pick_valid <= (i_rq_ready != '0);
           o_deq_valid  <= (i_rq_ready != '0);
+        end else if (guard_drop) begin
+          o_pick_valid <= 1'b1;
+          o_deq_valid  <= 1'b1;
         end else begin
           o_pick_valid <= pick;
           o_deq_valid  <= pick;
@@ -206,9 +247,10 @@ module nk_egress_select
 
   always_ff @(posedge i_clk) begin
     if (slot_free) begin
-      o_deq_qid    <= i_drain ? drain_qid : pick_qid;
-      o_pick       <= i_rq_head[i_drain?drain_qid : pick_qid];
-      o_pick_drain <= i_drain;
+      o_deq_qid    <= i_drain ? drain_qid : (guard_drop ? guard_qid : pick_qid);
+      o_pick       <= i_rq_head[i_drain?drain_qid : (guard_drop?guard_qid : pick_qid)];
+      o_pick_drain <= i_drain || guard_drop;
+      o_pick_guard <= !i_drain && guard_drop;
     end
   end
 

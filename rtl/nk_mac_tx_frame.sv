@@ -41,6 +41,7 @@ module nk_mac_tx_frame
   localparam int REM_W = 6;
   localparam logic signed [REM_W-1:0] REM_FLOOR = -6'sd8;
   localparam int PF_COUNT_W = $clog2(TX_PREFETCH + 1);
+  localparam int LAUNCH_W = 3;
 
   localparam logic [63:0] PREAMBLE_DATA = {SFD_BYTE, {6{PREAMBLE_BYTE}}, XGMII_START};
   localparam logic [7:0] PREAMBLE_CTRL = 8'h01;
@@ -94,26 +95,28 @@ module nk_mac_tx_frame
   // Start decision
   // ==========================================================================
 
-  col_state_e              state_r;
-  logic signed [REM_W-1:0] rem_r;
-  logic        [      1:0] dic_r;
-  logic                    shift_r;
-  logic                    launch_pend_r;
-  logic                    can_lane0;
-  logic                    can_lane4;
-  logic                    go_timed;
-  logic                    go_untimed;
-  logic                    go;
-  logic                    go_shift;
-  logic                    take_next;
+  col_state_e                 state_r;
+  logic signed [   REM_W-1:0] rem_r;
+  logic        [         1:0] dic_r;
+  logic                       shift_r;
+  logic        [LAUNCH_W-1:0] launch_count_r;
+  logic                       launch_pend;
+  logic                       can_lane0;
+  logic                       can_lane4;
+  logic                       go_timed;
+  logic                       go_untimed;
+  logic                       go;
+  logic                       go_shift;
+  logic                       take_next;
 
   // GMII has no lanes, and its serializer keeps the gap
   assign can_lane0 = GMII || (rem_r <= 0);
   assign can_lane4 = !GMII && (rem_r <= 4);
 
-  assign go_timed   = (state_r == COL_IDLE) && i_link && launch_pend_r && i_timed_valid
+  assign launch_pend = (launch_count_r != '0);
+  assign go_timed   = (state_r == COL_IDLE) && i_link && launch_pend && i_timed_valid
                    && i_timed_word.sof && can_lane0;
-  assign go_untimed = (state_r == COL_IDLE) && i_link && !launch_pend_r && untimed_startable
+  assign go_untimed = (state_r == COL_IDLE) && i_link && !launch_pend && untimed_startable
                    && (can_lane0 || can_lane4);
   assign go = i_adv && (go_timed || go_untimed);
   assign go_shift = go_untimed && !can_lane0;
@@ -299,18 +302,24 @@ module nk_mac_tx_frame
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= COL_IDLE;
-      rem_r         <= '0;
-      dic_r         <= '0;
-      shift_r       <= 1'b0;
-      launch_pend_r <= 1'b0;
-      o_col_data    <= XGMII_IDLE_COL;
-      o_col_ctrl    <= 8'hFF;
-      o_col_shift   <= 1'b0;
-      o_col_start   <= 1'b0;
+      state_r        <= COL_IDLE;
+      rem_r          <= '0;
+      dic_r          <= '0;
+      shift_r        <= 1'b0;
+      launch_count_r <= '0;
+      o_col_data     <= XGMII_IDLE_COL;
+      o_col_ctrl     <= 8'hFF;
+      o_col_shift    <= 1'b0;
+      o_col_start    <= 1'b0;
     end else begin
-      if (i_launch) begin
-        launch_pend_r <= 1'b1;
+      // Each launch starts one staged frame, late if its words are not here
+      // yet, and link down forgets every launch with the flushed frames
+      if (!i_link) begin
+        launch_count_r <= '0;
+      end else if (i_launch && !(i_adv && go_timed)) begin
+        launch_count_r <= launch_count_r + 1'b1;
+      end else if (!i_launch && i_adv && go_timed) begin
+        launch_count_r <= launch_count_r - 1'b1;
       end
 
       if (i_adv) begin
@@ -324,9 +333,6 @@ module nk_mac_tx_frame
               o_col_ctrl  <= PREAMBLE_CTRL;
               o_col_shift <= go_shift;
               o_col_start <= 1'b1;
-              if (go_timed) begin
-                launch_pend_r <= i_launch;
-              end
               if (go_shift ? (rem_r != 4) : (rem_r != 0)) begin
                 dic_r <= '0;
               end
@@ -336,10 +342,6 @@ module nk_mac_tx_frame
               o_col_shift <= shift_r;
               if (rem_r > REM_FLOOR) begin
                 rem_r <= rem_r - REM_W'(8);
-              end
-              // A launch with no staged frame is dropped
-              if (launch_pend_r && !(i_timed_valid && i_timed_word.sof) && !i_launch) begin
-                launch_pend_r <= 1'b0;
               end
             end
           end
@@ -398,6 +400,9 @@ module nk_mac_tx_frame
 
   a_lane4_only_untimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go_timed |-> !go_shift);
+
+  a_launch_count_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_launch && launch_count_r == '1));
 
   a_gap_respected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

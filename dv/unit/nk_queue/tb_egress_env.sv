@@ -42,45 +42,49 @@ module tb_egress_env
   // Device under test
   // ==========================================================================
 
-  logic                          rst_n;
-  nk_cfg_t                       cfg;
-  nk_time_t                      now;
-  logic                          link_up;
-  logic                          tt_active;
-  logic                          enq_valid;
-  nk_enq_t                       enq;
-  logic        [        NRQ-1:0] rq_nonempty;
-  logic        [        NRQ-1:0] rq_ready;
-  nk_qhead_t   [        NRQ-1:0] rq_head;
-  logic                          deq_valid;
-  logic        [REG_QUEUE_W-1:0] deq_qid;
-  logic                          tt_req_valid;
-  nk_tt_req_t                    tt_req;
-  logic                          tt_req_ready;
-  logic                          tt_rsp_valid;
-  nk_tt_rsp_t                    tt_rsp;
-  logic                          tt_nonempty;
-  logic                          refuse_valid;
-  nk_refuse_t                    refuse;
-  logic                          init_done;
-  logic                          rd_req_valid;
-  nk_rd_req_t                    rd_req;
-  logic                          rd_req_ready;
-  logic                          rd_rsp_valid;
-  nk_rd_rsp_t                    rd_rsp;
-  logic                          rel_valid;
-  nk_release_t                   rel;
-  logic                          rel_ready;
-  logic                          tx_valid;
-  nk_word_t                      tx_word;
-  logic                          tx_ready;
-  logic                          ttx_valid;
-  nk_word_t                      ttx_word;
-  logic                          ttx_launch;
-  nk_cnt_ev_t                    cnt_ev;
-  nk_len_ev_t                    tx_len_ev;
-  logic                          fault_valid;
-  nk_fault_t                     fault;
+  logic                            rst_n;
+  nk_cfg_t                         cfg;
+  nk_time_t                        now;
+  logic                            link_up;
+  logic                            tt_active;
+  logic                            enq_valid;
+  nk_enq_t                         enq;
+  logic          [        NRQ-1:0] rq_nonempty;
+  logic          [        NRQ-1:0] rq_ready;
+  nk_qhead_t     [        NRQ-1:0] rq_head;
+  logic                            deq_valid;
+  logic          [REG_QUEUE_W-1:0] deq_qid;
+  logic                            tt_req_valid;
+  nk_tt_req_t                      tt_req;
+  logic                            tt_req_ready;
+  logic                            tt_rsp_valid;
+  nk_tt_rsp_t                      tt_rsp;
+  logic                            tt_nonempty;
+  logic                            refuse_valid;
+  nk_refuse_t                      refuse;
+  logic                            init_done;
+  logic                            rd_req_valid;
+  nk_rd_req_t                      rd_req;
+  logic                            rd_req_ready;
+  logic                            rd_rsp_valid;
+  nk_rd_rsp_t                      rd_rsp;
+  logic                            rel_valid;
+  nk_release_t                     rel;
+  logic                            rel_ready;
+  logic                            tx_valid;
+  nk_word_t                        tx_word;
+  logic                            tx_ready;
+  logic                            ttx_valid;
+  nk_word_t                        ttx_word;
+  logic                            ttx_launch;
+  logic                            win_take;
+  logic                            gen_ready;
+  logic                            staged;
+  nk_host_meta_t                   tx_meta;
+  nk_cnt_ev_t                      cnt_ev;
+  nk_len_ev_t                      tx_len_ev;
+  logic                            fault_valid;
+  nk_fault_t                       fault;
 
   nk_queue #(
       .PORT_ID  (PORT_ID),
@@ -107,49 +111,68 @@ module tb_egress_env
       .o_init_done   (init_done)
   );
 
+  // No schedule runs, so every head passes the guard band. Sync frames of a
+  // network port leave on the timed stream, with the transparent clock left
+  // alone so that their bytes can be checked.
   nk_egress #(
-      .PORT_ID(PORT_ID),
-      .GMII   (1'b0),
-      .NUM_VLS(NUM_VLS)
+      .PORT_ID     (PORT_ID),
+      .GMII        (1'b0),
+      .NUM_VLS     (NUM_VLS),
+      .EN_RESIDENCE(1'b0)
   ) u_egress (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
-      .i_cfg         (cfg),
-      .i_now         (now),
-      .i_link_up     (link_up),
-      .i_tt_active   (tt_active),
-      .i_rq_nonempty (rq_nonempty),
-      .i_rq_ready    (rq_ready),
-      .i_rq_head     (rq_head),
-      .o_deq_valid   (deq_valid),
-      .o_deq_qid     (deq_qid),
-      .o_tt_req_valid(tt_req_valid),
-      .o_tt_req      (tt_req),
-      .i_tt_req_ready(tt_req_ready),
-      .i_tt_rsp_valid(tt_rsp_valid),
-      .i_tt_rsp      (tt_rsp),
-      .i_tt_nonempty (tt_nonempty),
-      .i_refuse_valid(refuse_valid),
-      .i_refuse      (refuse),
-      .o_rd_req_valid(rd_req_valid),
-      .o_rd_req      (rd_req),
-      .i_rd_req_ready(rd_req_ready),
-      .i_rd_rsp_valid(rd_rsp_valid),
-      .i_rd_rsp      (rd_rsp),
-      .o_rel_valid   (rel_valid),
-      .o_rel         (rel),
-      .i_rel_ready   (rel_ready),
-      .o_tx_valid    (tx_valid),
-      .o_tx_word     (tx_word),
-      .i_tx_ready    (tx_ready),
-      .o_ttx_valid   (ttx_valid),
-      .o_ttx_word    (ttx_word),
-      .i_ttx_ready   (1'b1),
-      .o_ttx_launch  (ttx_launch),
-      .o_cnt_ev      (cnt_ev),
-      .o_tx_len_ev   (tx_len_ev),
-      .o_fault_valid (fault_valid),
-      .o_fault       (fault)
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_now          (now),
+      .i_link_up      (link_up),
+      .i_tt_active    (tt_active),
+      .i_now_mono     (now),
+      .i_step_valid   (1'b0),
+      .i_step_delta   ('0),
+      .i_synced       (1'b0),
+      .i_sched_running(1'b0),
+      .i_win_valid    (1'b0),
+      .i_win          ('0),
+      .i_max_gap      ('0),
+      .i_gen_valid    (1'b0),
+      .i_gen          ('0),
+      .i_ring_ok      ('1),
+      .o_win_take     (win_take),
+      .o_gen_ready    (gen_ready),
+      .o_staged       (staged),
+      .o_tx_meta      (tx_meta),
+      .i_rq_nonempty  (rq_nonempty),
+      .i_rq_ready     (rq_ready),
+      .i_rq_head      (rq_head),
+      .o_deq_valid    (deq_valid),
+      .o_deq_qid      (deq_qid),
+      .o_tt_req_valid (tt_req_valid),
+      .o_tt_req       (tt_req),
+      .i_tt_req_ready (tt_req_ready),
+      .i_tt_rsp_valid (tt_rsp_valid),
+      .i_tt_rsp       (tt_rsp),
+      .i_tt_nonempty  (tt_nonempty),
+      .i_refuse_valid (refuse_valid),
+      .i_refuse       (refuse),
+      .o_rd_req_valid (rd_req_valid),
+      .o_rd_req       (rd_req),
+      .i_rd_req_ready (rd_req_ready),
+      .i_rd_rsp_valid (rd_rsp_valid),
+      .i_rd_rsp       (rd_rsp),
+      .o_rel_valid    (rel_valid),
+      .o_rel          (rel),
+      .i_rel_ready    (rel_ready),
+      .o_tx_valid     (tx_valid),
+      .o_tx_word      (tx_word),
+      .i_tx_ready     (tx_ready),
+      .o_ttx_valid    (ttx_valid),
+      .o_ttx_word     (ttx_word),
+      .i_ttx_ready    (1'b1),
+      .o_ttx_launch   (ttx_launch),
+      .o_cnt_ev       (cnt_ev),
+      .o_tx_len_ev    (tx_len_ev),
+      .o_fault_valid  (fault_valid),
+      .o_fault        (fault)
   );
 
   // ==========================================================================
@@ -192,6 +215,12 @@ module tb_egress_env
   longint    len_ev_bytes;
   int        n_released;
   int        sent_order      [        $];
+  int        sync_order      [        $];
+  int        cur_head_t;
+  int        cur_bytes_t;
+  bit        cur_link_drop_t;
+  int        n_launch;
+  int        n_timed;
 
   // MAC line-rate model
   int        mac_fifo        [        $];
@@ -465,6 +494,56 @@ module tb_egress_env
     end
   endtask
 
+  // Timed stream: sync frames only, checked like untimed ones
+  task automatic timed_word(nk_word_t w);
+    if (w.sof) begin
+      int head = {w.data[13:8], w.data[7:0]};
+      check(cur_head_t < 0, "timed start of frame inside a frame");
+      check(head < NUM_CELLS && frames[head].enqueued && !frames[head].started, $sformatf(
+            "timed frame %0d started twice or never queued", head));
+      cur_head_t      = head;
+      cur_bytes_t     = 0;
+      cur_link_drop_t = link_drop_seen;
+      n_timed++;
+      if (head < NUM_CELLS) begin
+        check(frames[head].qkey == int'(QID_SYNC), "only sync frames are timed");
+        frames[head].started = 1;
+        check_order(head);
+        sync_order.push_back(head);
+      end
+    end
+    check(cur_head_t >= 0, "timed word outside a frame");
+    if (cur_head_t < 0) return;
+    if (!(w.eof && w.err && (cur_link_drop_t || link_drop_seen))) begin
+      check(w.eof || w.nbytes == 6'd32, "timed full word before the end");
+      for (int b = 0; b < int'(w.nbytes); b++) begin
+        if (w.data[8*b+:8] != frame_byte(cur_head_t, cur_bytes_t + b)) begin
+          check(0, $sformatf("timed frame %0d byte %0d", cur_head_t, cur_bytes_t + b));
+          break;
+        end
+      end
+    end
+    cur_bytes_t += int'(w.nbytes);
+    if (w.eof) begin
+      bit ecc = (frames[cur_head_t].ecc_word >= 0);
+      bit dropped = cur_link_drop_t || link_drop_seen;
+      if (!w.err) begin
+        check(cur_bytes_t == frames[cur_head_t].len, "timed frame length");
+        check(!ecc, "timed frame with a double error sent good");
+        n_good++;
+        good_bytes += frames[cur_head_t].len + 4;
+      end else begin
+        check(ecc || dropped, "timed frame ended with an error for no reason");
+        n_err++;
+      end
+      if (ecc && !dropped) n_ecc_expected++;
+      if (ecc && w.err) n_ecc_errored++;
+      frames[cur_head_t].finished = 1;
+      if (frames[cur_head_t].released) free_frame(cur_head_t);
+      cur_head_t = -1;
+    end
+  endtask
+
   task automatic mac_sample();
     if (tx_valid && tx_ready) begin
       if (tx_mode == 0) mac_word(tx_word);
@@ -522,7 +601,14 @@ module tb_egress_env
       n_faults++;
       check(fault.code == FAULT_TT_LIMIT && fault.port == PORT_W'(PORT_ID), "fault record");
     end
-    check(!ttx_valid && !ttx_launch, "timed stream idle");
+    if (PORT_ID == HOST_PORT) begin
+      check(!ttx_valid && !ttx_launch, "timed stream idle");
+    end else begin
+      if (ttx_valid) timed_word(ttx_word);
+      if (ttx_launch) n_launch++;
+    end
+    check(!win_take && !gen_ready, "no window or generated frame taken");
+    check(PORT_ID != HOST_PORT || !staged, "host port stages nothing");
   endtask
 
   // ==========================================================================
@@ -549,7 +635,9 @@ module tb_egress_env
       for (int h = 0; h < NUM_CELLS; h++) begin
         if (frames[h].enqueued && !frames[h].released) busy = 1;
       end
-      if (!busy && cur_head < 0 && mac_words.size() == 0 && !tx_valid) break;
+      if (!busy && cur_head < 0 && cur_head_t < 0 && mac_words.size() == 0 && !tx_valid
+          && !ttx_valid && !staged)
+        break;
       step();
       n++;
     end
@@ -580,12 +668,14 @@ module tb_egress_env
       cfg.port[PORT_ID].be_quantum[q] = 16'(quantum[q]);
     end
 
-    // Two sync frames hold the fetch and the pick while the rest is queued
+    // Strict BE frames hold the fetch and the pick while the rest is queued,
+    // and the third waits at the head of its queue
     for (int b = 0; b < 3; b++) begin
-      blockers[b] = commit(CLASS_SYNC, 0, 0, 100, 0, 0);
+      blockers[b] = commit(CLASS_BE, 7, 0, 100, 0, 0);
       step();
       step();
     end
+    st_q[7].push_back(blockers[2]);
     repeat (12) step();
 
     // Weighted queues are filled in increasing order so the first round
@@ -620,8 +710,9 @@ module tb_egress_env
     // Expected order from the rules
     expect_seq.push_back(blockers[0]);
     expect_seq.push_back(blockers[1]);
-    expect_seq.push_back(blockers[2]);
-    foreach (sync_q[i]) expect_seq.push_back(sync_q[i]);
+    if (PORT_ID == HOST_PORT) begin
+      foreach (sync_q[i]) expect_seq.push_back(sync_q[i]);
+    end
     begin
       int last = 7;
       bit any = 1;
@@ -664,8 +755,16 @@ module tb_egress_env
 
     // Release the reads and compare
     sent_order.delete();
+    sync_order.delete();
     ready_mode = 0;
     idle_until_empty(200000);
+    if (PORT_ID != HOST_PORT) begin
+      check(sync_order.size() == sync_q.size(), "order test timed frames");
+      foreach (sync_q[i]) begin
+        check(i < sync_order.size() && sync_order[i] == sync_q[i], "sync frame order");
+      end
+      check(n_launch == n_timed, $sformatf("%0d launches for %0d timed frames", n_launch, n_timed));
+    end
     check(sent_order.size() == expect_seq.size(), $sformatf(
           "order test sent %0d frames, expected %0d", sent_order.size(), expect_seq.size()));
     foreach (expect_seq[i]) begin
@@ -809,8 +908,13 @@ module tb_egress_env
       end
     end
     check(n_released == n_enq, $sformatf("%0d releases for %0d frames", n_released, n_enq));
+    // The host port counts its sent frames at write-back
+    if (PORT_ID == HOST_PORT) begin
+      check(cnt_tx == 0 && len_ev_bytes == 0, "host port sent frames not counted");
+      cnt_tx = n_good;
+    end
     check(cnt_tx == n_good, $sformatf("TX_FRAMES %0d, good frames at the MAC %0d", cnt_tx, n_good));
-    check(len_ev_bytes == good_bytes, "transmitted byte count");
+    if (PORT_ID != HOST_PORT) check(len_ev_bytes == good_bytes, "transmitted byte count");
     check(cnt_ecc >= n_ecc_expected && cnt_ecc <= n_ecc_errored, $sformatf(
           "ECC aborts %0d, expected %0d to %0d", cnt_ecc, n_ecc_expected, n_ecc_errored));
     check(cnt_tx + cnt_ecc + cnt_drain + cnt_limit == n_enq, $sformatf(
@@ -856,7 +960,8 @@ module tb_egress_env
     end
     for (int q = 0; q <= NRQ; q++) qorder[q].delete();
     for (int slot = 0; slot < 8; slot++) rsp_pipe[slot].valid = 0;
-    cur_head = -1;
+    cur_head   = -1;
+    cur_head_t = -1;
     mac_words.delete();
     mac_in_frame = 0;
     repeat (3) begin
@@ -901,7 +1006,10 @@ module tb_egress_env
     cycle = 0;
     last_grant = -100;
     cur_head = -1;
+    cur_head_t = -1;
     cur_link_drop = 0;
+    n_launch = 0;
+    n_timed = 0;
     link_drop_seen = 0;
     n_enq = 0;
     n_refused_model = 0;

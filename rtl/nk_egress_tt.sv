@@ -1,0 +1,768 @@
+// ============================================================================
+// nk_egress_tt.sv : timed frame staging, checks and launch
+// ============================================================================
+
+module nk_egress_tt
+  import nk_pkg::*;
+  import nk_queue_pkg::*;
+#(
+    parameter int PORT_ID      = 0,
+    parameter bit GMII         = 1'b0,
+    parameter bit EN_RESIDENCE = 1'b1,
+    parameter int T_FIX_PS     = 0,
+    parameter int T_FIX_NS     = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only this port's settings and the ingress cable delays are read
+    input nk_cfg_t  i_cfg,
+    input nk_time_t i_now,
+    input nk_time_t i_now_mono,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic     i_link_up,
+    input logic     i_tt_active,
+
+    // Taken TT windows
+    input  logic    i_win_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  nk_win_t i_win,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic    o_job_room,
+
+    // Generated sync frames
+    input  logic         i_gen_valid,
+    input  nk_sync_gen_t i_gen,
+    output logic         o_gen_ready,
+
+    // Forwarded sync frames chosen by the egress
+    input  logic      i_sync_valid,
+    input  nk_qhead_t i_sync,
+    output logic      o_sync_ready,
+
+    // TT queue table, while the sweep is idle
+    input  logic       i_sweep_idle,
+    output logic       o_busy,
+    output logic       o_tt_req_valid,
+    output nk_tt_req_t o_tt_req,
+    input  logic       i_tt_req_ready,
+    input  logic       i_tt_rsp_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  nk_tt_rsp_t i_tt_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Buffer reads and releases
+    output logic                        o_rd_req_valid,
+    output nk_rd_req_t                  o_rd_req,
+    input  logic                        i_rd_req_ready,
+    input  logic                        i_rd_rsp_valid,
+    input  nk_rd_rsp_t                  i_rd_rsp,
+    output logic                        o_rel_valid,
+    output logic       [CELL_IDX_W-1:0] o_rel_head,
+    output logic                        o_rel_drain,
+    output logic                        o_rel_long,
+    input  logic                        i_rel_ready,
+
+    // Timed stream
+    output logic     o_ttx_valid,
+    output nk_word_t o_ttx_word,
+    input  logic     i_ttx_ready,
+    output logic     o_ttx_launch,
+    output logic     o_staged,
+
+    // Wire-free instant of a placed frame, the next launch and the end of a
+    // launched frame
+    output logic             o_placed_valid,
+    output logic [     31:0] o_placed_launch,
+    output logic [LEN_W-1:0] o_placed_len,
+    output logic             o_next_valid,
+    output logic [     31:0] o_next_launch,
+    output logic             o_launched_valid,
+    output logic [     31:0] o_launched_end,
+
+    // Events
+    output logic             o_sent,
+    output logic [LEN_W-1:0] o_sent_len,
+    output logic             o_ecc_abort,
+    output logic             o_abort_eof,
+    output logic             o_stale,
+    output logic [ VL_W-1:0] o_stale_vl
+);
+
+  localparam int JOB_DEPTH = 4;
+  localparam int LAUNCH_DEPTH = 8;
+  localparam int GEN_BYTES = MIN_FRAME_BYTES - FCS_BYTES;
+  localparam int BYTE_PS = GMII ? 8000 : 800;
+  // SFD out after the launch instant, in 2^-16 ns
+  localparam longint SFD_OFFSET_TS = ((longint'(T_FIX_PS) + 7 * longint'(BYTE_PS)) * 65536) / 1000;
+  localparam int TS_LOW_W = 64;
+
+  typedef enum logic [1:0] {
+    JOB_TT   = 2'd0,
+    JOB_GEN  = 2'd1,
+    JOB_SYNC = 2'd2
+  } job_kind_e;
+
+  typedef struct packed {
+    job_kind_e             kind;
+    logic [TIME_NS_W-1:0]  launch;
+    logic [31:0]           win_len;
+    logic [31:0]           cycle_len;
+    logic [VL_W-1:0]       vl;
+    logic [CELL_IDX_W-1:0] head;
+    logic [LEN_W-1:0]      len;
+    nk_sync_type_e         ftype;
+    logic [15:0]           cycle;
+    logic [7:0]            membership;
+    logic [47:0]           sa;
+  } job_t;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_START,
+    ST_PEEK,
+    ST_PEEK_WAIT,
+    ST_CHECK,
+    ST_POP,
+    ST_POP_WAIT,
+    ST_LONG,
+    ST_FETCH,
+    ST_WAIT_SOF,
+    ST_WAIT_EOF,
+    ST_GEN0,
+    ST_GEN1,
+    ST_DRAIN
+  } state_e;
+
+  function automatic logic later(input logic [31:0] a, input logic [31:0] b);
+    return $signed(a - b) > 0;
+  endfunction
+
+  // ==========================================================================
+  // Link and time
+  // ==========================================================================
+
+  logic                link_up_r;
+  logic [        31:0] now_r;
+  logic [TS_LOW_W-1:0] local_minus_mono_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_up_r <= 1'b0;
+    end else begin
+      link_up_r <= i_link_up;
+    end
+  end
+
+  // Local time minus the monotonic count changes only by slew and step, so
+  // its registered value is used for the residence time
+  always_ff @(posedge i_clk) begin
+    now_r <= i_now.ns[31:0];
+    local_minus_mono_r <= {i_now.ns[47:0], i_now.frac[31:16]}
+                        - {i_now_mono.ns[47:0], i_now_mono.frac[31:16]};
+  end
+
+  // ==========================================================================
+  // Jobs
+  // ==========================================================================
+
+  logic job_push;
+  job_t job_in;
+  logic job_room;
+  logic job_valid;
+  job_t job_head;
+  logic job_pop;
+  logic gen_due_r;
+
+  // Windows first, then generated frames, then forwarded ones
+  assign o_job_room   = job_room;
+  assign o_gen_ready  = i_gen_valid && (!link_up_r || (job_room && gen_due_r && !i_win_valid));
+  assign o_sync_ready = i_sync_valid && job_room && !i_win_valid && !(i_gen_valid && gen_due_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_due_r <= 1'b0;
+    end else begin
+      gen_due_r <= i_gen_valid && !o_gen_ready && !later(i_gen.launch[31:0] - 32'(L_TT_NS), now_r);
+    end
+  end
+
+  always_comb begin
+    job_in = '{
+        kind: JOB_TT,
+        launch: i_win.start,
+        win_len: i_win.len,
+        cycle_len: i_win.cycle_len,
+        vl: i_win.vl,
+        head: '0,
+        len: '0,
+        ftype: i_gen.ftype,
+        cycle: i_gen.cycle,
+        membership: i_gen.membership,
+        sa: i_gen.sa
+    };
+    job_push = 1'b0;
+    if (i_win_valid) begin
+      job_push = link_up_r && i_tt_active;
+    end else if (i_gen_valid && gen_due_r) begin
+      job_push    = o_gen_ready && link_up_r;
+      job_in.kind = JOB_GEN;
+      job_in.launch = i_gen.launch;
+      job_in.vl = i_gen.vl;
+      job_in.len = LEN_W'(GEN_BYTES);
+    end else begin
+      job_push      = o_sync_ready;
+      job_in.kind   = JOB_SYNC;
+      job_in.launch = {i_now.ns[TIME_NS_W-1:32], now_r} + TIME_NS_W'(L_TT_NS);
+      job_in.head   = i_sync.head;
+      job_in.len    = i_sync.len;
+    end
+  end
+
+  nk_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(job_push),
+      .i_wr_data (job_in),
+      .o_wr_ready(job_room),
+      .o_rd_valid(job_valid),
+      .o_rd_data (job_head),
+      .i_rd_ready(job_pop),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count   ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // ==========================================================================
+  // Staging
+  // ==========================================================================
+
+  logic      [$clog2(LAUNCH_DEPTH+1)-1:0] launch_count;
+  logic                                   launch_room_job;
+  state_e                                 state_r;
+  job_t                                   job_r;
+  logic      [             TIME_NS_W-1:0] stale_limit_r;
+  logic      [              TS_LOW_W-1:0] sfd_base_r;
+  logic      [            CELL_IDX_W-1:0] head_r;
+  logic      [                 LEN_W-1:0] len_r;
+  logic      [                      17:0] wm_r;
+  logic      [                      17:0] frame_wm_r;
+  logic                                   pick_valid;
+  nk_qhead_t                              pick;
+  logic                                   pick_ready;
+  logic                                   gate_sof;
+  logic                                   gate_stale;
+  logic                                   gate_eof;
+  logic                                   long_rel;
+  logic                                   drain_rel;
+  logic                                   launch_push;
+  logic      [                      31:0] launch_at;
+  logic                                   gen_push;
+  nk_word_t                               gen_word;
+  logic                                   out_ready;
+
+  // A job starts only with room for its launch
+  assign job_pop = (state_r == ST_IDLE) && job_valid && i_sweep_idle && launch_room_job;
+  assign o_busy  = (state_r != ST_IDLE) || job_valid;
+
+  // Wire time and margin of the head, as in the guard band
+  function automatic logic [17:0] wire_margin(input logic [LEN_W-1:0] len);
+    logic [15:0] bytes;
+    logic [33:0] product;
+    logic [17:0] wire_ns;
+    bytes = 16'(len) + 16'(FCS_BYTES + 8 + (GMII ? 12 : 15));
+    if (GMII) begin
+      wire_ns = 18'(bytes) << 3;
+    end else begin
+      product = 34'(bytes) * 34'h0CCCD;
+      wire_ns = 18'(bytes) - 18'(product >> 18);
+    end
+    return wire_ns + (wire_ns >> 10);
+  endfunction
+
+  always_comb begin
+    o_tt_req_valid = 1'b0;
+    o_tt_req       = '{op: TT_PEEK, vl: job_r.vl, head: head_r};
+    if (state_r == ST_PEEK) begin
+      o_tt_req_valid = 1'b1;
+    end else if (state_r == ST_POP) begin
+      o_tt_req_valid = 1'b1;
+      o_tt_req.op    = TT_POP;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          if (job_pop) begin
+            state_r <= ST_START;
+          end
+        end
+        ST_START: begin
+          if (job_r.kind == JOB_SYNC) begin
+            state_r <= link_up_r ? ST_FETCH : ST_LONG;
+          end else if (!link_up_r) begin
+            state_r <= ST_IDLE;
+          end else if (job_r.kind == JOB_TT) begin
+            state_r <= i_tt_active ? ST_PEEK : ST_IDLE;
+          end else begin
+            state_r <= ST_GEN0;
+          end
+        end
+        ST_PEEK: begin
+          if (i_tt_req_ready) begin
+            state_r <= ST_PEEK_WAIT;
+          end
+        end
+        ST_PEEK_WAIT: begin
+          if (i_tt_rsp_valid) begin
+            state_r <= (i_tt_rsp.count == '0 || !link_up_r || !i_tt_active) ? ST_IDLE : ST_CHECK;
+          end
+        end
+        ST_CHECK: begin
+          state_r <= ST_POP;
+        end
+        ST_POP: begin
+          if (i_tt_req_ready) begin
+            state_r <= ST_POP_WAIT;
+          end
+        end
+        ST_POP_WAIT: begin
+          if (i_tt_rsp_valid) begin
+            if (!link_up_r || (32'(wm_r) > job_r.win_len)) begin
+              state_r <= ST_LONG;
+            end else begin
+              state_r <= ST_FETCH;
+            end
+          end
+        end
+        ST_LONG: begin
+          if (long_rel && i_rel_ready) begin
+            state_r <= (link_up_r && job_r.kind == JOB_TT) ? ST_PEEK : ST_IDLE;
+          end
+        end
+        ST_FETCH: begin
+          if (pick_ready) begin
+            state_r <= link_up_r ? ST_WAIT_SOF : ST_IDLE;
+          end
+        end
+        ST_WAIT_SOF: begin
+          if (!link_up_r) begin
+            state_r <= ST_DRAIN;
+          end else if (gate_sof) begin
+            state_r <= gate_stale ? ST_PEEK : ST_WAIT_EOF;
+          end
+        end
+        ST_WAIT_EOF: begin
+          if (!link_up_r) begin
+            state_r <= ST_DRAIN;
+          end else if (gate_eof) begin
+            state_r <= ST_IDLE;
+          end
+        end
+        ST_GEN0: begin
+          if (!link_up_r) begin
+            state_r <= ST_DRAIN;
+          end else if (out_ready) begin
+            state_r <= ST_GEN1;
+          end
+        end
+        ST_GEN1: begin
+          if (!link_up_r) begin
+            state_r <= ST_DRAIN;
+          end else if (out_ready) begin
+            state_r <= ST_IDLE;
+          end
+        end
+        default: begin
+          state_r <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_pop) begin
+      job_r <= job_head;
+    end
+    if (state_r == ST_START) begin
+      // A window less than a cycle after time 0 has no stale head
+      if (job_r.launch < TIME_NS_W'(job_r.cycle_len)) begin
+        stale_limit_r <= '0;
+      end else begin
+        stale_limit_r <= job_r.launch - TIME_NS_W'(job_r.cycle_len);
+      end
+      head_r <= job_r.head;
+      len_r  <= job_r.len;
+    end
+    if ((state_r == ST_PEEK_WAIT) && i_tt_rsp_valid) begin
+      head_r <= i_tt_rsp.head.head;
+      len_r  <= i_tt_rsp.head.len;
+    end
+    if (state_r == ST_CHECK) begin
+      wm_r <= wire_margin(len_r);
+    end
+    frame_wm_r <= wire_margin(len_r);
+    sfd_base_r <= {job_r.launch[47:0], 16'd0} + TS_LOW_W'(SFD_OFFSET_TS) - local_minus_mono_r;
+  end
+
+  assign long_rel = (state_r == ST_LONG);
+  assign drain_rel = long_rel && !(link_up_r && (job_r.kind == JOB_TT));
+
+  assign pick_valid = (state_r == ST_FETCH);
+  assign pick = '{head: head_r, len: len_r};
+
+  // The launch instant is entered once the frame has passed its checks
+  assign launch_push = ((state_r == ST_WAIT_SOF) && gate_sof && !gate_stale)
+                     || ((state_r == ST_GEN1) && out_ready && link_up_r);
+  assign launch_at = job_r.launch[31:0];
+
+  assign o_placed_valid = launch_push;
+  assign o_placed_launch = launch_at;
+  assign o_placed_len = len_r;
+
+  // ==========================================================================
+  // Generated frames
+  // ==========================================================================
+
+  logic [GEN_BYTES-1:0][7:0] gen_bytes;
+  logic [         47:0]      gen_da;
+
+  assign gen_da = {i_cfg.ct_marker, 4'h0, job_r.vl};
+
+  always_comb begin
+    gen_bytes = '0;
+    for (int b = 0; b < 6; b++) begin
+      gen_bytes[b]   = gen_da[8*(5-b)+:8];
+      gen_bytes[6+b] = job_r.sa[8*(5-b)+:8];
+    end
+    gen_bytes[12]               = SYNC_ETHERTYPE[15:8];
+    gen_bytes[13]               = SYNC_ETHERTYPE[7:0];
+    gen_bytes[SYNC_OFF_TYPE]    = job_r.ftype;
+    gen_bytes[SYNC_OFF_CYCLE]   = job_r.cycle[15:8];
+    gen_bytes[SYNC_OFF_CYCLE+1] = job_r.cycle[7:0];
+    gen_bytes[SYNC_OFF_MEMBER]  = job_r.membership;
+  end
+
+  assign gen_push = ((state_r == ST_GEN0) || (state_r == ST_GEN1)) && link_up_r;
+
+  always_comb begin
+    gen_word = '{
+        data: WORD_W'(gen_bytes[WORD_BYTES-1:0]),
+        nbytes: WORD_NB_W'(WORD_BYTES),
+        sof: 1'b1,
+        eof: 1'b0,
+        err: 1'b0,
+        err_code: RXERR_FCS
+    };
+    if (state_r == ST_GEN1) begin
+      gen_word.data   = WORD_W'(gen_bytes[GEN_BYTES-1:WORD_BYTES]);
+      gen_word.nbytes = WORD_NB_W'(GEN_BYTES - WORD_BYTES);
+      gen_word.sof    = 1'b0;
+      gen_word.eof    = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Timed fetch
+  // ==========================================================================
+
+  logic                           fetch_valid;
+  nk_word_t                       fetch_word;
+  // verilator lint_off UNUSEDSIGNAL
+  nk_host_meta_t                  fetch_meta;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                           fetch_ready;
+  logic                           fetch_rel_valid;
+  logic          [CELL_IDX_W-1:0] fetch_rel_head;
+  logic                           fetch_rel_drain;
+  // verilator lint_off UNUSEDSIGNAL
+  // Sent frames are counted as they leave the gate
+  logic                           fetch_sent;
+  logic          [     LEN_W-1:0] fetch_sent_len;
+  logic                           fetch_ecc;
+  // verilator lint_on UNUSEDSIGNAL
+
+  nk_egress_fetch #(
+      .WITH_META(1'b1)
+  ) u_fetch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_link_up     (i_link_up),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_abort       (),
+      // verilator lint_on PINCONNECTEMPTY
+      .i_pick_valid  (pick_valid),
+      .i_pick        (pick),
+      .o_pick_ready  (pick_ready),
+      .o_rd_req_valid(o_rd_req_valid),
+      .o_rd_req      (o_rd_req),
+      .i_rd_req_ready(i_rd_req_ready),
+      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .i_rd_rsp      (i_rd_rsp),
+      .o_rel_valid   (fetch_rel_valid),
+      .o_rel_head    (fetch_rel_head),
+      .o_rel_drain   (fetch_rel_drain),
+      .i_rel_ready   (i_rel_ready && !long_rel),
+      .o_tx_valid    (fetch_valid),
+      .o_tx_word     (fetch_word),
+      .o_tx_meta     (fetch_meta),
+      .i_tx_ready    (fetch_ready),
+      .o_sent        (fetch_sent),
+      .o_sent_len    (fetch_sent_len),
+      .o_ecc_abort   (fetch_ecc),
+      .o_abort_eof   (o_abort_eof)
+  );
+
+  // Long heads are released here, fetched frames by the fetch
+  assign o_rel_valid = long_rel || fetch_rel_valid;
+  assign o_rel_head  = long_rel ? head_r : fetch_rel_head;
+  assign o_rel_drain = long_rel ? drain_rel : fetch_rel_drain;
+  assign o_rel_long  = long_rel && !drain_rel;
+
+  // ==========================================================================
+  // Check and patch
+  // ==========================================================================
+
+  // Three stages: compare and first sum, stale verdict and second sum, cable
+  // delay. A stale frame is dropped word by word up to its end.
+  typedef struct packed {
+    logic     valid;
+    nk_word_t word;
+    logic     stale;
+    logic     patch;
+  } gate_t;
+
+  logic                  advance;
+  // verilator lint_off UNUSEDSIGNAL
+  gate_t                 g1_r;
+  // verilator lint_on UNUSEDSIGNAL
+  gate_t                 g2_r;
+  // verilator lint_off UNUSEDSIGNAL
+  gate_t                 g3_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                  hi_lt_r;
+  logic                  hi_eq_r;
+  logic                  lo_lt_r;
+  logic  [ TS_LOW_W-1:0] tc1_r;
+  logic  [ TS_LOW_W-1:0] tc2_r;
+  logic  [         15:0] cable_r;
+  logic  [         15:0] cable2_r;
+  logic                  discard_r;
+  logic  [ TS_LOW_W-1:0] tc_in;
+  logic  [ TS_LOW_W-1:0] tc3;
+  logic                  is_tt;
+  logic                  is_sync;
+  logic  [TIME_NS_W-1:0] ts_ns;
+
+  assign out_ready   = !o_ttx_valid || i_ttx_ready;
+  assign advance     = out_ready && !gen_push;
+  assign fetch_ready = advance || !link_up_r;
+  assign is_tt       = (job_r.kind == JOB_TT);
+  assign is_sync     = (job_r.kind == JOB_SYNC) && EN_RESIDENCE;
+  assign ts_ns       = fetch_meta.ts[TS_W-1:TS_FRAC_W];
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      tc_in[8*(7-b)+:8] = fetch_word.data[8*(SYNC_OFF_TC+b)+:8];
+    end
+  end
+
+  // Words keep flowing while the link is down, so that a cut frame still
+  // ends, and the MAC discards them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g1_r.valid <= 1'b0;
+      g2_r.valid <= 1'b0;
+      g3_r.valid <= 1'b0;
+    end else if (advance) begin
+      g1_r.valid <= fetch_valid;
+      g2_r.valid <= g1_r.valid;
+      g3_r.valid <= g2_r.valid && !(g2_r.stale || (discard_r && !g2_r.word.sof));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      g1_r.word  <= fetch_word;
+      g1_r.stale <= 1'b0;
+      g1_r.patch <= fetch_word.sof && is_sync;
+      hi_lt_r    <= ts_ns[63:32] < stale_limit_r[63:32];
+      hi_eq_r    <= ts_ns[63:32] == stale_limit_r[63:32];
+      lo_lt_r    <= ts_ns[31:0] < stale_limit_r[31:0];
+      tc1_r      <= tc_in - fetch_meta.ts[TS_LOW_W-1:0];
+      cable_r    <= i_cfg.port[fetch_meta.in_port].cable_delay;
+
+      g2_r.word  <= g1_r.word;
+      g2_r.patch <= g1_r.patch;
+      g2_r.stale <= g1_r.word.sof && is_tt && (hi_lt_r || (hi_eq_r && lo_lt_r));
+      tc2_r      <= tc1_r + sfd_base_r;
+      cable2_r   <= cable_r;
+
+      g3_r.word  <= g2_r.word;
+      g3_r.stale <= 1'b0;
+      g3_r.patch <= g2_r.patch;
+      if (g2_r.patch) begin
+        for (int b = 0; b < 8; b++) begin
+          g3_r.word.data[8*(SYNC_OFF_TC+b)+:8] <= tc3[8*(7-b)+:8];
+        end
+      end
+    end
+  end
+
+  assign tc3 = tc2_r + {32'd0, cable2_r, 16'd0};
+
+  // A stale first word drops the rest of its frame
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_r <= 1'b0;
+    end else if (advance && g2_r.valid) begin
+      if (g2_r.word.sof) begin
+        discard_r <= g2_r.stale && !g2_r.word.eof;
+      end else if (g2_r.word.eof) begin
+        discard_r <= 1'b0;
+      end
+    end
+  end
+
+  assign gate_sof   = advance && g2_r.valid && g2_r.word.sof;
+  assign gate_stale = g2_r.stale;
+  assign gate_eof   = advance && g3_r.valid && g3_r.word.eof;
+
+  assign o_stale    = gate_sof && g2_r.stale;
+  assign o_stale_vl = job_r.vl;
+
+  // ==========================================================================
+  // Timed stream
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ttx_valid <= 1'b0;
+    end else if (out_ready) begin
+      o_ttx_valid <= (gen_push && link_up_r) || g3_r.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_ready) begin
+      o_ttx_word <= gen_push ? gen_word : g3_r.word;
+    end
+  end
+
+  // Frames leave the egress counted as sent once their last word is handed over
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sent      <= 1'b0;
+      o_ecc_abort <= 1'b0;
+    end else begin
+      o_sent      <= o_ttx_valid && i_ttx_ready && link_up_r && o_ttx_word.eof && !o_ttx_word.err;
+      o_ecc_abort <= o_ttx_valid && i_ttx_ready && link_up_r && o_ttx_word.eof && o_ttx_word.err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_sent_len <= len_r + LEN_W'(FCS_BYTES);
+  end
+
+
+  // ==========================================================================
+  // Launch
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [31:0] launch;
+    logic [31:0] finish;
+  } launch_t;
+
+  logic    launch_valid;
+  launch_t launch_head;
+  launch_t launch_in;
+  logic    launch_pop;
+  logic    launch_due_r;
+  logic    launch_block_r;
+  logic    launch_room;
+
+  assign launch_in = '{launch: launch_at, finish: launch_at + 32'(T_FIX_NS) + 32'(frame_wm_r)};
+
+  nk_fifo #(
+      .WIDTH($bits(launch_t)),
+      .DEPTH(LAUNCH_DEPTH)
+  ) u_launch_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n && link_up_r),
+      .i_wr_valid(launch_push),
+      .i_wr_data (launch_in),
+      .o_wr_ready(launch_room),
+      .o_rd_valid(launch_valid),
+      .o_rd_data (launch_head),
+      .i_rd_ready(launch_pop),
+      .o_count   (launch_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch_due_r   <= 1'b0;
+      launch_block_r <= 1'b0;
+      o_ttx_launch   <= 1'b0;
+    end else begin
+      launch_due_r   <= launch_valid && !later(launch_head.launch, now_r);
+      launch_block_r <= launch_pop;
+      o_ttx_launch   <= launch_pop;
+    end
+  end
+
+  assign launch_pop = launch_valid && launch_due_r && !launch_block_r;
+  assign launch_room_job = 32'(launch_count) < LAUNCH_DEPTH - 1;
+  assign o_staged = (launch_count != '0) || o_busy;
+
+  // Launches are in staging order, so the first pending one is the next
+  always_comb begin
+    o_next_valid = link_up_r && (launch_valid || (state_r != ST_IDLE) || job_valid);
+    o_next_launch = launch_valid ? launch_head.launch
+                  : ((state_r != ST_IDLE) ? job_r.launch[31:0] : job_head.launch[31:0]);
+  end
+
+  assign o_launched_valid = launch_pop;
+  assign o_launched_end   = launch_head.finish;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_job_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !job_push || job_room)
+  else $error("nk_egress_tt: job FIFO overflow on port %0d", PORT_ID);
+
+  a_launch_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !launch_push || launch_room)
+  else $error("nk_egress_tt: launch FIFO overflow");
+
+  a_tt_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tt_req_valid && !i_tt_req_ready |=> o_tt_req_valid && $stable(
+      o_tt_req
+  ))
+  else $error("nk_egress_tt: TT request withdrawn");
+
+  a_tt_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_tt_rsp_valid || (state_r == ST_PEEK_WAIT) || (state_r == ST_POP_WAIT)
+                   || !i_sweep_idle)
+  else $error("nk_egress_tt: TT response with no request");
+
+  a_one_frame_in_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gen_push && g3_r.valid && advance))
+  else $error("nk_egress_tt: generated frame meets a fetched one");
+
+`endif
+
+endmodule
