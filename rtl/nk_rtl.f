@@ -9,11 +9,13 @@ rtl/common/nk_reset_sync.sv
 rtl/common/nk_sync_pulse.sv
 rtl/common/nk_async_fifo.sv
 rtl/nk_pkg.sv
+rtl/nk_host_pkg.sv
 rtl/nk_classify_pkg.sv
 rtl/nk_queue_pkg.sv
 rtl/nk_csr_pkg.sv
 rtl/nk_buffer_pkg.sv
 rtl/nk_mac_pkg.sv
+rtl/nk_sched_pkg.sv
 rtl/nk_csr_axil.sv
 rtl/nk_csr_regs.sv
 rtl/nk_csr_stats.sv
@@ -22,6 +24,8 @@ rtl/nk_csr.sv
 rtl/nk_queue.sv
 rtl/nk_egress_select.sv
 rtl/nk_egress_fetch.sv
+rtl/nk_egress_guard.sv
+rtl/nk_egress_tt.sv
 rtl/nk_egress.sv
 rtl/nk_be_hash.sv
 rtl/nk_lookup_be.sv
@@ -48,4 +52,18 @@ rtl/nk_mac_tx_xgmii.sv
 rtl/nk_mac_tx_gmii.sv
 rtl/nk_mac.sv
 rtl/nk_time.sv
+rtl/nk_sched_port.sv
+rtl/nk_sched.sv
+rtl/nk_sync_pkg.sv
+rtl/nk_sync_regs.sv
+rtl/nk_sync_cycle.sv
+rtl/nk_sync_rx.sv
+rtl/nk_sync_mid.sv
+rtl/nk_sync_fsm.sv
+rtl/nk_sync.sv
+rtl/nk_host_regs.sv
+rtl/nk_host_desc.sv
+rtl/nk_host_tx.sv
+rtl/nk_host_rx.sv
+rtl/nk_hostport.sv
 rtl/nk_top.sv

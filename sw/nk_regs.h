@@ -231,6 +231,7 @@
 #define NK_FAULT_AXI_ERROR        0x0D
 #define NK_FAULT_QUOTA_CONFIG     0x0E
 #define NK_FAULT_SYNC_WINDOW      0x0F
+#define NK_FAULT_HOST_LEN         0x10
 
 /* ============================================================================
  * Table windows
