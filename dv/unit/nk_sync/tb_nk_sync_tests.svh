@@ -1,0 +1,495 @@
+// ============================================================================
+// tb_nk_sync_tests.svh : directed and random tests of the sync testbench
+// ============================================================================
+
+// ==========================================================================
+// Registers
+// ==========================================================================
+
+task automatic test_regs();
+  int offsets  [$];
+  int read_only[5] = '{R_STATUS, R_INTEG_CYCLE, R_LAST_CORR, R_OUTSIDE, R_REINT};
+  for (int offset = 0; offset <= 'hFC; offset += 4) offsets.push_back(offset);
+
+  // Reset values and unmapped offsets
+  foreach (offsets[i]) reg_expect(offsets[i]);
+
+  // Limits of SYNC_K, SYNC_THRESH and SYNC_TIMERS
+  reg_write(R_K, 3);
+  reg_expect(R_K);
+  reg_write(R_K, 32'hFFFF_FFFE);
+  reg_expect(R_K);
+  reg_write(R_K, 32'h0000_0007);
+  reg_expect(R_K);
+  reg_write(R_THRESH, 32'h0000_0221);
+  reg_expect(R_THRESH);
+  reg_write(R_THRESH, 32'h0000_0212);
+  reg_expect(R_THRESH);
+  reg_write(R_THRESH, 32'h0000_0202);
+  reg_expect(R_THRESH);
+  reg_write(R_THRESH, 32'h0000_0220);
+  reg_expect(R_THRESH);
+  reg_write(R_THRESH, 32'hFFFF_F022);
+  reg_expect(R_THRESH);
+  reg_write(R_THRESH, 32'h0000_0333);
+  reg_expect(R_THRESH);
+  reg_write(R_TIMERS, 32'h0202_0202);
+  reg_expect(R_TIMERS);
+  reg_write(R_TIMERS, 32'h0202_01FF);
+  reg_expect(R_TIMERS);
+  reg_write(R_TIMERS, 32'h0202_FFFF);
+  reg_expect(R_TIMERS);
+  reg_write(R_TIMERS, 32'h0202_0302);
+  reg_expect(R_TIMERS);
+  reg_write(R_TIMERS, 32'h0504_0A09);
+  reg_expect(R_TIMERS);
+  reg_write(R_TIMERS, 32'h0101_0100);
+  reg_expect(R_TIMERS);
+
+  // Read-only registers ignore writes
+  foreach (read_only[i]) begin
+    reg_write(read_only[i], 32'hFFFF_FFFF);
+    reg_expect(read_only[i]);
+  end
+
+  // Random writes, each read back; the unit stays disabled
+  repeat (300) begin
+    int        offset;
+    bit [31:0] data;
+    offset = offsets[$urandom_range(0, offsets.size()-1)];
+    data   = $urandom;
+    if ($urandom_range(0, 3) == 0) data[15:0] = 16'($urandom_range(0, 3));
+    if (offset == R_CTRL) data[0] = 1'b0;
+    reg_write(offset, data);
+    reg_expect(offset);
+  end
+endtask
+
+// ==========================================================================
+// Startup counterexamples
+// ==========================================================================
+
+// Masters that should be stepped to are placed ahead of the unit, so that
+// each step moves local time forward past the close of the collection
+
+// CS frames of one master alone never start a cluster
+task automatic test_cs_threshold();
+  master_c faulty;
+  reg_write(R_THRESH, 32'h0000_0212);
+  reg_write(R_THRESH, 32'h0000_0202);
+  reg_expect(R_THRESH);
+  configure(1, 0, 'h0F);
+  faulty              = add_master(3, MODE_SCRIPT, -0.45 * PERIOD, 40.0, 120.0);
+  faulty.send_type    = SYNC_TYPE_CS;
+  faulty.repeat_count = 2;
+  start_nodes();
+  repeat (24) begin
+    run_cycles(1);
+    check(dut_state == ST_INTEGRATE || dut_state == ST_COLDSTART, $sformatf(
+          "state %0d on the CS frames of one master", dut_state));
+  end
+  check(frames_taken == 0, $sformatf("%0d frames sent on one master's CS frames", frames_taken));
+endtask
+
+// IN frames of one master alone never make the CM integrate; a second
+// master of the same time base does
+task automatic test_int_threshold();
+  master_c lone;
+  master_c second;
+  reg_write(R_THRESH, 32'h0000_0221);
+  reg_write(R_THRESH, 32'h0000_0220);
+  reg_expect(R_THRESH);
+  configure(1, 0, 'h0F);
+  lone              = add_master(3, MODE_SCRIPT, 1000.0, -30.0, 60.0);
+  lone.repeat_count = 2;
+  start_nodes();
+  repeat (12) begin
+    run_cycles(1);
+    check(dut_state != ST_SYNC && !dut_synced, "CM integrated on one master's IN frames");
+  end
+  check(frames_taken == 0, $sformatf("%0d frames sent on one master's IN frames", frames_taken));
+
+  second = add_master(5, MODE_SCRIPT, 1010.0, -30.0, 20.0);
+  second.start(true_ns());
+  run_cycles(6);
+  check(dut_state == ST_SYNC, "CM did not integrate on two masters of one time base");
+endtask
+
+// Masters whose listen timers are out of phase meet in one cold-start window
+task automatic test_cs_window();
+  real phases[3] = '{-0.25, -0.45, -0.6};
+  reg_write(R_TIMERS, 32'h0202_0202);
+  reg_expect(R_TIMERS);
+  configure(1, 0, 'h0F);
+  for (int m = 0; m < 3; m++) begin
+    master_c node;
+    node       = add_master(m, MODE_PROTOCOL, phases[m] * PERIOD, 30.0 * (m - 1), 40.0 * m);
+    node.timer = m;
+  end
+  start_nodes();
+  run_cycles(24);
+  check(dut_state == ST_SYNC && dut_synced, $sformatf(
+        "CM not synchronized after cold start (state %0d)", dut_state));
+  for (int m = 0; m < 3; m++)
+    check(masters[m].state == ST_SYNC, $sformatf("master %0d not synchronized", m));
+endtask
+
+// Two masters that only send CS frames open a CA, and a single master follows
+// it, so the CM counts one IN frame per collection in TENTATIVE
+task automatic test_tentative_count();
+  master_c node;
+  configure(1, 0, 'h0F);
+  for (int m = 1; m < 3; m++) begin
+    node           = add_master(m, MODE_SCRIPT, -0.3 * PERIOD - 900.0 * m, 20.0, 50.0);
+    node.send_type = SYNC_TYPE_CS;
+  end
+  node       = add_master(0, MODE_PROTOCOL, -0.45 * PERIOD, -20.0, 80.0);
+  node.timer = 9;
+  start_nodes();
+  run_cycles(16);
+  check(frames_taken > 0, "no CA sent on the CS frames of two masters");
+endtask
+
+// ==========================================================================
+// Faults, cliques and loss
+// ==========================================================================
+
+// Masters of one time base, offset ns ahead of the unit
+task automatic cluster(int count, real offset, int first = 0, real jitter = 20.0);
+  for (int m = first; m < first + count; m++) begin
+    master_c node;
+    node = add_master(m, MODE_SCRIPT, offset + 7.0 * m, 60.0 - 30.0 * (m % 5),
+                      real'(($urandom_range(0, 30)) * 10));
+    node.jitter_ns = jitter;
+  end
+endtask
+
+task automatic test_faulty_base();
+  master_c faulty;
+  configure(1, 0, 'h0F);
+  cluster(3, 1000.0);
+  faulty = add_master(3, MODE_SCRIPT, -0.45 * PERIOD, 90.0, 100.0);
+  start_nodes();
+  run_cycles(20);
+  check(dut_state == ST_SYNC && dut_synced, "CM lost synchronization to a faulty master");
+  check(model.outside_count >= 15, $sformatf("only %0d frames counted outside", model.outside_count
+        ));
+endtask
+
+task automatic test_two_cliques();
+  configure(1, 0, 'h0F);
+  cluster(2, 1000.0);
+  start_nodes();
+  run_cycles(6);
+  check(dut_state == ST_SYNC && model.membership == 'h03, "CM not in the first clique");
+  cluster(3, 1000.0, 2);
+  for (int m = 2; m < 5; m++) masters[m].start(true_ns());
+  run_cycles(8);
+  check(dut_state == ST_SYNC && model.membership == 'h1C, $sformatf(
+        "CM did not join the larger clique (membership %02h)", model.membership));
+  check(model.outside_count >= 10, "first clique's frames not counted outside");
+endtask
+
+// A compression master of the bench, offset ns ahead of the unit
+task automatic vcm_start(master_c node, real offset, int membership);
+  node.mode       = MODE_VCM;
+  node.vl         = CP_VL;
+  node.phase_ns   = MAX_TX + COMP;
+  node.offset     = offset + local_real() - true_ns();
+  node.membership = membership;
+  node.jitter_ns  = 15.0;
+endtask
+
+task automatic test_two_cliques_client();
+  master_c larger;
+  configure(0, 0, 'h0F);
+  vcm      = new(0);
+  vcm.port = 1;
+  vcm_start(vcm, 1500.0, 'h03);
+  start_nodes();
+  run_cycles(6);
+  check(dut_state == ST_SYNC && dut_synced, "client not synchronized to the first clique");
+  larger      = add_master(6, MODE_VCM, 0.0);
+  larger.port = 2;
+  vcm_start(larger, 3000.0, 'h1C);
+  larger.start(true_ns());
+
+  // The first clique's CM then joins too, or its CP would come first in
+  // every collection and hide the larger clique's
+  repeat (8) begin
+    run_cycles(1);
+    if (model.membership == 'h1C) vcm.active = 0;
+  end
+  check(dut_state == ST_SYNC && model.membership == 'h1C, $sformatf(
+        "client did not join the larger clique (membership %02h)", model.membership));
+  check(frames_taken == 0, "client generated frames");
+endtask
+
+task automatic test_loss();
+  configure(1, 0, 'h0F);
+  cluster(3, 1000.0);
+  start_nodes();
+  run_cycles(5);
+  for (int m = 0; m < 3; m++) masters[m].active = 0;
+  run_cycles(8);
+  check(dut_state != ST_SYNC && !dut_synced, "CM still synchronized with every master lost");
+  for (int m = 0; m < 3; m++) begin
+    masters[m].offset += 800.0;
+    masters[m].start(true_ns());
+  end
+  run_cycles(6);
+  check(dut_state == ST_SYNC && dut_synced, "CM did not reintegrate");
+  check(model.reintegrations == 1, $sformatf("REINTEGRATIONS %0d, expected 1", model.reintegrations
+        ));
+endtask
+
+task automatic test_loss_client();
+  configure(0, 0, 'h0F);
+  vcm = new(0);
+  vcm_start(vcm, 1500.0, 'h07);
+  start_nodes();
+  run_cycles(5);
+  vcm.active = 0;
+  run_cycles(5);
+  check(dut_state == ST_INTEGRATE && !dut_synced, "client still synchronized without CP");
+  vcm.offset += 800.0;
+  vcm.start(true_ns());
+  run_cycles(5);
+  check(dut_state == ST_SYNC && dut_synced, "client did not reintegrate");
+  check(model.reintegrations == 1, $sformatf("REINTEGRATIONS %0d, expected 1", model.reintegrations
+        ));
+endtask
+
+// Disabling the unit or changing its role returns it to INTEGRATE without
+// counting a reintegration
+task automatic test_ctrl();
+  int frames_before;
+  configure(1, 0, 'h0F);
+  cluster(3, 1000.0);
+  start_nodes();
+  run_cycles(5);
+  check(dut_synced, "CM not synchronized before ENABLE is cleared");
+
+  // Each write follows a compare, after the close and before the next frames
+
+  reg_write(R_CTRL, 0);
+  frames_before = frames_taken;
+  run_cycles(3);
+  check(dut_state == ST_INTEGRATE && !dut_synced, "disabled unit not in INTEGRATE");
+  check(frames_taken == frames_before, "disabled unit sent frames");
+
+  foreach (masters[i]) if (masters[i] != null) masters[i].offset += 800.0;
+  reg_write(R_CTRL, 3);
+  run_cycles(4);
+  check(dut_synced, "CM not synchronized again after ENABLE is set");
+
+  reg_write(R_CTRL, 1);
+  frames_before = frames_taken;
+  run_cycles(4);
+  check(dut_state == ST_INTEGRATE && !dut_synced, "client on IN frames alone left INTEGRATE");
+  check(frames_taken == frames_before, "client sent frames");
+  check(model.reintegrations == 0, "SYNC_CTRL write counted as a reintegration");
+endtask
+
+// A host step moves the unit off its masters, and it steps back to them
+task automatic test_host_step();
+  configure(1, 0, 'h0F);
+  cluster(3, 1000.0);
+  start_nodes();
+  run_cycles(5);
+  host_step(-500);
+  run_cycles(5);
+  check(dut_state == ST_SYNC && dut_synced, "CM did not return to its masters after a host step");
+  check(model.outside_count >= 3, "frames after the host step not counted outside");
+
+  segment_restart();
+  configure(0, 0, 'h0F);
+  vcm = new(0);
+  vcm_start(vcm, 1500.0, 'h07);
+  start_nodes();
+  run_cycles(5);
+  host_step(-500);
+  run_cycles(6);
+  check(dut_state == ST_SYNC && dut_synced, "client did not return to its CM after a host step");
+endtask
+
+// ==========================================================================
+// Fault-tolerant midpoint
+// ==========================================================================
+
+task automatic segment_restart();
+  if ($test$plusargs("dbg")) $display("TB segment at cycle %0d", cyc);
+  clear_nodes();
+  bench_reset($urandom_range(4, 40));
+  release_reset();
+endtask
+
+// k from 0 to 2 with exactly 2k + 1 masters and with one fewer
+task automatic test_k();
+  int cases[5][2] = '{'{0, 2}, '{1, 2}, '{1, 3}, '{2, 4}, '{2, 5}};
+  foreach (cases[i]) begin
+    segment_restart();
+    configure(1, cases[i][0], 'h0F);
+    cluster(cases[i][1], 1000.0, 0, 40.0);
+    start_nodes();
+    run_cycles(10);
+    check(dut_synced, $sformatf("k %0d with %0d masters not synchronized", cases[i][0], cases[i][1]
+          ));
+  end
+endtask
+
+task automatic test_midpoint();
+  repeat (4) begin
+    int k;
+    int count;
+    segment_restart();
+    k     = $urandom_range(0, 2);
+    count = $urandom_range(2 * k + 1, 8);
+    configure(1, k, $urandom_range(1, 255), $urandom_range(0, 1));
+    cluster(count, 1000.0, 0, 120.0);
+    foreach (masters[i]) if (masters[i] != null) masters[i].offset += $urandom_range(0, 80);
+    if (count > 3) masters[count-1].jitter_ns = 260.0;
+    start_nodes();
+    run_cycles(15);
+  end
+endtask
+
+// ==========================================================================
+// Reset
+// ==========================================================================
+
+task automatic release_with_access(int offset, bit [31:0] expected);
+  bit accepted;
+  int waited;
+  @(negedge clk);
+  rst_n     = 1'b1;
+  run_on    = 1'b1;
+  req_valid = 1'b1;
+  req       = '{write: 1'b0, addr: BLK_SYNC + CSR_ADDR_W'(offset), wdata: 32'd0};
+  waited    = 0;
+  do begin
+    @(posedge clk);
+    accepted = req_ready;
+    waited++;
+  end while (!accepted && waited < 50);
+  @(negedge clk);
+  req_valid = 1'b0;
+  waited    = 0;
+  while (!rsp_valid && waited < 200) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(rsp_valid && !rsp.err && rsp.rdata == expected, $sformatf(
+        "read of %03h in the first cycle after reset: valid %0d err %0d data %08h",
+        offset,
+        rsp_valid,
+        rsp.err,
+        rsp.rdata
+        ));
+endtask
+
+task automatic test_reset();
+  configure(1, 0, 'h0F);
+  cluster(3, 1000.0);
+  start_nodes();
+  run_cycles(5);
+  check(dut_synced, "CM not synchronized before the reset");
+
+  // Reset while a CP is held by backpressure
+  ready_percent = 2;
+  wait_phase(100);
+  while (gen_valid == 0 && now_ns() % PERIOD < EVAL_PHASE - 1000) @(negedge clk);
+  wait_cycles(3);
+  check(gen_valid != 0, "no CP offered before the reset");
+  clear_nodes();
+  bench_reset(25);
+  ready_percent = 50;
+  release_with_access(R_THRESH, 32'h0000_0222);
+  reg_expect(R_PERIOD);
+  reg_expect(R_STATUS);
+  reg_expect(R_CTRL);
+
+  // Synchronizes again from reset
+  configure(1, 0, 'h0F);
+  cluster(3, 600.0);
+  start_nodes();
+  run_cycles(6);
+  check(dut_synced, "CM not synchronized after the reset");
+
+  // Reset while the CM collects IN frames, then a write in the first cycle
+  wait_phase(MAX_TX - 100);
+  clear_nodes();
+  bench_reset(3);
+  release_with_access(R_TIMERS, 32'h0202_0302);
+  reg_write(R_K, 1);
+  reg_expect(R_K);
+endtask
+
+// ==========================================================================
+// Random mix
+// ==========================================================================
+
+// Masters only fall silent here, so that every step is a forward one
+task automatic test_random();
+  repeat (3) begin
+    segment_restart();
+    ready_percent = $urandom_range(5, 100);
+    if ($urandom_range(0, 1) == 0) begin
+      int k;
+      int count;
+      k     = $urandom_range(0, 2);
+      count = $urandom_range(2, 7);
+      configure(1, k, $urandom_range(1, 255), $urandom_range(0, 1));
+      cluster(count, real'($urandom_range(400, 1400)), 0, 80.0);
+      if ($urandom_range(0, 1) == 0) begin
+        master_c faulty;
+        faulty             = add_master(7, MODE_SCRIPT, -0.5 * PERIOD, 100.0, 50.0);
+        faulty.random_type = 1;
+        faulty.jitter_ns   = 900.0;
+      end
+      start_nodes();
+      repeat (5) begin
+        run_cycles($urandom_range(2, 6));
+        if ($urandom_range(0, 2) == 0) masters[$urandom_range(0, count-1)].active = 0;
+      end
+    end else begin
+      configure(0, $urandom_range(0, 2), 'h0F, $urandom_range(0, 1));
+      vcm = new(0);
+      vcm_start(vcm, real'($urandom_range(400, 2000)), $urandom_range(1, 255));
+      start_nodes();
+      repeat (5) begin
+        run_cycles($urandom_range(2, 6));
+        if ($urandom_range(0, 2) == 0) begin
+          vcm.active = !vcm.active;
+          if (vcm.active) begin
+            vcm.offset += 800.0;
+            vcm.start(true_ns());
+          end
+        end
+        if ($urandom_range(0, 3) == 0) vcm.membership = $urandom_range(1, 255);
+      end
+    end
+  end
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "regs": test_regs();
+    "cs_threshold": test_cs_threshold();
+    "int_threshold": test_int_threshold();
+    "cs_window": test_cs_window();
+    "faulty_base": test_faulty_base();
+    "two_cliques": test_two_cliques();
+    "two_cliques_client": test_two_cliques_client();
+    "loss": test_loss();
+    "loss_client": test_loss_client();
+    "k": test_k();
+    "midpoint": test_midpoint();
+    "ctrl": test_ctrl();
+    "host_step": test_host_step();
+    "tentative_count": test_tentative_count();
+    "reset": test_reset();
+    "random": test_random();
+    default: check(0, $sformatf("unknown test %s", name));
+  endcase
+endtask
