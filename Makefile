@@ -16,21 +16,26 @@ PYTHON     ?= python3
 
 MIN_PARAMS := EN_LEARNING=0 EN_HOSTPORT=0 EN_RC_POLICING=0 EN_RESIDENCE=0 EN_STATISTICS=0
 
-# Fragments append their targets to these lists
-UNIT_TESTS :=
-TOP_TESTS  :=
+# Fragments append their targets to these lists, and the simulation binaries
+# that several targets share to TEST_BINARIES
+UNIT_TESTS    :=
+TOP_TESTS     :=
+TEST_BINARIES :=
 
 include $(sort $(wildcard mk/*.mk))
 
 TEST_TARGETS = $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci test lint elab synth pnr model mutants clean
+.PHONY: ci test lint elab synth pnr model mutants mutants-top clean prebuild
 
 # ============================================================================
 # Test and CI
 # ============================================================================
 
-# Every target runs even after a failure. The last line counts targets.
+# Every target runs even after a failure, in parallel once the shared
+# binaries are built. The last line counts targets.
+prebuild: $(TEST_BINARIES)
+
 test:
 	@MAKE="$(MAKE)" scripts/run_targets.sh $(BUILD)/results/test $(TEST_TARGETS)
 
@@ -107,6 +112,9 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --work $(BUILD)/mutants
+
+mutants-top:
+	$(PYTHON) scripts/mutants.py run --top --table $(MUTANT_TABLE) --work $(BUILD)/mutants
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)

@@ -11,6 +11,8 @@ TOP_SEED   ?= 1
 
 TOP_TB_FILES := dv/model/nk_model_pkg.sv \
                 dv/tb/nk_tb_pkg.sv \
+                dv/model/nk_sched_model.sv \
+                dv/tb/nk_tb_sched_mon.sv \
                 dv/tb/nk_tb_clock.sv \
                 dv/tb/nk_tb_xgmii_phy.sv \
                 dv/tb/nk_tb_gmii_phy.sv \
@@ -40,6 +42,9 @@ TOP_MIN_PARAMS := -GEN_LEARNING=0 -GEN_HOSTPORT=0 -GEN_RC_POLICING=0 \
 TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +SEED=$(TOP_SEED)
 
 TOP_NAMES := smoke full_load drops link_mc reset regmap policing port_enable
+
+TEST_BINARIES += $(TOP_BUILD)/default/Vnk_tb_top $(TOP_BUILD)/min/Vnk_tb_top \
+                 $(TOP_BUILD)/loop/Vnk_tb_phy_loop
 
 # ----------------------------------------------------------------------------
 # Builds

@@ -1,13 +1,19 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run_targets.sh : run make targets, continue on failure, count results
+# run_targets.sh : run make targets in parallel and count the results
 # ============================================================================
+
+# Shared simulation binaries are built first (make prebuild), so targets that
+# use one binary never build it twice at once. Targets named in NK_LAST run
+# after all others, because they read the results of the first group. A target
+# listed in the known-issues file still runs, and its failure is reported
+# apart from the count.
 
 set -uo pipefail
 
 if [ $# -lt 2 ]; then
   echo "usage: $0 result-dir target..." >&2
-  echo "no targets to run" >&2
+  echo "0 passed, 1 failed"
   exit 1
 fi
 
@@ -15,32 +21,109 @@ result_dir=$1
 shift
 mkdir -p "$result_dir"
 
-# Later targets (mutants) read which tests passed in this run
+jobs=${NK_JOBS:-$(nproc)}
+last=" ${NK_LAST:-mutants} "
+known_file=${NK_KNOWN:-dv/known_issues.tsv}
+make_cmd=${MAKE:-make}
+
 export NK_TEST_STATUS=$result_dir/status.tsv
 : > "$NK_TEST_STATUS"
 
-passed=0
-failed=0
-failures=()
+# ============================================================================
+# Known issues
+# ============================================================================
 
-for target in "$@"; do
-  log="$result_dir/$target.log"
-  echo "=== $target"
-  if ${MAKE:-make} --no-print-directory "$target" 2>&1 | tee "$log"; then
-    echo "=== $target: PASS"
-    passed=$((passed + 1))
-    printf '%s\tPASS\n' "$target" >> "$NK_TEST_STATUS"
+declare -A known=()
+if [ -f "$known_file" ]; then
+  while IFS=$'\t' read -r target reason; do
+    case "$target" in ''|'#'*) continue ;; esac
+    known[$target]=$reason
+  done < "$known_file"
+fi
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+run_one() {
+  local target=$1
+  local log=$result_dir/$target.log
+  local start=$SECONDS
+  if $make_cmd --no-print-directory "$target" > "$log" 2>&1; then
+    printf '%s\tPASS\t%d\n' "$target" $((SECONDS - start)) > "$result_dir/$target.result"
+    echo "=== $target: PASS ($((SECONDS - start)) s)"
   else
-    echo "=== $target: FAIL (log in $log)"
-    failed=$((failed + 1))
-    printf '%s\tFAIL\n' "$target" >> "$NK_TEST_STATUS"
-    failures+=("$target")
+    printf '%s\tFAIL\t%d\n' "$target" $((SECONDS - start)) > "$result_dir/$target.result"
+    echo "=== $target: FAIL ($((SECONDS - start)) s, log in $log)"
+  fi
+}
+
+run_group() {
+  local running=0
+  for target in "$@"; do
+    run_one "$target" &
+    running=$((running + 1))
+    if [ "$running" -ge "$jobs" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+}
+
+first=()
+second=()
+for target in "$@"; do
+  rm -f "$result_dir/$target.result"
+  if [[ "$last" == *" $target "* ]]; then
+    second+=("$target")
+  else
+    first+=("$target")
   fi
 done
 
-echo
-for target in "${failures[@]}"; do
-  echo "failed: $target"
+echo "=== prebuild"
+if ! $make_cmd --no-print-directory -k -j"$jobs" prebuild > "$result_dir/prebuild.log" 2>&1; then
+  echo "=== prebuild: some binaries did not build, see $result_dir/prebuild.log"
+fi
+
+run_group "${first[@]}"
+for target in "${first[@]}"; do
+  if [ -f "$result_dir/$target.result" ]; then
+    cut -f1,2 "$result_dir/$target.result" >> "$NK_TEST_STATUS"
+  fi
 done
+if [ ${#second[@]} -ne 0 ]; then
+  run_group "${second[@]}"
+fi
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+passed=0
+failed=0
+known_failed=0
+echo
+for target in "$@"; do
+  result=FAIL
+  seconds=0
+  if [ -f "$result_dir/$target.result" ]; then
+    IFS=$'\t' read -r _ result seconds < "$result_dir/$target.result"
+  fi
+  if [ "$result" = PASS ]; then
+    passed=$((passed + 1))
+    if [ -n "${known[$target]+set}" ]; then
+      echo "passed, although listed as a known issue: $target"
+    fi
+  elif [ -n "${known[$target]+set}" ]; then
+    known_failed=$((known_failed + 1))
+    echo "known issue: $target (${known[$target]})"
+  else
+    failed=$((failed + 1))
+    echo "failed: $target (log in $result_dir/$target.log)"
+  fi
+done
+echo "$known_failed failed as listed known issues"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

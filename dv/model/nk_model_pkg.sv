@@ -124,6 +124,20 @@ package nk_model_pkg;
   endclass
 
   // ==========================================================================
+  // Schedule hooks
+  // ==========================================================================
+
+  // Outcomes that depend on the schedules, given by the schedule model when a
+  // test runs one. Without it no schedule runs.
+  virtual class nk_tt_hook;
+    pure virtual function bit window_inside(nk_frame frame, nk_vl_entry_t entry);
+    pure virtual function bit tt_active(int port);
+    pure virtual function bit tt_limit_reached(nk_frame frame, int port);
+    pure virtual function bit guard_drop(nk_frame frame, int port);
+    pure virtual function void committed(nk_frame frame, int port);
+  endclass
+
+  // ==========================================================================
   // Reference model
   // ==========================================================================
 
@@ -179,6 +193,9 @@ package nk_model_pkg;
     int unsigned          vl_accepted[int];
     int unsigned          vl_window_drops[int];
     int unsigned          vl_police_drops[int];
+
+    // Schedules, TT dispatch and the guard band
+    nk_tt_hook            tt_hook;
 
     // Margins for outcomes that depend on timing
     real                  link_settle_ns = 3000.0;
@@ -351,7 +368,7 @@ package nk_model_pkg;
       count(port, counter);
     endfunction
 
-    function void predict(nk_frame frame);
+    virtual function void predict(nk_frame frame);
       int                   port = frame.in_port;
       int                   len = frame.len();
       logic [47:0]          da;
@@ -413,14 +430,20 @@ package nk_model_pkg;
         end else if (!link_up[p]) begin
           mask[p] = 0;
           count(p, CNT_DROP_LINK);
-        end else if (frame.cls == CLASS_TT && p < NUM_NET_PORTS) begin
+        end else if (frame.cls == CLASS_TT && p < NUM_NET_PORTS &&
+                     (tt_hook == null || !tt_hook.tt_active(p))) begin
           mask[p] = 0;
           count(p, CNT_DROP_TT_STOP);
         end else if (backlog_limit[p][qclass_of(frame.cls)] == 0) begin
           mask[p] = 0;
           count(p, CNT_DROP_BACKLOG);
-        end else if (backlog_uncertain[p]) begin
+        end else if (backlog_uncertain[p] && frame.cls == CLASS_BE) begin
           frame.may_mask[p] = 1;
+        end else if (frame.cls == CLASS_TT && p < NUM_NET_PORTS &&
+                     tt_hook.tt_limit_reached(frame, p)) begin
+          mask[p] = 0;
+          count(p, CNT_DROP_TT_LIMIT);
+          add_fault(FAULT_TT_LIMIT, p, frame.vl);
         end
       end
       frame.mask = mask;
@@ -429,6 +452,19 @@ package nk_model_pkg;
         return;
       end
       if ((mask & ~frame.may_mask) == '0) frame.may_prune = 1;
+
+      // Copies taken by the egress of each port
+      if (tt_hook != null) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (!mask[p] || p >= NUM_NET_PORTS) continue;
+          if (tt_hook.guard_drop(frame, p)) begin
+            frame.mask[p] = 0;
+            count(p, CNT_DROP_GUARD);
+          end else begin
+            tt_hook.committed(frame, p);
+          end
+        end
+      end
     endfunction
 
     function void predict_critical(nk_frame frame, logic [47:0] da);
@@ -458,6 +494,15 @@ package nk_model_pkg;
       frame.cls   = entry.cls;
       frame.mask  = entry.mask & ~(NUM_PORTS'(1) << frame.in_port);
       frame.queue = (entry.cls == CLASS_RC) ? entry.rc_queue : '0;
+
+      // TT acceptance window, outside when no schedule runs
+      if (entry.cls == CLASS_TT && entry.win_enable &&
+          (tt_hook == null || !tt_hook.window_inside(frame, entry))) begin
+        drop(frame, frame.in_port, CNT_DROP_WINDOW);
+        vl_window_drops[int'(vl)]++;
+        add_fault(FAULT_TT_WINDOW, frame.in_port, vl);
+        return;
+      end
 
       // RC policing on the monotonic count, N starts at 0
       if (entry.cls == CLASS_RC && en_policing) begin
@@ -576,6 +621,7 @@ package nk_model_pkg;
         copy.port     = p;
         copy.may      = frame.may_drop || frame.may_mask[p];
         copy.stream   = frame.in_port * 64 + int'(frame.cls) * 8 + int'(frame.queue);
+        if (frame.cls == CLASS_TT) copy.stream = 'h10000 + frame.in_port * 4096 + int'(frame.vl);
         copy.rank = rank_of(frame, p);
         pending[p].push_back(copy);
         by_key[frame.key(p)].push_back(copy);
@@ -675,7 +721,10 @@ package nk_model_pkg;
           end else if (copy.may) begin
             model.add_uncertain(p, 1, (NUM_CNT'(1) << CNT_DROP_LINK) |
                                       (NUM_CNT'(1) << CNT_DROP_DRAIN) |
-                                      (NUM_CNT'(1) << CNT_TX_FRAMES), 1, 1);
+                                      (NUM_CNT'(1) << CNT_TX_FRAMES) |
+                                      (NUM_CNT'(model.backlog_uncertain[p]) << CNT_DROP_BACKLOG) |
+                                      (NUM_CNT'(copy.frame.cls == CLASS_TT) << CNT_DROP_TT_LATE),
+                                1, 1);
           end else begin
             check(0, $sformatf("port %0d never sent %s", p, copy.frame.describe()));
           end
@@ -769,5 +818,7 @@ package nk_model_pkg;
       return total;
     endfunction
   endclass
+
+  `include "dv/model/nk_model_host.svh"
 
 endpackage

@@ -241,6 +241,27 @@ module nk_tb_top
   end
 
   // ==========================================================================
+  // Schedule monitor
+  // ==========================================================================
+
+  nk_tb_sched_mon #(
+    .PORT_GMII (PORT_GMII)
+  ) u_sched_mon (
+    .i_core_clk   (core_clk),
+    .i_now        (u_dut.now),
+    .i_rx_clk     (rx_clk),
+    .i_xgmii_rxd  (xgmii_rxd),
+    .i_xgmii_rxc  (xgmii_rxc),
+    .i_gmii_rxd   (gmii_rxd),
+    .i_gmii_rx_dv (gmii_rx_dv),
+    .i_tx_clk     (tx_clk),
+    .i_xgmii_txd  (xgmii_txd),
+    .i_xgmii_txc  (xgmii_txc),
+    .i_gmii_txd   (gmii_txd),
+    .i_gmii_tx_en (gmii_tx_en)
+  );
+
+  // ==========================================================================
   // Host side
   // ==========================================================================
 

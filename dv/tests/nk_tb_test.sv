@@ -58,6 +58,9 @@ module nk_tb_test
   // down or resets
   bit abort_allowed[NUM_NET_PORTS];
 
+  // Set by tests that use the host port
+  bit host_active;
+
   function automatic logic [47:0] station(int port, int host);
     return {8'h02, 8'h00, 8'h00, 8'h00, 8'(port), 8'(host)};
   endfunction
@@ -237,9 +240,10 @@ module nk_tb_test
             $sformatf("LINK_STATUS %03h, expected %03h", status[8:0], expected));
     endtask
 
-    static task start();
-      ref_model = new(EN_LEARNING, EN_HOSTPORT, EN_RC_POLICING, EN_RESIDENCE, EN_STATISTICS,
-                      PORT_GMII, NUM_CELLS, DEFAULT_BE_TABLE_SETS);
+    static task start(nk_model custom = null);
+      if (custom != null) ref_model = custom;
+      else ref_model = new(EN_LEARNING, EN_HOSTPORT, EN_RC_POLICING, EN_RESIDENCE, EN_STATISTICS,
+                           PORT_GMII, NUM_CELLS, DEFAULT_BE_TABLE_SETS);
       env_init(ref_model);
       for (int p = 0; p < NUM_NET_PORTS; p++) ref_model.link_up[p] = 1'b1;
       ref_model.link_up[HOST_PORT] = 1'b0;
@@ -486,7 +490,7 @@ module nk_tb_test
     endtask
 
     static task check_host_idle();
-      if (!EN_HOSTPORT || 1) begin
+      if (!EN_HOSTPORT || !host_active) begin
         check(nk_tb_top.u_host_mem.active_cycles == 0,
               $sformatf("AXI4 master active in %0d cycles with no host port",
                         nk_tb_top.u_host_mem.active_cycles));
@@ -1209,6 +1213,9 @@ module nk_tb_test
 
   endclass
 
+  `include "dv/tests/nk_tb_host_tests.svh"
+`include "dv/tests/nk_tb_dispatch.svh"
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -1231,7 +1238,18 @@ module nk_tb_test
       "regmap":    regmap_test::run();
       "policing":  policing_test::run();
       "port_enable": port_enable_test::run();
-      default:     check(0, $sformatf("unknown test %s", test_name));
+      "host_rings":      host_rings_test::run();
+      "host_rx_drop":    host_rx_drop_test::run();
+      "host_ring_stop":  host_ring_stop_test::run();
+      "host_axi_error":  host_axi_error_test::run();
+      "host_reset":      host_reset_test::run();
+      "host_throughput": host_throughput_test::run();
+      "host_tt":         host_tt_test::run();
+      default: begin
+        bit found;
+        run_sched_test(test_name, found);
+        if (!found) check(0, $sformatf("unknown test %s", test_name));
+      end
     endcase
     bench::finish_test();
   end
