@@ -36,9 +36,10 @@ UNITS = [
     (r"nk_host\w*\.sv", "nk_hostport"),
 ]
 UNIT_TESTS = {"nk_buffer": "test-nk_buffer", "nk_queue": "test-nk_queue",
-              "nk_lookup": "test-nk_lookup"}
+              "nk_lookup": "test-nk_lookup", "nk_sync": "test-nk_sync"}
 TOP_TESTS = {"nk_csr": "test-top-regmap", "nk_ingress": "test-top-drops",
-             "nk_sync": "test-top-smoke", "nk_time": "test-top-smoke"}
+             "nk_time": "test-top-slew_dispatch", "nk_sched": "test-top-sched_swap",
+             "nk_hostport": "test-top-host_rings"}
 DEFAULT_TOP_TEST = "test-top-full_load"
 
 CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|enable|\ben\b|_en\b")
@@ -223,7 +224,7 @@ def draw(args):
 
     files = sorted(path for path in (ROOT / "rtl").glob("nk_*.sv")
                    if not path.name.endswith("_pkg.sv") and path.name != "nk_top.sv"
-                   and unit_of(path))
+                   and unit_of(path) and (not args.units or unit_of(path) in args.units))
     pools = {"control": [], "other": []}
     for path in files:
         relative = str(path.relative_to(ROOT))
@@ -300,8 +301,15 @@ def run_mutant(row, work, timeout):
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
+    note = ""
     if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
-        return "gone", "line changed since the draw"
+        # A line that moved is the same line; only a changed or doubled text is gone
+        matches = [index + 1 for index, text in enumerate(lines)
+                   if text.split("//")[0].strip() == row["old"]]
+        if len(matches) != 1:
+            return "gone", "line changed since the draw"
+        number = matches[0]
+        note = f"now at line {number}"
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     built, message = builds(tree, row["unit"])
@@ -311,12 +319,12 @@ def run_mutant(row, work, timeout):
     if outcome == "timeout":
         return "timeout", f"no result in {timeout} s"
     if outcome == "pass":
-        return "survived", ""
+        return "survived", note
     if COMPILE_ERROR.search(log) or not SIMULATION_EVIDENCE.search(log):
         first = re.search(r"^%(Error|Warning)[^\n]*", log, re.MULTILINE)
         return "no build", first.group(0).replace("\t", " ") if first else "test did not build"
     shutil.rmtree(tree / "build", ignore_errors=True)
-    return "killed", ""
+    return "killed", note
 
 
 def run(args):
@@ -341,23 +349,31 @@ def run(args):
         for text in Path(os.environ["NK_TEST_STATUS"]).read_text().splitlines():
             target, result = text.split("\t")
             status[target] = "pass" if result == "PASS" else "fail"
+    # A unit with its own testbench is gated by it. A unit tested only at the
+    # top level is gated, row by row, by the top-level test that must catch it.
+    def gate(row):
+        return UNIT_TESTS.get(row["unit"], row["target"])
+
     enabled = {}
-    for unit in sorted({row["unit"] for row in rows}):
-        target = UNIT_TESTS.get(unit)
-        if not target:
-            enabled[unit] = "no unit testbench"
-            continue
+    for target in sorted({gate(row) for row in rows
+                          if (not args.only or row["id"] in args.only)
+                          and (args.top or args.only or row["unit"] in UNIT_TESTS)}):
         if target in status:
             outcome = status[target]
         else:
-            base = work / f"base-{unit}"
+            base = work / f"base-{target}"
             copy_tree(base)
             outcome, _ = run_target(base, target, args.timeout)
-        enabled[unit] = "yes" if outcome == "pass" else f"{target} does not pass"
-        print(f"baseline {unit}: {target} {outcome}")
+        enabled[target] = "yes" if outcome == "pass" else f"{target} does not pass"
+        print(f"baseline {target}: {outcome}")
 
-    active = [row for row in rows if enabled[row["unit"]] == "yes"
-              and (not args.only or row["id"] in args.only)]
+    # Rows of units tested only at the top level need a top-level build each,
+    # so they run only when asked for
+    for row in rows:
+        if row["unit"] not in UNIT_TESTS and not args.top and not args.only:
+            enabled[gate(row)] = "top-level row, run by make mutants-top"
+    active = [row for row in rows if (not args.only or row["id"] in args.only)
+              and enabled[gate(row)] == "yes"]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(zip([row["id"] for row in active],
                            pool.map(lambda row: run_mutant(row, work, args.timeout), active)))
@@ -370,7 +386,7 @@ def run(args):
         if row["id"] in results:
             outcome, note = results[row["id"]]
         else:
-            outcome, note = "not run", enabled[row["unit"]]
+            outcome, note = "not run", enabled.get(gate(row), "top-level row, run by make mutants-top")
         if outcome in ("gone", "no build"):
             removed.append(dict(row, reason=f"{outcome}: {note}"))
             report.append([row["id"], row["unit"], row["target"], outcome, note])
@@ -415,12 +431,15 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", type=int, default=0)
     draw_parser.add_argument("--seed", default="nickeline")
+    draw_parser.add_argument("--units", nargs="*", help="draw only from these units")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     run_parser.add_argument("--work", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--only", nargs="*", help="run these ids alone")
+    run_parser.add_argument("--top", action="store_true",
+                            help="also run the rows of units tested only at the top level")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
