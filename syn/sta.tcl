@@ -16,7 +16,15 @@ report_checks -path_delay max -group_path_count 20 -fields {slew cap fanout} \
   -format full_clock_expanded > $report_dir/worst_setup_paths.txt
 report_checks -path_delay min -group_path_count 10 > $report_dir/worst_hold_paths.txt
 
+# Worst slack of each path group, one group per capture clock
+report_checks -path_delay max -group_path_count 1 -format slack_only \
+  > $report_dir/clock_setup.txt
+report_checks -path_delay min -group_path_count 1 -format slack_only \
+  > $report_dir/clock_hold.txt
+
 report_worst_slack -max -digits 1 > $report_dir/summary.txt
 report_worst_slack -min -digits 1 >> $report_dir/summary.txt
 report_tns -digits 1 >> $report_dir/summary.txt
 report_design_area >> $report_dir/summary.txt
+report_checks -path_delay max -group_path_count 1 -format slack_only >> $report_dir/summary.txt
+
