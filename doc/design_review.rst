@@ -19,41 +19,42 @@ that covers it. A test marked planned does not exist yet.
 ==== ============================================== ====== ======================================== ==============================
 ID   Failing case                                   Sev.   Fix                                      Covered by
 ==== ============================================== ====== ======================================== ==============================
-R1   With one transmit FIFO per port, a TT frame    high   Each port has an untimed and a timed     planned: make test-top-
-     staged for launch blocks every frame behind it        transmit FIFO. A staged timed frame is   tt_sync_loss
+R1   With one transmit FIFO per port, a TT frame    high   Each port has an untimed and a timed     make test-top-tt_sync_loss
+     staged for launch blocks every frame behind it        transmit FIFO. A staged timed frame is   (fails, see the README)
      when synchronization is lost and the launch           always launched, clock steps wait until
      never comes. Sync frames stall too, and a             no timed frame is staged, and link down
      short BE frame that would end before the              flushes both FIFOs.
      window cannot pass the staged frame.
-R2   A 9,216-byte BE frame admitted late in a cycle high   A swap takes effect only at a cycle      planned: make test-top-
-     against bank A is still on the wire when a            boundary at least the look-ahead plus    sched_swap_long_frame
-     swap makes bank B live with a window at offset        the port's longest frame wire time after
+R2   A 9,216-byte BE frame admitted late in a cycle high   A swap takes effect only at a cycle      make test-top-
+     against bank A is still on the wire when a            boundary at least the look-ahead plus    sched_swap_long_frame (fails,
+     swap makes bank B live with a window at offset        the port's longest frame wire time after see the README)
      0.                                                    the request.
-R3   On a GMII port with sync windows every 20 us,  high   A head that can never fit the schedule   planned: make test-top-
-     a 9,216-byte BE frame (73.9 us) never passes          is dropped and counted CNT_DROP_GUARD    guard_never_fits
+R3   On a GMII port with sync windows every 20 us,  high   A head that can never fit the schedule   make test-top-guard_never_fits
+     a 9,216-byte BE frame (73.9 us) never passes          is dropped and counted CNT_DROP_GUARD    (fails, see the README)
      the guard band and blocks its queue for good.         (rule refined by S1).
      The backlog limit then drops traffic that is
      not oversubscribed.
-R4   A TT frame queued when dispatch stops is sent  high   Per-VL TT queue limit at commit, a head  planned: make test-top-
-     after resynchronization, and from then on             older than one cycle at its window is    tt_stale and test-top-tt_limit
-     every window sends the previous cycle's frame.        dropped and logged, and TT queues are
-     A host posting two TT frames per cycle fills          drained when dispatch stops.
+R4   A TT frame queued when dispatch stops is sent  high   Per-VL TT queue limit at commit, a head  make test-top-tt_stale, test-
+     after resynchronization, and from then on             older than one cycle at its window is    top-tt_limit and test-top-
+     every window sends the previous cycle's frame.        dropped and logged, and TT queues are    tt_sync_loss (fail, see the
+     A host posting two TT frames per cycle fills          drained when dispatch stops.             README)
      the TT quota.
 R5   A host RX ring stopped by an AXI error keeps   high   Port 8 releases a class's frames while   make test-nk_buffer and make
      receiving RC copies until the RC quota is             that ring is stopped or out of           test-top-drops (backlog
-     full, and RC frames are then refused on every         descriptors. Every port has a backlog    limits); planned: make test-
-     port.                                                 limit per class.                         top-host_ring_stop
+     full, and RC frames are then refused on every         descriptors. Every port has a backlog    limits), make test-top-
+     port.                                                 limit per class.                         host_ring_stop
 R6   A faulty master sends CS frames under two      high   One VL per master and one for the CP.    make model (nk_sync_startup,
-     master indexes, or a CP with membership 0xFF,         The master index and allowed types come  faulty master on its own VL);
-     and a cluster starts or reintegrates on that          from the VL, and a disagreeing payload   planned: make test-top-
-     one node.                                             is dropped.                              sync_payload
-R7   With a single sync VL, a relay switch receives high   Separate VLs per master and for the CP,  planned: make test-top-
-     IN frames on two ports and the CP on a third,         each with its own expected ingress port  sync_network (three switches)
-     so the expected-ingress check fails, or when          and mask in every switch. The ingress
-     exempted the CP loops back to the CM.                 port is always removed from the mask.
-R8   The permanence point omits the last hop's      high   Each node adds its ingress cable delay   planned: make test-top-
-     cable, so clients on 5 ns and 500 ns links            to the transparent clock on reception.   sync_precision
-     settle 495 ns apart. Residence measured from          Every timestamp refers to the SFD, and
+     master indexes, or a CP with membership 0xFF,         The master index and allowed types come  faulty master on its own VL),
+     and a cluster starts or reintegrates on that          from the VL, and a disagreeing payload   make test-net-sync_frames
+     one node.                                             is dropped.                              and make test-net-
+                                                                                                    faulty_alone
+R7   With a single sync VL, a relay switch receives high   Separate VLs per master and for the CP,  make test-precision (three
+     IN frames on two ports and the CP on a third,         each with its own expected ingress port  switches) and make test-net-
+     so the expected-ingress check fails, or when          and mask in every switch. The ingress    sync_frames (VL on another
+     exempted the CP loops back to the CM.                 port is always removed from the mask.    port)
+R8   The permanence point omits the last hop's      high   Each node adds its ingress cable delay   make test-precision (cables of
+     cable, so clients on 5 ns and 500 ns links            to the transparent clock on reception.   5 to 500 ns, transparent clock
+     settle 495 ns apart. Residence measured from          Every timestamp refers to the SFD, and   of every forwarded frame)
      first word out to SFD in leaves 7 byte times          the SFD out is the launch plus the fixed
      per hop (56 ns on GMII).                              latency plus the preamble.
 R9   A BE frame whose only destination is over its  high   A frame that no port takes is freed at   make test-nk_buffer (link down
@@ -67,16 +68,16 @@ R10  Seven ports release a flooded frame two cycles high   Every read-modify-wri
      take the same way, or a learn overwrites a            aging use the same pipeline.             test-nk_lookup (test_learning,
      static entry written between its read and                                                      test_random)
      write.
-R11  With an idle wire and 200 ns to a TT window, a high   An untimed frame is taken to start at    planned: make test-top-
-     220-byte BE frame is admitted from now, starts        the later of the wire-free instant and   guard_start_delay
+R11  With an idle wire and 200 ns to a TT window, a high   An untimed frame is taken to start at    make test-top-guard_start_delay
+     220-byte BE frame is admitted from now, starts        the later of the wire-free instant and   (fails, see the README)
      about 80 ns later after fetch and crossing,           now plus the specified worst delay from
      and runs 61 ns into the window.                       choice to first word.
-R12  A 9,216-byte BE frame on GMII admitted with no medium The guard band adds a margin of W >> 10  planned: make test-dispatch
-     slack runs 7 to 37 ns long in synchronized            (refined by S4).                         (full BE load)
-     time because of the port oscillator, and
-     pushes the TT launch past its 8 ns target.
-R13  An SFD timestamp error of up to one core cycle low    The compensation is centred, so the      planned: make test-top-
-     on one side lets a TT frame 1 ns after its            error is within +/-0.84 ns.              window_edge
+R12  A 9,216-byte BE frame on GMII admitted with no medium The guard band adds a margin of W >> 10  make test-dispatch (full BE
+     slack runs 7 to 37 ns long in synchronized            (refined by S4).                         load) and test-top-
+     time because of the port oscillator, and                                                       guard_long_be (fail, see the
+     pushes the TT launch past its 8 ns target.                                                     README)
+R13  An SFD timestamp error of up to one core cycle low    The compensation is centred, so the      make test-top-window_edge
+     on one side lets a TT frame 1 ns after its            error is within +/-0.84 ns.              (fails, see the README)
      window be stamped inside it.
 R14  A BE request reads the 1R1W BE table twice, so low    One request every two cycles, against a  make test-nk_lookup
      the lookup cannot take a request every cycle.         worst sustained demand of 0.23 per       (test_random at full request
@@ -86,8 +87,8 @@ S1   A long RC frame on a port whose schedule has   high   An untimed head is dr
      and dropped, although it fits that gap. Under         longest gap of the active bank. An RC
      load, shorter heads can also take the gap from        head skipped through a whole cycle goes
      it every cycle.                                       first in the next gap that fits it.
-S2   A switch steps its clock while a sync frame is high   Sync frames are also stamped with the    planned: make test-top-
-     inside it. Residence time taken from local            monotonic count, and residence time is   residence_step
+S2   A switch steps its clock while a sync frame is high   Sync frames are also stamped with the    make test-net-residence_step
+     inside it. Residence time taken from local            monotonic count, and residence time is
      time is off by the step, and every node               computed from it.
      downstream applies a wrong correction.
 S3   A clock step of minus 5 us moves the next RC   high   RC policing uses the monotonic count,    make test-top-policing

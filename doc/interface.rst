@@ -222,6 +222,29 @@ INCR bursts of 16-byte beats (AxSIZE = 4) that do not cross a 4 KiB boundary,
 keeps several reads and writes outstanding, and accepts responses with any
 delay. Any response other than OKAY stops the ring concerned (section 6.9).
 
+The IDs and bursts are listed in the table below. Read data of different IDs
+may return in any order and may be interleaved beat by beat. RREADY and
+BREADY are held high.
+
+=================== ======== ===============================================
+Transfer            ID       Burst
+=================== ======== ===============================================
+Descriptor fetch    Ring r   Up to eight whole descriptors of one ring, not
+                    (0 to 5) past the end of the ring. One fetch per ring is
+                             outstanding at a time.
+Frame read          8 to 15  Up to 32 beats, ending at a 512-byte boundary or
+                             at the end of the frame. Up to eight are
+                             outstanding.
+Frame write         0        As a frame read. The write strobes cover the
+                             frame's bytes only.
+Descriptor          0        Two beats, the whole descriptor, every byte
+write-back                   strobed.
+=================== ======== ===============================================
+
+The write data of a burst is sent only after its AWVALID has been accepted,
+and write data follows the order of the write addresses. A descriptor is
+written back only after every write of its frame has been answered.
+
 3.5 Interrupt
 -------------
 
@@ -324,7 +347,12 @@ with t - C taken at the full 2^-16 ns resolution and win_offset_b and
 win_width_b (in ns) taken from the VL entry fields win_offset0/win_width0 or
 win_offset1/win_width1. The cycle containing t may be the one before the
 current cycle. If the ingress port has no running schedule, or t lies before
-the previous cycle's start, the frame is outside.
+the previous cycle's start, the frame is outside. The current and previous
+cycles are those of the port's schedule a few core cycles after the frame's
+first word reaches the ingress. The port has no current cycle while its
+schedule is stopped, before its first cycle starts and during a catch-up
+(section 10), and no previous cycle in the first cycle after a start or a
+catch-up.
 
 A frame outside its window is dropped, counted CNT_DROP_WINDOW at the ingress
 port and in the window drop count of its VL, and FAULT_TT_WINDOW is logged.
@@ -562,6 +590,23 @@ wire is free. Once the node is synchronized, the whole frame must also fit in
 a sync window, and otherwise it waits for the next one. Before
 synchronization it needs only to pass the guard band.
 
+The rules below settle how the egress applies this. Port 8 has no timed
+stream and sends sync frames untimed, in the order of section 6.1.
+
+* A forwarded sync frame is chosen with the launch instant L = now + L_TT,
+  and only when F <= L + T_FIX. Once the node is synchronized and a schedule
+  runs, it must also lie in the sync window taken last (window start <= L and
+  L + W + (W >> 10) <= window end). Before synchronization L + W + (W >> 10)
+  must not pass the next TT window, and a sync window at the head of the
+  window stream stands for the TT window behind it. Without a running
+  schedule only the wire-free condition applies.
+* A generated frame is taken from nk_sync when local time reaches its launch
+  instant minus L_TT, and one whose instant has already passed is taken and
+  launched at once. While the port is link down, generated frames are taken
+  and discarded.
+* Every timed frame of a port is staged at its launch instant minus L_TT,
+  so timed frames leave in the order of their launch instants.
+
 6.4 Guard band
 --------------
 
@@ -576,13 +621,28 @@ choice to the first word on the wire. It may be chosen only if
 where T_next is the start of the port's next window. For RC and BE frames that
 is the next TT or sync window. For a sync frame it is the next TT window.
 After an untimed frame is chosen, F becomes S + W + (W >> 10). After a timed
-frame launched at T, F becomes T + T_FIX + W + (W >> 10). Comparing with the
+frame launched at T, F becomes T + T_FIX + W + (W >> 10). When a window (TT or
+sync) of start T and length D opens, F becomes at least T + D + T_FIX, so no
+untimed frame is chosen into the rest of a window once its TT frame has ended,
+and an empty window stays free as section 6.2 requires. An untimed frame is
+not chosen before local time reaches the end of a window that has opened or
+of a timed frame that has been launched, because nothing else holds it off
+the idle wire. A staged timed frame that is not in a window (a generated or
+forwarded sync frame) ends the gap at its launch instant as a window would. Comparing with the
 window start rather than with its first word on the pins (T_next + T_FIX)
 leaves a further margin of T_FIX. The margin W >> 10 (977 ppm) covers the
 largest rate correction (500 ppm), the largest slew (SLEW_LIMIT, at most 244
 ppm) and the port clock tolerance (100 ppm). A head that fails is passed over
 and another queue may be served. With no running schedule there is no next
-window and every head passes.
+window and every head passes, and a running schedule that offers no window
+and has no window taken also passes every head.
+
+W is counted in whole ns and rounded up: W = ceil((8 + L + G) x 0.8) on XGMII
+and (8 + L + G) x 8 on GMII, with G the largest gap of section 1.2. The
+margin W >> 10 is taken from that value. For a 64-byte frame W is 70 ns on
+XGMII and 672 ns on GMII. Heads are compared with their own W only, and the
+choice of the next head waits 8 core cycles after each choice while a
+schedule runs.
 
 A head whose W + (W >> 10) exceeds the longest gap between consecutive windows
 of the active bank (the gap across the cycle boundary included) cannot fit in
@@ -604,13 +664,33 @@ byte. Local time and the monotonic count are stamped at the same instant.
 
 A timed frame launched at local time T has its first XGMII word (or first GMII
 preamble byte) on the pins at T + T_FIX, within the dispatch target of section
-1.1. T_FIX is the fixed dispatch latency. The launch varies by one core cycle
+1.1. The first word is the column that holds /S/ in lane 0, or the first byte
+with TX_EN set, and it is on the pins from the rising transmit clock edge that
+drives it. T_FIX is the fixed dispatch latency. The launch varies by one core cycle
 plus one port cycle (8.07 ns on XGMII, 9.67 ns on GMII), and T_FIX is the
 middle of that range, which leaves an error of +/-4.1 ns on XGMII and +/-4.9
 ns on GMII. Of T_FIX, the MAC contributes 4 to 5 port cycles from the core
 edge that samples the launch to the first word (25.6 to 32.0 ns on XGMII, 32.0
-to 40.0 ns on GMII). The whole of T_FIX for each port type is measured by
-``make test-dispatch`` and is entered here from that measurement. The latency
+to 40.0 ns on GMII).
+
+The egress raises the launch in the first core cycle in which the integer ns
+of local time reach T, with no further advance. Local time at a core clock edge
+is the value that the time base shows after that edge. T_FIX for each port
+type is given in the table below. It is the middle of the range measured over
+3,000 launches at random phases of the two clocks in a bench of the egress and
+the MAC alone, and ``make test-dispatch`` checks every TT frame against it.
+
+========== ========= ==================
+Port type  T_FIX     Measured range
+========== ========= ==================
+XGMII      36.4 ns   32.4 to 40.3 ns
+GMII       43.5 ns   38.8 to 48.2 ns
+========== ========= ==================
+
+A launch is never lost. When the staged frame has not yet reached the port
+side of the timed crossing, or the wire is busy, the MAC starts it as soon as
+both hold, and every later launch stays paired with its own frame. Link down
+discards the launches that the MAC holds, together with the frames. The latency
 holds when the staged frame has reached the port side of the timed crossing
 and the wire is free at the launch, which L_TT and the guard band provide.
 Otherwise the frame starts as soon as the wire is free. The SFD of a sent
@@ -667,24 +747,79 @@ memory with the registers of section 11.14.
 
 On transmit, the host fills descriptors and advances the ring's producer
 index. The host port fetches each frame and presents it to the ingress like a
-received frame, with the local time of entry as its timestamp, and advances
-the consumer index once the frame has been read. The rings are served TT
-first, then RC, then BE. A host frame must be 60 to 9,212 bytes (FCS
-excluded). The FCS is added on every network port that sends it.
+received frame, with the local time and the monotonic count of entry as its
+timestamps, and advances the consumer index once the last data of the frame
+has arrived. Port 8 counts each frame that it presents as received
+(CNT_RX_FRAMES), with L taken as its stored length plus 4 in the RX byte
+count. The rings are served TT first, then RC, then BE, one frame at a time.
+A frame may start at any byte address. A host frame must be 60 to 9,212 bytes
+(FCS excluded). The FCS is added on every network port that sends it.
+
+A transmit descriptor whose length is outside 60 to 9,212 is not sent. The
+consumer index advances past it, HOST_IRQ_CAUSE.LEN_ERROR and the ring's
+completion bit are set, CNT_RX_LEN_ERR counts at port 8, and FAULT_HOST_LEN
+is logged (port 8, VL 0).
 
 On receive, frames are taken from port 8's queues in the order of section 6.1
 without any schedule or guard band. The TT queue limit and the staleness and
 length checks of TT frames do not apply at port 8. Each frame is written to
 the buffer of the next free descriptor of its class's receive ring, and the
 descriptor is written back with the frame length, the ingress port, the VL and
-the SFD timestamp. Port 8 counts such a frame as sent (CNT_TX_FRAMES), with L
-taken as its stored length plus 4. While a class's receive ring is stopped or
+the SFD timestamp. The frame may start at any byte address. Port 8 counts the
+frame as sent (CNT_TX_FRAMES), with L taken as its stored length plus 4, when
+the write-back has been answered. While a class's receive ring is stopped or
 has no free descriptor, port 8 releases that class's frames as it takes them
 and counts them CNT_DROP_HOST_RING. A stalled host therefore does not block
 the switch.
 
+The receive ring of each class is given in the table below.
+
+===== ==================
+Class Receive ring
+===== ==================
+TT    3 (TT)
+SYNC  3 (TT)
+RC    4 (RC)
+BE    5 (BE)
+===== ==================
+
+The write-back writes the whole descriptor. Its VL field is 0 for a BE
+frame, and bits that hold no field are written as 0. The consumer index of a
+receive ring passes a descriptor only after the write responses of the
+frame's data and of its descriptor have arrived, so every descriptor below
+CONS is complete when the host reads CONS. The HOST_IRQ_CAUSE bit of a ring
+is set when its consumer index advances. Writes to a receive buffer carry
+strobes only for the bytes of the frame.
+
+A frame that reaches port 8 while its ring cannot take it (the egress had
+already chosen it) is released here and also counted CNT_DROP_HOST_RING. A
+frame longer than the posted buffer may have written the buffer up to its
+size before it is dropped. A frame that the egress ends with an error is
+dropped and not counted here.
+
 An AXI response other than OKAY stops the ring concerned, logs FAULT_AXI_ERROR
-(port 8, VL 0), and sets IRQ_CAUSE.HOST through HOST_IRQ_CAUSE.
+(port 8, VL 0), and sets IRQ_CAUSE.HOST through HOST_IRQ_CAUSE. The consumer
+index does not pass the descriptor whose transfer failed, and clearing
+STOPPED restarts the ring at the descriptor at CONS once the frames of the
+ring already started have finished. The descriptors fetched ahead are
+dropped and fetched again.
+
+On a transmit ring the frame is not forwarded, and neither is any later frame
+of that ring already started. Each of them still enters the ingress but ends
+with an error, and it is dropped there and counted CNT_RX_CODE_ERR at port 8.
+The restarted ring reads the descriptors and the frames again.
+
+On a receive ring the frame is lost and counted CNT_DROP_HOST_RING, and so is
+every later frame of that ring whose write had already started. Their
+descriptors are used again after the restart. A descriptor beyond CONS may
+nevertheless have been written back, because the write-back of a later frame
+can be under way when the error arrives.
+
+A ring is active while HOST_CTRL.ENABLE, its ENABLE bit and a valid SIZE are
+set and it is not stopped. An inactive ring fetches no descriptor and starts
+no frame. Frames it had already started complete normally, and the
+descriptors it fetched ahead are dropped and fetched again from the consumer
+index when it becomes active.
 
 7 Errors
 ========
@@ -756,16 +891,19 @@ E28 AXI error response on the  Ring stopped, interrupt.        none             
     DMA master
 E29 Quota write would sum      Write refused with SLVERR,      none               FAULT_QUOTA_CONFIG
     above NUM_CELLS            QUOTA_STATUS[0] set.                               0x0E
+E30 Host transmit descriptor   Descriptor skipped, interrupt.  RX_LEN_ERR 2, in   FAULT_HOST_LEN 0x10
+    length outside 60 to
+    9,212
 === ========================== =============================== ================== ======================
 
 The port of a fault record is the port at which the case is counted (the
-schedule's port for E26, the ingress port for E27, port 8 for E28, port 0
-for E29). Its VL is the frame's VL, or 0 for a BE frame, for E23, or for a
+schedule's port for E26, the ingress port for E27, port 8 for E28 and E30,
+port 0 for E29). Its VL is the frame's VL, or 0 for a BE frame, for E23, or for a
 case without a VL (the entry's VL for E26).
 
 Counter numbers not listed are CNT_RX_FRAMES (0) and CNT_TX_FRAMES (18). A
-frame dropped at the ingress (E1 to E13 at verdict, E25) is counted once, at
-the ingress port. A committed frame is counted once at every port that
+frame dropped at the ingress (E1 to E13 at verdict, E25, E30) is counted
+once, at the ingress port. A committed frame is counted once at every port that
 pruned, refused, dropped, drained or sent it. A sync frame outside its
 acceptance window (E27) is still forwarded.
 
@@ -862,6 +1000,10 @@ clear in sync_types ([0] IN, [1] CS, [2] CA, [3] CP), when the type is not 1
 to 4, when it is tagged, or when its EtherType is not 0x88B5. A faulty master
 can therefore speak only on its own VL and only with its allowed types.
 
+A sync frame that passes these checks is taken by the synchronization unit
+whatever its egress mask. A VL that ends at a node (a master's VL at the CM)
+has an empty mask there, so the frame is also counted CNT_DROP_NO_DEST.
+
 A node that receives a sync frame adds its ingress port's CABLE_DELAY to the
 transparent clock before it uses or forwards the frame. A switch that forwards
 a sync frame also adds its residence time, the monotonic count at the SFD out
@@ -870,6 +1012,13 @@ T_FIX plus 7 byte times. The patched field is written as the first cell
 passes to the transmit FIFO, before the MAC computes the FCS. With
 EN_RESIDENCE clear neither value is added to the forwarded frame.
 
+The SFD out is converted to the monotonic count with the difference of local
+time and the monotonic count at the moment the first word is patched, which
+is up to L_TT before the launch. A slew in between is not included, which
+is at most 0.25 ns. The field is added modulo 2^64 and the sum is written
+big-endian in bytes 20 to 27. A generated frame leaves with a transparent
+clock of 0.
+
 The permanence point of a received sync frame is its local SFD timestamp
 minus its transparent clock (cable delay included) plus MAX_TX_DELAY. Frames
 sent at one instant become permanent at one instant whatever their path.
@@ -877,19 +1026,86 @@ sent at one instant become permanent at one instant whatever their path.
 9.3 Compression and correction
 ------------------------------
 
-The CM expects the IN frames of an integration cycle at E = cycle start +
-MAX_TX_DELAY. It takes every IN permanence point p_i within ACC_WINDOW of E,
-the first one of each master, and sorts the deviations d_i = p_i - E. With n
-values and k from SYNC_K, the midpoint is the mean of the (k+1)-th smallest
-and the (k+1)-th largest deviation. The midpoint is formed only when n is at
-least 2k + 1. The CM launches its CP at local time E + midpoint + COMP_DELAY,
-with the membership vector naming the masters used, and then slews its own
-clock by minus the midpoint.
+Integration cycle n starts at local time n x SYNC_PERIOD, and its cycle
+number is n mod 65,536. Every node therefore derives its cycles from local
+time alone, and nodes whose local times agree also agree on the cycle
+number. The expected instants of cycle n are listed in the table below.
 
-A client expects the CP at E_cp = cycle start + 2 x MAX_TX_DELAY +
-COMP_DELAY and slews its clock by E_cp minus the CP permanence point, when
-that point is within ACC_WINDOW of E_cp. Rate correction is derived from
-successive offsets with a shift-based gain and stays within +/-500 ppm.
+========== ============================================ =================
+Instant    Local time                                   Frames
+========== ============================================ =================
+E          n x SYNC_PERIOD + MAX_TX_DELAY               IN, CS
+E_cp       n x SYNC_PERIOD + 2 x MAX_TX_DELAY +         CA, CP
+           COMP_DELAY
+========== ============================================ =================
+
+The cycle n of a received frame is the cycle whose number equals the
+frame's integration cycle field and which lies nearest to the cycle that the
+node is collecting. The frame's deviation is its permanence point minus the
+expected instant of that cycle for its type, at 2^-16 ns.
+
+A node collects the frames of one cycle at a time. The collection of cycle c
+closes when local time reaches E + ACC_WINDOW + 1,000 ns of cycle c on the
+CM, and E_cp + ACC_WINDOW + 1,000 ns on a client, and the rules of section
+9.4 are then applied once. The CM takes IN and CS frames and a client takes
+CP frames. Every other type is ignored by the node, although it is still
+forwarded. Only the first frame of each master index in a collection is
+used, and later ones are ignored. A CS frame received while the CM is not in
+COLDSTART is ignored and is not its master's first frame.
+
+Each collection is closed once. A step that moves local time back across a
+close resumes with the next cycle, and a step forward skips the closes it
+passes. INTEG_CYCLE shows the number of the collection now open, which
+advances at each close.
+
+A frame is inside the acceptance window when its cycle field equals c and
+its deviation lies within +/-ACC_WINDOW, so a frame of a cycle number out of
+step with c is outside. While the node is in TENTATIVE or SYNC, every IN
+frame taken by the CM, and every CP taken by a client, that is not inside
+counts SYNC_OUTSIDE and logs FAULT_SYNC_WINDOW with its ingress port and VL.
+The records are not paced, so one that finds the unit's place in the fault
+log occupied is lost (section 11.2). In INTEGRATE and COLDSTART no frame is
+counted outside.
+
+The CM takes every IN permanence point inside the window, and sorts the
+deviations d_i. With n values and k from SYNC_K, the midpoint is the mean
+of the (k+1)-th smallest and the (k+1)-th largest deviation. The midpoint is
+formed only when n is at least 2k + 1, and otherwise it is taken as 0 and no
+correction is made. The CM launches its CP at local time E + midpoint +
+COMP_DELAY, rounded to the nearest ns, with the membership vector naming
+every master inside the window. When local time reaches the launch instant
+it slews its own clock by minus the midpoint, rounded to the nearest ns. A
+slew that started before the launch would move the CP with it.
+
+A client slews its clock by E_cp minus the permanence point of the CP that
+it takes inside the window, rounded to the nearest ns, at the close of the
+collection.
+
+Frames agree on one time base when the steps that they imply (the expected
+instant of the frame's cycle minus its permanence point) lie within
+ACC_WINDOW of each other, from the smallest to the largest. Where the rules
+of section 9.4 take a group of agreeing IN frames, the group with the most
+masters is taken, and of equal groups the one whose smallest implied step is
+the lowest. The step taken is the mean of the group's smallest and largest
+implied steps, rounded to the nearest ns, and the cycle numbers follow from
+the group's first frame. Every rounding to the nearest ns in this section
+takes halves up.
+
+Rate correction is made while SYNC_CTRL.RATE_EN is set, in every collection
+that begins in SYNC and makes an offset correction (the CM's midpoint, or a
+client's CP inside the window). With the correction o in 2^-16 ns and L the
+position of the highest set bit of SYNC_PERIOD, the unit adds (o x 2^15) /
+2^L, shifted arithmetically and limited to +/-2^19 (73 ppm), to its rate
+value, saturates the sum at +/-0x369D03 and writes it to RATE. This gain
+removes 0.3 to 0.6 of a rate error per cycle (0.37 at 20 us), so that a rate
+error of 200 ppm falls below 0.1 ppm within 20 cycles, while a measurement
+error of a few ns moves the rate by well under 1 ppm. The rate value starts
+at 0 after reset and is kept across state changes.
+
+Steps are requested through the time base and may wait for staged timed
+frames (section 8.2). After any step, including one written by the host,
+and after a write of SYNC_PERIOD, the node derives its cycle from local time
+again within 100 core cycles and ignores sync frames received meanwhile.
 
 9.4 States
 ----------
@@ -931,7 +1147,56 @@ The compression master behaves as follows:
   clique rules.
 
 A client switch behaves as a master that sends nothing and ignores CA
-frames. It is therefore only in INTEGRATE or SYNC.
+frames. It is therefore only in INTEGRATE or SYNC. In INTEGRATE it takes the
+first CP of a collection that has at least INTEGRATE_THRESH members,
+whatever its deviation and cycle number, steps by E_cp minus its permanence
+point rounded to the nearest ns, and enters SYNC with the CP's membership.
+
+The rules are applied once per collection, in the order of the model of
+section 9.6, and the timers count collections as listed in the table below.
+
+================== ===========================================================
+State              Rule
+================== ===========================================================
+INTEGRATE (CM)     A group of at least INTEGRATE_THRESH agreeing IN frames
+                   makes the CM step and enter SYNC. Otherwise the timer,
+                   loaded with LISTEN_TIMEOUT on entry, counts down, and a
+                   collection that finds it at 0 enters COLDSTART.
+COLDSTART          The group rule of INTEGRATE is applied first. CS frames are
+                   taken only in COLDSTART. The collection that takes the
+                   first CS frame opens the window with CS_WINDOW collections
+                   left, counting itself. When the distinct masters seen
+                   reach COLDSTART_THRESH the CM sends a CA and enters
+                   TENTATIVE. Otherwise the count left drops by one at every
+                   close, and the masters seen are cleared when it reaches 0.
+TENTATIVE          At least SYNC_THRESH IN frames inside the window make the
+                   CM enter SYNC and send a CP. Otherwise the timer, loaded
+                   with TENTATIVE_TIMEOUT on entry, counts down, and a
+                   collection that finds it at 0 returns to COLDSTART.
+SYNC               Section 9.5.
+================== ===========================================================
+
+The CA is launched at E + COMP_DELAY of the collection that reached the
+threshold, carries its cycle number and names the CS masters seen, and the
+CM keeps its own time base. When the CM steps (from INTEGRATE, COLDSTART or
+by the clique rule), it sends the CP of the group's cycle once the step has
+been applied, at E + COMP_DELAY of that cycle in the new time base, naming
+the group's masters.
+
+SYNC_STATUS shows the members of the last collection in which the rules
+took a count. For the CM it is the IN frames inside the window in TENTATIVE
+and SYNC, also when they are too few to form a midpoint, or the group that
+it stepped to. This count is also the one compared with SYNC_THRESH for
+SYNCED and for the failure count of section 9.5. For a client it is the
+membership of the CP taken, or 0 for a collection in SYNC without one.
+LAST_CORRECTION holds the last slew offset or step requested by the unit, in
+ns, saturated to 32 bits.
+
+While SYNC_CTRL.ENABLE is clear the unit is in INTEGRATE, sends nothing and
+makes no correction. A write of SYNC_CTRL that changes ENABLE or CM returns
+the unit to INTEGRATE and restarts its timers, and is not counted in
+REINTEGRATIONS. The collection open when ENABLE is set is the first one that
+the timers count.
 
 The masters' VLs carry IN and CS frames, and the CP VL carries CA and CP
 frames. The VL table sets sync_types to match, and any other type on a VL is
@@ -958,13 +1223,20 @@ A node in SYNC counts, once per integration cycle, the members of the CP it
 takes inside its acceptance window (for the CM, the IN frames used for the
 midpoint). A cycle without such a CP counts zero members. The failure count
 is cleared by a cycle with at least SYNC_THRESH members and incremented by
-any other cycle. When it reaches CLIQUE_CYCLES the node returns to INTEGRATE,
-and the CM sends no CP in that cycle. Each return counts REINTEGRATIONS.
+any other cycle. When it reaches CLIQUE_CYCLES the node returns to
+INTEGRATE, makes no correction in that collection, and the CM sends no CP in
+it. Each return counts REINTEGRATIONS.
 
 A CP outside the acceptance window whose membership is larger than the node's
 own count and at least INTEGRATE_THRESH makes the node step to the CP's time
 base and stay in SYNC. The node thereby joins the larger clique. The CM does
 the same for IN frames outside its window that agree on one time base.
+
+The own count compared is, for the CM, the IN frames inside its window in
+the same collection. For a client it is the members of a CP taken inside the
+window in the same collection, or else the count of the previous
+collection. A collection that joins a larger clique clears the failure
+count.
 
 9.6 Startup model
 -----------------
@@ -995,6 +1267,25 @@ midpoint arithmetic, frame loss, more than one faulty node, a faulty CM, more
 than one switch between the masters and the CM, and the order of frames
 within one cycle.
 
+9.7 Generated frames and timing limits
+--------------------------------------
+
+The CM offers each CA and CP to the egress of every port set in SYNC_PORTS
+at once, and holds it until each of them has taken it. The frame carries
+its type, cycle number, membership vector and launch instant, with VL
+CP_VL, SA {SRC_MAC_HI, SRC_MAC_LO}, master index 0 and a transparent clock
+of 0. A frame that falls due while the previous one is still offered is not
+sent, and neither is a frame whose launch instant is less than 200 ns
+ahead when it falls due. A client sends nothing.
+
+The settings must meet the limits below, which are not checked. The first
+keeps the frames of one cycle out of the previous collection, and the
+second leaves the egress at least 1,000 ns to stage a CP offered at the
+close.
+
+* MAX_TX_DELAY + 2 x ACC_WINDOW + 1,000 ns is less than SYNC_PERIOD.
+* COMP_DELAY is at least 2 x ACC_WINDOW + 2,500 ns.
+
 10 Schedules
 ============
 
@@ -1005,9 +1296,17 @@ Each network port has a schedule of two banks of up to SCHED_DEPTH entries.
 An entry is a window with an offset in the cycle, a length and a VL, and a
 SYNC bit that makes it a sync window for any sync frame. A bank also has its
 own cycle length (10 us to 1 s) and entry count. Entries must be in
-increasing offset order. An entry whose offset is not above the previous
-entry's offset, or not below the cycle length, is skipped in every cycle and
+increasing offset order. An entry whose offset is not above the offset of
+the last entry that was not skipped, or not below the cycle length, is skipped in every cycle and
 FAULT_SCHED_ORDER is logged once per swap or start. Windows must not overlap.
+The first entry is checked against the cycle length only. ORDER_ERRORS counts
+every skip, so an entry out of order counts once in every cycle.
+
+The longest gap of a bank, which the guard band uses for E20 (section 6.4),
+is measured while the scheduler walks one whole cycle of that bank. Until
+then, and again after any write to the bank, its CYCLE_LEN or its ENTRIES,
+no head is dropped by that rule. A bank without a usable entry has no gap
+limit.
 
 10.2 Cycles and dispatch
 ------------------------
@@ -1022,6 +1321,16 @@ neither misses nor repeats a frame. The scheduler looks ahead across the cycle
 boundary and into the next bank, and an entry at offset 0 therefore launches
 on time.
 
+The schedule runs from the write that sets ENABLE, and SCHED_STATUS shows it
+running from then on. Its first cycle starts at START. The windows of that
+cycle are offered to the egress ahead of START like those of any next cycle,
+and TT frames for them are queued. Until the first cycle starts, the port has
+no current cycle, so a TT frame checked against its acceptance window is
+outside. CYCLE_COUNT and CYCLE_START keep their values until then (0 after a
+core reset). CYCLE_COUNT is 0 in the first cycle, or the number of cycles
+caught up when START has already passed. Clearing ENABLE stops the schedule
+at once and applies a pending swap.
+
 10.3 Swap
 ---------
 
@@ -1035,12 +1344,33 @@ IRQ_CAUSE.SCHED is set. T_LOOKAHEAD is 1,000 ns, equal to L_TT. Writes to
 the active bank, and to the inactive bank while a swap is pending, are
 refused with SLVERR.
 
+The request time t_req is the local time at which the scheduler applies the
+SCHED_SWAP write, a few core cycles after the write reaches the chip. A
+further SCHED_SWAP write while a swap is pending is ignored. A swap that
+acts at once, while the schedule is stopped or when clearing ENABLE applies
+a pending swap, also sets IRQ_CAUSE.SCHED.
+
 10.4 After a step
 -----------------
 
 After a step the scheduler catches up one cycle per core cycle and
 dispatches nothing until it reaches the cycle that contains the new local
 time. Windows in the skipped cycles are not sent.
+
+A forward step that moves local time past the start of a window skips that
+window, also when the window lies in the cycle that contains the new local
+time. Its frame stays at the head of its queue for the next window of its VL,
+where the staleness check of section 6.2 applies. A backward step does not
+repeat a window that has already fired. Each entry fires again only in the
+next cycle, when local time reaches its start.
+
+A backward step therefore leaves the current cycle and the next window where
+they are, and CYCLE_COUNT does not count down. While a catch-up runs the port
+has no current cycle, and after it the previous cycle is unknown until the
+next boundary, so a TT frame stamped before the start of the reached cycle
+is outside. A swap that is pending at a forward step stays pending, and its
+t_req becomes the local time at which the catch-up ends. A step while the
+schedule waits for START is measured against START again.
 
 11 Registers
 ============
@@ -1382,6 +1712,10 @@ Offset Name            Access Reset      Description
 0x340  REINTEGRATIONS  RO     0          Returns to INTEGRATE, wraps.
 ====== =============== ====== ========== =============================================
 
+A SYNC_PERIOD write below 1,000 is refused with SLVERR and leaves the
+register unchanged, and so are the writes that break a rule of section 9.4
+or set k to 3. Other offsets of BLK_SYNC return SLVERR.
+
 11.13 Schedule registers and table
 ----------------------------------
 
@@ -1411,6 +1745,11 @@ Offset Name           Access Reset     Description
 A cycle length outside 10,000 to 1,000,000,000 ns, or an entry count above
 SCHED_DEPTH, is refused with SLVERR. Writes of START while the schedule runs,
 and of the active bank's CYCLE_LEN and ENTRIES, are refused with SLVERR.
+The active bank is the one in use while the schedule runs, so both banks
+can be written while it is stopped. The inactive bank's CYCLE_LEN and
+ENTRIES are refused while a swap is pending. The whole written word of
+ENTRIES is compared with SCHED_DEPTH. Offsets 0x34 to 0x7C
+of a port block, and 0xC00 to 0xFFF of BLK_SCHED, are unmapped.
 
 Schedule entries are at TBL_SCHED + ((p x 2 + bank) x 4096 + entry) x 16,
 with the words listed in the table below. Words 0 to 2 are staged and the
@@ -1426,6 +1765,12 @@ Word Bits    Field     Description
 3    [31:0]  reserved  Its write commits the entry.
 ==== ======= ========= ======================================================
 
+The staging registers are shared by every port and bank, as for the VL
+table. While the schedule runs, a write of any word of an entry in the
+active bank, or in the inactive bank while a swap is pending, is refused
+with SLVERR and changes nothing. A read returns the word of the entry in the table, and word 3
+reads as zero. Entries at or above SCHED_DEPTH are unmapped.
+
 11.14 Host port registers
 -------------------------
 
@@ -1436,7 +1781,8 @@ Offset Name           Access Reset Description
 ====== ============== ====== ===== ==================================================
 0x500  HOST_CTRL      RW     0     [0] ENABLE.
 0x504  HOST_IRQ_CAUSE RW1C   0     [2:0] TX ring c completed a frame, [6:4] RX
-                                   ring c wrote a frame, [8] AXI error.
+                                   ring c wrote a frame, [8] AXI error, [9]
+                                   LEN_ERROR, a TX descriptor length refused.
 0x508  HOST_IRQ_MASK  RW     0     Enable per HOST_IRQ_CAUSE bit.
 0x50C  HOST_STATUS    RO     0     [2:0] TX ring c stopped, [6:4] RX ring c
                                    stopped.
@@ -1449,14 +1795,24 @@ registers are listed in the table below.
 ====== ========= ====== ===== ======================================================
 Offset Name      Access Reset Description
 ====== ========= ====== ===== ======================================================
-0x00   BASE_LO   RW     0     Ring base [31:0], 32-byte aligned.
+0x00   BASE_LO   RW     0     Ring base [31:0], 32-byte aligned, [4:0] read 0.
 0x04   BASE_HI   RW     0     Ring base [47:32], [15:0].
 0x08   SIZE      RW     0     Descriptors in the ring, a power of two from 2 to
-                              4,096.
+                              4,096. 0 leaves the ring inactive.
 0x0C   PROD      RW     0     Producer index, written by the host.
 0x10   CONS      RO     0     Consumer index, advanced by the host port.
 0x14   RING_CTRL RW     0     [0] ENABLE, [1] STOPPED (W1C, restarts the ring).
 ====== ========= ====== ===== ======================================================
+
+The writes listed below are refused with SLVERR and leave the register as it
+was.
+
+* A SIZE value that is not a power of two from 2 to 4,096.
+* A SIZE, BASE_LO or BASE_HI write while the ring's ENABLE bit is set.
+* A PROD value not below SIZE.
+
+An accepted SIZE write sets PROD and CONS to 0. Other offsets of BLK_HOST
+return SLVERR, and so do the offsets 0x18 and 0x1C of every ring block.
 
 The ring is empty when PROD equals CONS and full when PROD + 1 equals CONS
 modulo SIZE. A descriptor is 32 bytes, with the words listed in the table
@@ -1477,7 +1833,8 @@ Word Bits    Content
 ==== ======= ===================================================================
 
 A received frame longer than the posted buffer is dropped and counted
-CNT_DROP_HOST_RING, and the descriptor is kept for the next frame.
+CNT_DROP_HOST_RING, and the descriptor is kept for the next frame. A
+transmit descriptor is not written back.
 
 11.15 Interrupt causes
 ----------------------
@@ -1513,7 +1870,8 @@ idle. A frame being sent when the reset starts is cut short on the wire.
 
 After the reset ends, the AXI4-Lite slave accepts a transfer from the first
 core cycle. The AXI4 master issues nothing until HOST_CTRL.ENABLE and a ring
-are enabled. Accesses to a table whose initial sweep is still running are held
+are enabled. Read data and write responses to transfers issued before the
+reset are accepted and ignored. Accesses to a table whose initial sweep is still running are held
 until its sweep ends. The VL, VLAN, BE, policing, per-VL statistics and queue
 tables are swept, and the free list is built, before STATUS.INIT_DONE is set.
 INIT_DONE is set within 2 x NUM_CELLS + 1,024 core cycles of the end of the
@@ -1595,6 +1953,10 @@ FAULT_POP and a new record       Both take effect. If the log is full, the pop d
 reaching the log in one cycle    make room and the record is lost.
 AXI4-Lite read and write         Order free (section 3.3).
 outstanding together
+PROD write and a descriptor      The fetch uses the old or the new PROD.
+fetch of the same ring
+W1C of RING_CTRL.STOPPED and an  The ring stays stopped.
+AXI error of the same ring
 ================================ =========================================================
 
 14 References

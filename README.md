@@ -6,13 +6,15 @@ at 10 Gb/s (64-bit SDR XGMII) or 1 Gb/s (GMII), a host port, a 1 MiB shared
 cell buffer with SECDED and 4,096 virtual links carrying time-triggered (TT),
 rate-constrained (RC) and 802.1Q best-effort (BE) traffic.
 
-This release is the switch core: MACs, classification, learning, buffer,
-queues, priority egress, time base and registers, all working end to end.
-Schedules, TT dispatch, the synchronization unit and the host DMA port are not
-built yet (see the known issues). The documents in `doc/` are the Interface
-Specification, which specifies the behaviour at the pins and registers, the
-Architecture description of the units, the Plan Review with the test that
-covers each finding, and the Verification Plan.
+Every unit is built: MACs, classification, learning, buffer, queues, the
+egress with TT dispatch and guard band, the schedules, the time base, the
+synchronization unit, the host DMA port and the registers. The dispatch target
+is met over 10,184 TT frames in `make test-dispatch`, which still fails two
+frame-count checks. The precision target is not yet measured, and the known
+issues list the faults that the tests still find. The documents in
+`doc/` are the Interface Specification, which specifies the behaviour at the
+pins and registers, the Architecture description of the units, the Plan Review
+with the test that covers each finding, and the Verification Plan.
 
 ## Block diagram
 
@@ -20,24 +22,27 @@ covers each finding, and the Verification Plan.
  XGMII/GMII -> nk_mac RX -> nk_ingress -> nk_buffer -> commit -> nk_queue x9 -> nk_egress x9 -> nk_mac TX -> XGMII/GMII
                  | SFD time     |  ^       (write,                               |  fetch, release  ^
                  v              v  | verdict  SECDED)                             v                  | launch
-              nk_time      nk_lookup                                          nk_buffer (read)   nk_sched x8 (not built)
+              nk_time      nk_lookup                                          nk_buffer (read)   nk_sched x8
                  ^          (VL, VLAN, BE tables)
-              nk_sync (not built)
+              nk_sync
 
- AXI4 master <-> nk_hostport, port 8 (not built)      AXI4-Lite <-> nk_csr -> every unit, o_irq
+ AXI4 master <-> nk_hostport, port 8                  AXI4-Lite <-> nk_csr -> every unit, o_irq
 ```
 
 ## Features in this release
 
 | Unit | What works |
 |---|---|
-| nk_mac (8) | XGMII or GMII per port by `PORT_GMII`; lane-0 and lane-4 starts; preamble, SFD and FCS check and generation; 64 to 9,216-byte frames; /E/ and RX_ER; a received local fault takes the link down and sends remote fault; SFD timestamps (local and monotonic) with the crossing compensated; untimed and timed transmit crossings; deficit idle count for full line rate; link-down flush |
-| nk_ingress | nine port parsers (DA, SA, 802.1Q, EtherType), CT marker and VL classification, PCP-to-queue map, cell FIFOs, shared request pipeline (one request every two cycles, round robin), RC gap and jitter policing on the monotonic count, updates held until the frame ends good, per-VL statistics |
+| nk_mac (8) | XGMII or GMII per port by `PORT_GMII`; lane-0 and lane-4 starts; preamble, SFD and FCS check and generation; 64 to 9,216-byte frames; /E/ and RX_ER; a received local fault takes the link down and sends remote fault; SFD timestamps (local and monotonic) with the crossing compensated; untimed and timed transmit crossings; timed frames started in lane 0 on each launch, a launch held until its frame has crossed; deficit idle count for full line rate; link-down flush |
+| nk_ingress | nine port parsers (DA, SA, 802.1Q, EtherType), CT marker and VL classification, PCP-to-queue map, cell FIFOs, shared request pipeline (one request every two cycles, round robin), TT acceptance windows in the current or previous cycle of the ingress port at whole-ns edges, sync payload checks against the VL and one record per good sync frame to nk_sync, RC gap and jitter policing on the monotonic count (port 8 included), updates held until the frame ends good, per-VL statistics |
+| nk_sched (8) | two banks per port in a 1R1W RAM with staged entry writes, cycle lengths from 10 us to 1 s, start, stop, swap at the first boundary the swap rule allows (at once while stopped), window stream in start order with look-ahead across the boundary and into the next bank, out-of-order entries skipped and logged once per swap or start, catch-up of one cycle per core cycle after a step or a past START (forward and backward), longest gap per bank, current and previous cycle for the ingress, SLVERR for refused writes |
 | nk_lookup | VL table with atomic 8-word writes, VLAN membership, 2,048-set 4-way BE table with hash, flooding, host insert and delete, learning and aging, all through one serialized read-modify-write pipeline with forwarding |
 | nk_buffer | 16,384 cells in two single-port banks, (72,64) SECDED, linked free list with prefetch, multicast reference counts with forwarding, class quotas, per-port backlog limits, round-robin write and read arbiters |
 | nk_queue (9) | one TT queue per VL, 8 RC, 8 BE and a sync queue per port, exact results when enqueue and dequeue meet, per-VL TT queue limit |
-| nk_egress (9) | sync frames first, RC round robin, BE strict priority and deficit round robin, cell fetch, release, double-error abort, link-down drain |
-| nk_time | 64-bit ns with 32-bit fraction, two-stage adder, rate correction (+/-500 ppm), bounded slew, step, atomic read, monotonic count |
+| nk_egress (9) | windows taken L_TT ahead; TT heads staged with stale and length drops and launched at the window start (T_FIX 36.4 ns on XGMII, 43.5 ns on GMII); guard band with each head's wire time and rate margin, window reservation, longest-gap drop and RC heads skipped for a cycle served first; sync frames as timed frames with the residence patch; generated sync frames; port 8 frame details and ring drops; RC round robin, BE strict priority and deficit round robin, cell fetch, release, double-error abort, link-down drain |
+| nk_hostport | three transmit and three receive descriptor rings (TT, RC, BE) in host memory, descriptor prefetch per ring, 128-bit AXI4 master with up to eight frame reads outstanding under their own IDs and an eight-slot reorder buffer, frames at any byte alignment with byte strobes, bursts of up to 32 beats that never cross 4 KiB, write-back after the write responses, AXI error stop and restart, length check of transmit descriptors, entry timestamps in local time and the monotonic count |
+| nk_time | 64-bit ns with 32-bit fraction, two-stage adder, rate correction (+/-500 ppm), bounded slew, step held while a timed frame is staged, atomic read, monotonic count; rate, slew and step commands from nk_sync |
+| nk_sync | compression master and client roles; integration cycles derived from local time; permanence points with cable delay; collection of the first frame of up to 8 masters per cycle into a sorted register array; fault-tolerant midpoint with k from 0 to 2; largest agreeing group for integration and clique joining; INTEGRATE, COLDSTART, TENTATIVE and SYNC with the model's timers; slewed offset and shift-gain rate correction; CA and CP offered to the egress with their launch instants; SYNC_* registers with the setting rules |
 | nk_csr | AXI4-Lite slave, register map, 22 counters per port and byte counters, 16-entry fault log, interrupt cause and mask |
 | sync protocol | startup, integration and clique resolution model-checked with rumur (`make model`) |
 
@@ -56,33 +61,41 @@ make target named beside each.
 |---|---|---|
 | Lint, default build and build with all five features left out | `make lint` | clean (Verilator `-Wall`, slang `-Wextra -Werror`) |
 | Elaboration | `make elab` | no latch, combinational loop, undriven or multiply driven net, both builds |
-| Unit and top-level tests | `make test` | 24 of 24 targets pass |
-| Full load: every port offered line rate, 64 to 9,216-byte frames, unicast, multicast and flooded BE and RC | `make test-top-full_load` | every frame matches the model, no loss, no egress stall; each 10G port sends at 10.00 Gb/s and each 1G port at 1.00 Gb/s while it has frames waiting |
+| Unit and top-level tests | `make test` | 47 of 58 targets pass; the 11 that fail are listed in known issues 2 to 8 |
+| Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under full BE and RC load | `make test-dispatch` | 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.13 ns on XGMII (limit 6.4 ns) and 4.41 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window |
+| Critical traffic under BE overload (no TT or RC loss, no window violation) | `make test-top-be_overload` | passes |
+| Full load: every port offered line rate, 64 to 9,216-byte frames, unicast, multicast and flooded BE and RC, no schedule | `make test-top-full_load` | every frame matches the model, no loss, no egress stall; each 10G port sends at 10.00 Gb/s and each 1G port at 1.00 Gb/s while it has frames waiting |
 | BE loss when not oversubscribed (target 0) | `make test-top-full_load` | 0 |
+| Host port, 1,518-byte frames both ways at once with 500 ns memory reads (target 10 Gb/s each way) | `make test-top-host_throughput` | 19.9 Gb/s host to network and 20.4 Gb/s network to host, the whole load offered |
 | Buffer unit test, 256 and 16,384 cells | `make test-nk_buffer` | 7,461,587 checks, 0 failed |
-| Queue and egress unit test | `make test-nk_queue` | 3,285,832 checks, 0 failed |
+| Queue and egress unit test | `make test-nk_queue` | 3,981,421 checks, 0 failed |
 | Lookup unit test | `make test-nk_lookup` | 32,628 checks, 0 failed |
-| Mutants of the units with their own testbench | `make mutants` | 7 of 7 killed (23 rows not run, see the known issues) |
-| Sync startup model | `make model` | no error in 264 states; the three variants that break a limit fail as expected |
-| Synthesis, slow corner, each unit alone at full size | the ORFS synthesis step run on each unit (no make target yet) | see known issues 7 to 9 |
-| Dispatch target (within 6.4 ns XGMII, 8 ns GMII) | `make test-dispatch` | not measured, see the known issues |
-| Precision target (100 ns) | `make test-precision` | not measured, see the known issues |
-| Full CI run (`.ci/run`) on 8 cores | `make ci` | 27 of 27 targets pass in 16.6 minutes, 49 CPU-minutes |
+| Synchronization unit test | `make test-nk_sync` | 23,993 checks, 13 failed (known issue 8) |
+| Mutants of the units with their own testbench | `make mutants` | MUTANT_RESULT |
+| Sync startup model | `make model` | no error in 264 states; the three variants that break a limit fail as expected (not rerun in this release) |
+| Precision target (100 ns) | `make test-net` | the three-switch test network at reduced sizes (`NUM_CELLS` 256, `NUM_VLS` 64, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 16, learning, host port and RC policing left out): `test-precision` (200 rounds after integration, figures in `build/net/precision/results.txt`) and the `test-net-*` synchronization tests (outside CI) |
+| Full-size synthesis, slow corner, before placement | `make synth` | SYNTH_RESULT |
+| Full CI run (`.ci/run`) on 8 cores | `make ci` | CI_RESULT |
 
 ## Building and testing
 
 The test command is `make ci`. It runs lint, every unit and top-level test on
 both builds, elaboration and the mutants of the units that have their own
-testbench, and ends with one `N passed, M failed` line. CI calls it through
-`.ci/run`, which installs tshark and scapy first.
+testbench, in parallel once the shared simulation binaries are built, and ends
+with one `N passed, M failed` line. A target listed in `dv/known_issues.tsv`
+still runs, and its failure is reported on a line of its own and left out of
+that count. CI calls it through `.ci/run`, which installs tshark and scapy
+first.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both builds; waivers with reasons in `lint/` |
-| `make test` | unit tests (`test-common*`, `test-nk_buffer`, `test-nk_queue`, `test-nk_lookup`, `test-regs`) and top-level tests (`test-top-*`, each but the loopback check also as `-min` on the build with all five features left out) |
+| `make test` | unit tests (`test-common*`, `test-nk_buffer`, `test-nk_queue`, `test-nk_lookup`, `test-nk_sync`, `test-regs`), the dispatch target (`test-dispatch`) and top-level tests (`test-top-*`, most also as `-min` on the build with all five features left out) |
 | `make elab` | Yosys with read_slang on both builds; fails on a latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` in units with their own testbench, each on a copy of the tree |
+| `make mutants-top` | the same, with the rows of units tested only at the top level, each needing a top-level build (outside CI) |
 | `make model` | rumur check of the sync startup protocol (outside CI) |
+| `make test-precision` | the three-switch test network at reduced sizes (`NUM_CELLS` 256, `NUM_VLS` 64, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 16, learning, host port and RC policing left out), 200 rounds after integration; figures in `build/net/precision/results.txt` (outside `make test`) |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout through the OpenROAD flow (outside CI) |
 
 The tools are Verilator 5.052, Icarus Verilog 13, slang, Yosys with
@@ -94,7 +107,7 @@ testbench writes with tshark.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, `rtl/nk_rtl.f` lists it in compile order; `rtl/common/` holds the RAM, FIFO and synchronizer wrappers |
-| `dv/` | top-level testbench (`tb/`), reference model (`model/`), tests and frame files (`tests/`), unit testbenches (`unit/`), mutant table (`mutants/`) |
+| `dv/` | top-level testbench (`tb/`), reference model (`model/`), tests and frame files (`tests/`), three-switch network (`net/`), unit testbenches (`unit/`), mutant table (`mutants/`), known failing tests (`known_issues.tsv`) |
 | `doc/` | specification, architecture, plan review |
 | `model/` | Murphi model of the sync startup protocol |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
@@ -102,31 +115,36 @@ testbench writes with tshark.
 
 ## Known issues
 
-Each line below is a feature not yet built, a target not met or a weakness
-found, with its reason.
+Each line below is a target not met, a test that fails, a check not run or a
+weakness found, with its reason. The tests that fail are listed, with their
+issue, in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or figure |
 |---|---|---|
-| 1 | nk_sched is not built: no schedules, TT dispatch, sync windows, guard band or acceptance-window arithmetic | TT frames to ports 0 to 7 are pruned at commit (CNT_DROP_TT_STOP); a TT frame whose VL enables a window is dropped as outside it, because no schedule runs |
-| 2 | The dispatch target (first word within one port clock of its scheduled time, 10,000 TT frames under full load) is not measured | needs nk_sched; `make test-dispatch` does not exist yet |
-| 3 | nk_sync is not built: a node never reports synchronized, sync frames are forwarded untimed ahead of RC and BE, residence time is not added | only the protocol is model-checked (`make model`) |
-| 4 | The precision target (100 ns over 200 rounds in the three-switch network) is not measured | needs nk_sync; `make test-precision` does not exist yet |
-| 5 | nk_hostport is not built: the AXI4 master is held idle and port 8 is link down, so frames to it are pruned | |
-| 6 | BLK_SYNC, BLK_SCHED and BLK_HOST answer SLVERR | their units are not built |
-| 7 | Full-size `make synth` did not finish | Yosys ran over 90 minutes on a loaded 8-core machine and was stopped; paths between units are not timed |
-| 8 | Unit synthesis at full size, slow corner, before buffering: nk_buffer -23.0 ns, nk_queue -2.3 ns, nk_lookup -1.6 ns, nk_ingress -0.32 ns, nk_egress -0.001 ns; nk_time, nk_mac and nk_csr meet 600 MHz | the misses are RAM-tile address, enable and forwarding-compare nets with fan-outs of 35 to 578; after pre-placement buffering every unit passes except nk_egress at -93 ps (deficit round robin pick, unit alone with 40 % input delay); the fix is macro addresses and enables from replicated flops |
-| 9 | Time base adder slack | +900 ps for the low 48-bit accumulation (nk_time alone, slow corner); not yet confirmed in the full design |
-| 10 | `make pnr` and the gate-level test from unknown state have not been run | |
-| 11 | `make coverage` and `make formal` do not exist yet | the buffer and queue invariants are written as one-expression assertions for SymbiYosys but not yet proved |
-| 12 | 23 of the 30 mutants (nk_mac, nk_ingress, nk_egress, nk_csr) are not run | those units are tested only at the top level, and each mutant needs its own top-level build |
-| 13 | CI time is above the ten-minute aim | 16.6 minutes on 8 cores and 49 CPU-minutes in all, so about half an hour on 2 cores; most of it is the two top-level builds and the buffer and queue unit tests |
-| 14 | Receive timestamp error bound is +/-0.843 ns at the +/-500 ppm rate limit, over the +/-0.84 ns the plan review asks for | +/-0.834 ns at the nominal rate; measured -0.79 to +0.83 ns |
-| 15 | A frame whose SFD arrives while the receive crossing holds more than half its words is dropped without a counter | the ingress never holds its ready low on a network port (asserted), so this is not reached |
-| 16 | A learn request that finds the 8-entry learn queue of nk_lookup full is lost without a count, and a learn can take effect after the port's next lookup | the specification asks for it before the next lookup |
-| 17 | Frames from the host port would be policed with local time, not the monotonic count | nk_ingress has no monotonic time input for port 8 |
-| 18 | The egress wire time uses a 12-byte gap on XGMII ports; the guard band will need the largest gap (15 bytes) | the wire-free instant has no reader yet |
-| 19 | Received remote-fault sequences are ignored | |
-| 20 | nk_csr has no time-out for a unit that never answers a register access | every built unit answers |
-| 21 | Top-level tests check RC-before-BE and strict BE order only against loose time bounds; deficit round robin weights and learning are checked only in the unit testbenches; two seeds were run | |
-| 22 | Two faults placed by hand in nk_buffer survive its testbench: the pointer write on an append to an empty free list, and the prefetch room margin | the design keeps the safe form of both |
-| 23 | nk_reset_sync and the asynchronous FIFO pointers use asynchronous reset assertion | either side's reset must clear both sides even when the other clock is slow or stopped |
+| 1 | The precision target and the synchronization tests of the three-switch network are not measured, and `make test-net` is outside CI | the network simulates about 0.3 us per second on a loaded machine, so 4.3 ms of a precision run takes hours; only `test-net-sync_regs` has passed; a shorter run stopped before the network integrated |
+| 2 | `make test-dispatch` meets the dispatch target but fails two checks: GMII ports 6 and 7 end the run 10 and 11 frames short of the frames committed to them | the frames are neither sent nor counted as dropped when the run ends; not yet traced |
+| 3 | Receive timestamps are about one core cycle early: a TT frame 0.95 ns inside its acceptance window is dropped and one 1.06 ns after it is accepted (`test-top-window_edge`), and host write-backs span 1.69 ns (`test-top-host_throughput`) | the MAC's crossing compensation against local time as the time base registers it; the window arithmetic itself is exact |
+| 4 | An untimed head longer than the longest gap is sent into a window instead of being dropped (`test-top-guard_never_fits`), and untimed frames run into TT windows after a swap with a long frame in flight (`test-top-sched_swap_long_frame`) | guard band of nk_egress; the longest gap is 0, which drops nothing, until a whole cycle of the bank has been walked |
+| 5 | A short BE frame does not pass a staged TT frame (`test-top-tt_sync_loss`, plan review R1) | either the untimed path waits for the staged frame or the commit takes longer than the test allows, which the specification does not bound |
+| 6 | A TT frame refused by its queue limit at its only port is not counted CNT_DROP_NO_DEST (`test-top-tt_limit`) | the commit counts the refusal at the port only |
+| 7 | A frame dropped by the host port and one released by the port 8 egress in the same cycle count CNT_DROP_HOST_RING once | both units drive the one event bit of port 8 |
+| 8 | `make test-nk_sync` fails on random seed 50 | the unit model slews on the collection that returns a client to INTEGRATE, which section 9.5 of the specification now forbids; the model is to follow |
+| 9 | Common rate of the network: every node corrects its rate, and nothing holds the network's mean rate; a scratch run with a 0.8 ns timestamp bias walked it to -265 ppm | a concern for the precision run, not yet measured |
+| 10 | Full-size synthesis before placement misses 600 MHz on the core clock (known issue figure in the results table) | the worst paths are RAM-tile address and enable nets with fan-outs of hundreds (for example the buffer's bank phase to every cell-data macro); the fix, replicated or registered drivers per tile, is not made; the new units were not synthesized alone, and their likely tight paths are the sync group scan, the stale compare of the TT stager and the host receive chunk stage |
+| 11 | Time base adder slack in the full design is not reported | the full-size report gives the worst path per clock, which is a RAM-tile net; nk_time alone met 600 MHz with +900 ps in an earlier unit run |
+| 12 | `make pnr` and the gate-level test from unknown state have not been run | |
+| 13 | `make coverage` and `make formal` do not exist yet | the buffer and queue invariants are written as one-expression assertions for SymbiYosys but not yet proved |
+| 14 | The mutant rows of nk_mac, nk_ingress, nk_egress, nk_csr, nk_sched, nk_time and nk_hostport are not run in CI (`make mutants-top` runs them) | each needs a top-level build, which would take CI past its time limit on two cores |
+| 15 | Receive timestamp error bound is +/-0.843 ns at the +/-500 ppm rate limit, over the +/-0.84 ns the plan review asks for | +/-0.834 ns at the nominal rate |
+| 16 | A frame whose SFD arrives while the receive crossing holds more than half its words is dropped without a counter | the ingress never holds its ready low on a network port (asserted), so this is not reached |
+| 17 | A learn request that finds the 8-entry learn queue of nk_lookup full is lost without a count, and a learn can take effect after the port's next lookup | the specification asks for it before the next lookup |
+| 18 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set | completions after the error are discarded so that CONS stays in order; software posts them again before it restarts the ring |
+| 19 | A timed frame counts CNT_TX_FRAMES when its last word reaches the MAC, so a staged frame lost to link down counts as sent | counting point of nk_egress |
+| 20 | Received remote-fault sequences are ignored | |
+| 21 | nk_csr has no time-out for a unit that never answers a register access | every built unit answers |
+| 22 | Top-level tests check RC-before-BE and strict BE order only against loose time bounds; deficit round robin weights and learning are checked only in the unit testbenches; the full-load run is about 50 frames per port | |
+| 23 | Two faults placed by hand in nk_buffer survive its testbench: the pointer write on an append to an empty free list, and the prefetch room margin | the design keeps the safe form of both |
+| 24 | nk_reset_sync and the asynchronous FIFO pointers use asynchronous reset assertion | either side's reset must clear both sides even when the other clock is slow or stopped |
+| 25 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
+| 26 | The schedule walk reads an entry about every four cycles, and nk_sched_port, nk_egress and nk_egress_tt are over the 600-line split guide | a bank with thousands of skipped entries in a 10 us cycle can fall behind and is restarted at each boundary |
+| 27 | Only seed 1 of each top-level test was run | |
