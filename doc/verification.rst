@@ -194,8 +194,10 @@ the cycle to its rate. In every test, every sync frame on a cable between or
 out of the switches is checked against its VL's types and master index, and
 every forwarded sync frame's transparent clock is checked against the cable
 delay and the residence measured on the pins, within 6 ns. The tests are
-listed in the table below. ``test-precision`` is run on its own because it
-takes about as long as the rest of the tests together.
+listed in the table below. They run through ``make test-net`` and are not
+part of ``make test`` or CI, because the three chips simulate too slowly for
+either: ``test-net-sync_regs`` has passed, and no other network run has
+finished.
 
 ========================= ==================================================================
 Target                    Covers
@@ -256,18 +258,6 @@ The tests below wait for units or benches that are not built yet.
 =========================== ================================================================
 Test                        Case
 =========================== ================================================================
-test-precision              three switches in a line and five end systems, drifting
-                            oscillators, cable delays from 5 to 500 ns, worst pairwise
-                            difference over 200 rounds
-test-dispatch               first word of 10,000 TT frames within one port clock of the
-                            scheduled time plus the fixed latency, every port under full BE
-                            and RC load
-test-top-sched_swap         swap whose first entry falls in the first nanosecond of the new
-                            cycle; swap request too close to the boundary
-test-top-guard_long_be      9,216-byte BE frame on a GMII port ready just before a TT window
-test-top-window_edge        TT frame 1 ns outside its acceptance window, on both sides
-test-top-slew_dispatch      offset correction that moves local time across a dispatch
-                            instant, with no missed or doubled frame
 test-top-sync_payload       a CA or CP on a master's VL, or a payload whose master index
                             disagrees with its VL, is dropped and logged
 =========================== ================================================================
