@@ -62,7 +62,7 @@ make target named beside each.
 | Lint, default build and build with all five features left out | `make lint` | clean (Verilator `-Wall`, slang `-Wextra -Werror`) |
 | Elaboration | `make elab` | no latch, combinational loop, undriven or multiply driven net, both builds |
 | Unit and top-level tests | `make test` | 47 of 58 targets pass; the 11 that fail are listed in known issues 2 to 8 |
-| Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under full BE and RC load | `make test-dispatch` | 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.13 ns on XGMII (limit 6.4 ns) and 4.41 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window |
+| Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under full BE and RC load | `make test-dispatch` | met: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.13 ns on XGMII (limit 6.4 ns) and 4.41 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; the run fails two frame-count checks (known issue 2) |
 | Critical traffic under BE overload (no TT or RC loss, no window violation) | `make test-top-be_overload` | passes |
 | Full load: every port offered line rate, 64 to 9,216-byte frames, unicast, multicast and flooded BE and RC, no schedule | `make test-top-full_load` | every frame matches the model, no loss, no egress stall; each 10G port sends at 10.00 Gb/s and each 1G port at 1.00 Gb/s while it has frames waiting |
 | BE loss when not oversubscribed (target 0) | `make test-top-full_load` | 0 |
@@ -71,11 +71,11 @@ make target named beside each.
 | Queue and egress unit test | `make test-nk_queue` | 3,981,421 checks, 0 failed |
 | Lookup unit test | `make test-nk_lookup` | 32,628 checks, 0 failed |
 | Synchronization unit test | `make test-nk_sync` | 23,993 checks, 13 failed (known issue 8) |
-| Mutants of the units with their own testbench | `make mutants` | MUTANT_RESULT |
+| Mutants of the units with their own testbench | `make mutants` | 7 of 7 rows of nk_buffer, nk_queue and nk_lookup killed; the 4 rows of nk_sync wait for `test-nk_sync` to pass (known issue 8); 31 top-level rows run only in `make mutants-top` (known issue 14) |
 | Sync startup model | `make model` | no error in 264 states; the three variants that break a limit fail as expected (not rerun in this release) |
-| Precision target (100 ns) | `make test-net` | the three-switch test network at reduced sizes (`NUM_CELLS` 256, `NUM_VLS` 64, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 16, learning, host port and RC policing left out): `test-precision` (200 rounds after integration, figures in `build/net/precision/results.txt`) and the `test-net-*` synchronization tests (outside CI) |
-| Full-size synthesis, slow corner, before placement | `make synth` | SYNTH_RESULT |
-| Full CI run (`.ci/run`) on 8 cores | `make ci` | CI_RESULT |
+| Precision target (100 ns) | `make test-precision` | not measured, see known issue 1 |
+| Full-size synthesis, slow corner, before placement, of the design before the schedules, synchronization and host port were added | `make synth` | finished in 49.5 minutes: 1,002,561 cells; worst setup slack -17.5 ns on the core clock, +3.7 to +4.8 ns on every port clock; worst hold slack -1.9 ps |
+| Full CI run (`.ci/run`) on 8 cores | `make ci` | 50 targets pass and the 11 listed known issues fail, in 11.8 minutes and 62 CPU-minutes on a fresh clone (a synthesis run shared the machine) |
 
 ## Building and testing
 
@@ -95,7 +95,7 @@ first.
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` in units with their own testbench, each on a copy of the tree |
 | `make mutants-top` | the same, with the rows of units tested only at the top level, each needing a top-level build (outside CI) |
 | `make model` | rumur check of the sync startup protocol (outside CI) |
-| `make test-precision` | the three-switch test network at reduced sizes (`NUM_CELLS` 256, `NUM_VLS` 64, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 16, learning, host port and RC policing left out), 200 rounds after integration; figures in `build/net/precision/results.txt` (outside `make test`) |
+| `make test-net` | the three-switch test network at reduced sizes (`NUM_CELLS` 256, `NUM_VLS` 64, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 16, learning, host port and RC policing left out): `test-precision` (200 rounds after integration, figures in `build/net/precision/results.txt`) and the `test-net-*` synchronization tests (outside CI) |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout through the OpenROAD flow (outside CI) |
 
 The tools are Verilator 5.052, Icarus Verilog 13, slang, Yosys with
@@ -130,7 +130,7 @@ issue, in `dv/known_issues.tsv`.
 | 7 | A frame dropped by the host port and one released by the port 8 egress in the same cycle count CNT_DROP_HOST_RING once | both units drive the one event bit of port 8 |
 | 8 | `make test-nk_sync` fails on random seed 50 | the unit model slews on the collection that returns a client to INTEGRATE, which section 9.5 of the specification now forbids; the model is to follow |
 | 9 | Common rate of the network: every node corrects its rate, and nothing holds the network's mean rate; a scratch run with a 0.8 ns timestamp bias walked it to -265 ppm | a concern for the precision run, not yet measured |
-| 10 | Full-size synthesis before placement misses 600 MHz on the core clock (known issue figure in the results table) | the worst paths are RAM-tile address and enable nets with fan-outs of hundreds (for example the buffer's bank phase to every cell-data macro); the fix, replicated or registered drivers per tile, is not made; the new units were not synthesized alone, and their likely tight paths are the sync group scan, the stale compare of the TT stager and the host receive chunk stage |
+| 10 | Full-size synthesis before placement misses 600 MHz on the core clock by 17.5 ns, and the run on the design with the new units had not finished when this release was made (it started 70 minutes before and was still in technology mapping) | the worst paths are RAM-tile address and enable nets with fan-outs of hundreds (for example the buffer's bank phase to every cell-data macro), which the flow buffers only at placement; the fix, replicated or registered drivers per tile, is not made; the likely tight paths of the new units are the sync group scan, the stale compare of the TT stager and the host receive chunk stage |
 | 11 | Time base adder slack in the full design is not reported | the full-size report gives the worst path per clock, which is a RAM-tile net; nk_time alone met 600 MHz with +900 ps in an earlier unit run |
 | 12 | `make pnr` and the gate-level test from unknown state have not been run | |
 | 13 | `make coverage` and `make formal` do not exist yet | the buffer and queue invariants are written as one-expression assertions for SymbiYosys but not yet proved |
