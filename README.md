@@ -134,7 +134,7 @@ issue, in `dv/known_issues.tsv`.
 | 11 | Time base adder slack in the full design is not reported | the full-size report gives the worst path per clock, which is a RAM-tile net; nk_time alone met 600 MHz with +900 ps in an earlier unit run |
 | 12 | `make pnr` and the gate-level test from unknown state have not been run | |
 | 13 | `make coverage` and `make formal` do not exist yet | the buffer and queue invariants are written as one-expression assertions for SymbiYosys but not yet proved |
-| 14 | The mutant rows of nk_mac, nk_ingress, nk_egress, nk_csr, nk_sched, nk_time and nk_hostport are not run in CI (`make mutants-top` runs them) | each needs a top-level build, which would take CI past its time limit on two cores |
+| 14 | The mutant rows of nk_mac, nk_ingress, nk_egress, nk_csr, nk_sched, nk_time and nk_hostport are not run in CI (`make mutants-top` runs them); a `make mutants-top` run on the landed tree had, when this release was cut, 19 rows killed, 14 still running and 5 whose lines have changed since the draw (M01, M02, M03, M14, M27), and no survivor yet | each row needs a top-level build, which would take CI past its time limit on two cores; the 5 rows leave the table when a finished run finds their lines gone |
 | 15 | Receive timestamp error bound is +/-0.843 ns at the +/-500 ppm rate limit, over the +/-0.84 ns the plan review asks for | +/-0.834 ns at the nominal rate |
 | 16 | A frame whose SFD arrives while the receive crossing holds more than half its words is dropped without a counter | the ingress never holds its ready low on a network port (asserted), so this is not reached |
 | 17 | A learn request that finds the 8-entry learn queue of nk_lookup full is lost without a count, and a learn can take effect after the port's next lookup | the specification asks for it before the next lookup |
