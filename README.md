@@ -130,7 +130,7 @@ issue, in `dv/known_issues.tsv`.
 | 7 | A frame dropped by the host port and one released by the port 8 egress in the same cycle count CNT_DROP_HOST_RING once | both units drive the one event bit of port 8 |
 | 8 | `make test-nk_sync` fails on random seed 50 | the unit model slews on the collection that returns a client to INTEGRATE, which section 9.5 of the specification now forbids; the model is to follow |
 | 9 | Common rate of the network: every node corrects its rate, and nothing holds the network's mean rate; a scratch run with a 0.8 ns timestamp bias walked it to -265 ppm | a concern for the precision run, not yet measured |
-| 10 | Full-size synthesis before placement misses 600 MHz on the core clock by 17.5 ns, and the run on the design with the new units had not finished when this release was made (it started 70 minutes before and was still in technology mapping) | the worst paths are RAM-tile address and enable nets with fan-outs of hundreds (for example the buffer's bank phase to every cell-data macro), which the flow buffers only at placement; the fix, replicated or registered drivers per tile, is not made; the likely tight paths of the new units are the sync group scan, the stale compare of the TT stager and the host receive chunk stage |
+| 10 | Full-size synthesis before placement misses 600 MHz on the core clock by 17.5 ns, and the run on the design with the new units was stopped after 84 minutes, still in technology mapping on a loaded machine | the worst paths are RAM-tile address and enable nets with fan-outs of hundreds (for example the buffer's bank phase to every cell-data macro), which the flow buffers only at placement; the fix, replicated or registered drivers per tile, is not made; the likely tight paths of the new units are the sync group scan, the stale compare of the TT stager and the host receive chunk stage |
 | 11 | Time base adder slack in the full design is not reported | the full-size report gives the worst path per clock, which is a RAM-tile net; nk_time alone met 600 MHz with +900 ps in an earlier unit run |
 | 12 | `make pnr` and the gate-level test from unknown state have not been run | |
 | 13 | `make coverage` and `make formal` do not exist yet | the buffer and queue invariants are written as one-expression assertions for SymbiYosys but not yet proved |
