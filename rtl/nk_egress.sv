@@ -100,6 +100,7 @@ module nk_egress
   // ==========================================================================
 
   logic [  NUM_REG_QUEUES-1:0] rq_fit;
+  logic [NUM_CLASS_QUEUES-1:0] be_known;
   logic [  NUM_REG_QUEUES-1:0] rq_drop;
   logic [NUM_CLASS_QUEUES-1:0] rc_first;
   logic                        hold;
@@ -116,6 +117,7 @@ module nk_egress
 
   if (IS_HOST) begin : g_no_guard
     assign rq_fit       = '1;
+    assign be_known     = '1;
     assign rq_drop      = '0;
     assign rc_first     = '0;
     assign hold         = 1'b0;
@@ -150,6 +152,7 @@ module nk_egress
         .i_rq_nonempty   (i_rq_nonempty),
         .i_rq_head       (i_rq_head),
         .o_rq_fit        (rq_fit),
+        .o_be_known      (be_known),
         .o_rq_drop       (rq_drop),
         .o_rc_first      (rc_first),
         .o_hold          (hold),
@@ -184,10 +187,10 @@ module nk_egress
   logic            fetch_pick_valid;
   nk_qhead_t       fetch_pick;
   logic            tt_fetch_take;
-  logic            tt_out_valid_r;
-  logic            tt_out_send_r;
-  logic            tt_out_ring_r;
-  nk_qhead_t       tt_out_r;
+  logic            tt_out_valid;
+  logic            tt_out_for_host;
+  logic            tt_out_for_ring;
+  nk_qhead_t       tt_out;
   logic            tt_out_send;
   logic            tt_out_drain;
   logic      [1:0] pick_ring_index;
@@ -199,6 +202,7 @@ module nk_egress
       .i_be_strict  (i_cfg.port[PORT_ID].be_strict),
       .i_be_quantum (i_cfg.port[PORT_ID].be_quantum),
       .i_rq_fit     (rq_fit),
+      .i_be_known   (be_known),
       .i_rq_drop    (rq_drop),
       .i_rc_first   (rc_first),
       .i_hold       (hold),
@@ -233,7 +237,7 @@ module nk_egress
 
   // A host TT frame goes ahead of the selected frame
   assign fetch_pick_valid = tt_out_send || (pick_valid && !pick_release && !pick_sync);
-  assign fetch_pick       = tt_out_send ? tt_out_r : pick;
+  assign fetch_pick       = tt_out_send ? tt_out : pick;
   assign tt_fetch_take    = tt_out_send && fetch_pick_ready;
   always_comb begin
     if (pick_release) begin
@@ -475,120 +479,41 @@ module nk_egress
   // TT queue sweep
   // ==========================================================================
 
-  // The host port has no schedule, so its single TT queue is served first
-  // while its link is up. Network ports drain their TT queues while dispatch
-  // is inactive.
+  logic       tt_take;
+  logic       rel_take_tt;
+  logic       sweep_req_valid;
+  nk_tt_req_t sweep_req;
 
-  typedef enum logic [2:0] {
-    TD_IDLE,
-    TD_PEEK,
-    TD_PEEK_WAIT,
-    TD_POP,
-    TD_POP_WAIT
-  } td_state_e;
+  assign tt_take      = rel_take_tt || tt_fetch_take;
+  assign tt_out_send  = tt_out_valid && tt_out_for_host;
+  assign tt_out_drain = tt_out_valid && !tt_out_for_host;
 
-  localparam int TT_INDEX_W = (TT_QUEUES > 1) ? $clog2(TT_QUEUES) : 1;
+  nk_egress_sweep #(
+      .IS_HOST  (IS_HOST),
+      .TT_QUEUES(TT_QUEUES)
+  ) u_sweep (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_link_up    (link_up_r),
+      .i_tt_active  (i_tt_active),
+      .i_tt_nonempty(i_tt_nonempty),
+      .i_busy       (tt_busy),
+      .i_ring_ok    (i_ring_ok[0]),
+      .o_req_valid  (sweep_req_valid),
+      .o_req        (sweep_req),
+      .i_req_ready  (i_tt_req_ready),
+      .i_rsp_valid  (i_tt_rsp_valid),
+      .i_rsp        (i_tt_rsp),
+      .o_idle       (sweep_idle),
+      .o_out_valid  (tt_out_valid),
+      .o_out        (tt_out),
+      .o_out_send   (tt_out_for_host),
+      .o_out_ring   (tt_out_for_ring),
+      .i_out_take   (tt_take)
+  );
 
-  td_state_e                   td_state_r;
-  logic       [TT_INDEX_W-1:0] td_index_r;
-  logic       [CELL_IDX_W-1:0] td_head_r;
-  logic       [     LEN_W-1:0] td_len_r;
-  logic                        tt_take;
-  logic                        tt_sweep;
-  logic                        rel_take_tt;
-  logic                        drain_tt;
-  logic       [TT_INDEX_W-1:0] td_index_next;
-  logic                        td_req_valid;
-  nk_tt_req_t                  td_req;
-  logic                        td_rsp_valid;
-
-  assign drain_tt      = !link_up_r || !i_tt_active;
-  assign tt_sweep      = i_tt_nonempty && (IS_HOST || drain_tt) && !tt_busy;
-  assign tt_take       = rel_take_tt || tt_fetch_take;
-  assign tt_out_send   = tt_out_valid_r && tt_out_send_r;
-  assign tt_out_drain  = tt_out_valid_r && !tt_out_send_r;
-  assign td_index_next = (td_index_r == TT_INDEX_W'(TT_QUEUES - 1)) ? '0 : td_index_r + 1'b1;
-  assign sweep_idle    = (td_state_r == TD_IDLE);
-  assign td_rsp_valid  = i_tt_rsp_valid && !sweep_idle;
-
-  always_comb begin
-    td_req_valid = 1'b0;
-    td_req       = '{op: TT_PEEK, vl: VL_W'(td_index_r), head: td_head_r};
-    if (td_state_r == TD_PEEK) begin
-      td_req_valid = 1'b1;
-    end else if (td_state_r == TD_POP) begin
-      td_req_valid = !tt_out_valid_r;
-      td_req.op    = TT_POP;
-    end
-  end
-
-  assign o_tt_req_valid = sweep_idle ? st_tt_req_valid : td_req_valid;
-  assign o_tt_req       = sweep_idle ? st_tt_req : td_req;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      td_state_r     <= TD_IDLE;
-      td_index_r     <= '0;
-      tt_out_valid_r <= 1'b0;
-    end else begin
-      if (tt_take) begin
-        tt_out_valid_r <= 1'b0;
-      end
-      case (td_state_r)
-        TD_IDLE: begin
-          if (tt_sweep) begin
-            td_state_r <= TD_PEEK;
-          end
-        end
-        TD_PEEK: begin
-          if (i_tt_req_ready) begin
-            td_state_r <= TD_PEEK_WAIT;
-          end
-        end
-        TD_PEEK_WAIT: begin
-          if (td_rsp_valid) begin
-            if (i_tt_rsp.count == '0) begin
-              td_index_r <= td_index_next;
-              td_state_r <= tt_sweep ? TD_PEEK : TD_IDLE;
-            end else begin
-              td_state_r <= TD_POP;
-            end
-          end
-        end
-        TD_POP: begin
-          if (td_req_valid && i_tt_req_ready) begin
-            td_state_r <= TD_POP_WAIT;
-          end
-        end
-        TD_POP_WAIT: begin
-          if (td_rsp_valid) begin
-            tt_out_valid_r <= 1'b1;
-            if (i_tt_rsp.count == '0) begin
-              td_index_r <= td_index_next;
-              td_state_r <= TD_IDLE;
-            end else begin
-              td_state_r <= TD_POP;
-            end
-          end
-        end
-        default: begin
-          td_state_r <= TD_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (td_rsp_valid) begin
-      td_head_r <= i_tt_rsp.head.head;
-      td_len_r  <= i_tt_rsp.head.len;
-    end
-    if ((td_state_r == TD_POP) && td_req_valid && i_tt_req_ready) begin
-      tt_out_r      <= '{head: td_head_r, len: td_len_r};
-      tt_out_send_r <= IS_HOST && link_up_r && i_ring_ok[0];
-      tt_out_ring_r <= IS_HOST && link_up_r && !i_ring_ok[0];
-    end
-  end
+  assign o_tt_req_valid = sweep_idle ? st_tt_req_valid : sweep_req_valid;
+  assign o_tt_req       = sweep_idle ? st_tt_req : sweep_req;
 
   // ==========================================================================
   // Release merge
@@ -632,10 +557,10 @@ module nk_egress
                          && !tt_out_drain && pick_valid && pick_release;
 
   assign rel_drain = (rel_take_fetch && fetch_rel_drain) || (rel_take_timed && t_rel_drain)
-                   || (rel_take_tt && !tt_out_ring_r)
+                   || (rel_take_tt && !tt_out_for_ring)
                    || (rel_take_pick && pick_drain && !pick_guard);
   assign rel_guard = rel_take_pick && pick_guard;
-  assign rel_ring = (rel_take_pick && pick_ring) || (rel_take_tt && tt_out_ring_r);
+  assign rel_ring = (rel_take_pick && pick_ring) || (rel_take_tt && tt_out_for_ring);
   assign rel_long = rel_take_timed && t_rel_long;
 
   always_ff @(posedge i_clk) begin
@@ -656,7 +581,7 @@ module nk_egress
       end else if (t_rel_valid) begin
         o_rel.head <= t_rel_head;
       end else if (tt_out_drain) begin
-        o_rel.head <= tt_out_r.head;
+        o_rel.head <= tt_out.head;
       end else begin
         o_rel.head <= pick.head;
       end
@@ -810,17 +735,6 @@ module nk_egress
       o_tt_req
   ))
   else $error("nk_egress: TT request withdrawn");
-
-  a_tt_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !td_rsp_valid || (td_state_r == TD_PEEK_WAIT) || (td_state_r == TD_POP_WAIT))
-  else $error("nk_egress: TT response with no request");
-
-  a_tt_rsp_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !td_rsp_valid || ((i_tt_rsp.op == TT_POP) == (td_state_r == TD_POP_WAIT))
-                   && (TT_INDEX_W'(i_tt_rsp.vl) == td_index_r))
-  else $error("nk_egress: TT response does not match the request");
 
   a_owner_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !grant || owner_room)

@@ -36,6 +36,7 @@ module nk_egress_guard
     input  logic      [  NUM_REG_QUEUES-1:0] i_rq_nonempty,
     input  nk_qhead_t [  NUM_REG_QUEUES-1:0] i_rq_head,
     output logic      [  NUM_REG_QUEUES-1:0] o_rq_fit,
+    output logic      [NUM_CLASS_QUEUES-1:0] o_be_known,
     output logic      [  NUM_REG_QUEUES-1:0] o_rq_drop,
     output logic      [NUM_CLASS_QUEUES-1:0] o_rc_first,
     output logic                             o_hold,
@@ -119,6 +120,7 @@ module nk_egress_guard
 
   logic [31:0] take_at_r;
   logic [31:0] win_end_r;
+  logic [31:0] win_free_r;
   logic        take_due_r;
   logic        passed_r;
   logic [ 1:0] win_age_r;
@@ -136,7 +138,7 @@ module nk_egress_guard
   logic [31:0] cycle_len_r;
   res_t        res_in;
 
-  assign res_in = '{start: i_win.start[31:0], finish: win_end_r};
+  assign res_in = '{start: i_win.start[31:0], finish: win_free_r};
   assign flush = step_r || !i_sched_running;
   assign o_win_take = i_win_valid && take_due_r && (win_age_r == 2'd2) && res_room && tt_room
                     && i_job_room && !flush;
@@ -147,6 +149,7 @@ module nk_egress_guard
   always_ff @(posedge i_clk) begin
     take_at_r  <= i_win.start[31:0] - 32'(L_TT_NS);
     win_end_r  <= i_win.start[31:0] + i_win.len;
+    win_free_r <= i_win.start[31:0] + i_win.len + 32'(T_FIX_NS);
     take_due_r <= !later(take_at_r, now_r);
     passed_r   <= later(now_r, i_win.start[31:0]);
   end
@@ -273,10 +276,14 @@ module nk_egress_guard
   // Wire-free instant
   // ==========================================================================
 
-  // Frames only, and the ends of started windows
+  // Frames only, untimed frames only, and the ends of started windows and
+  // launched timed frames. A staged timed frame holds untimed ones off by its
+  // launch instant as T_next, and moves their F only when it is launched.
   logic [              31:0] free_frames_r;
+  logic [              31:0] free_untimed_r;
   logic [              31:0] free_res_r;
   logic                      deq_pend_r;
+  logic                      deq_untimed_r;
   logic [              31:0] deq_cand_r;
   logic                      timed_pend_r;
   logic [              31:0] timed_cand_r;
@@ -285,10 +292,12 @@ module nk_egress_guard
   wm_t                       timed_wm_a_r;
   logic [              31:0] start_r;
   logic [              31:0] free_all_r;
+  logic [              31:0] free_sync_r;
   wm_t                       deq_wm;
   logic                      deq_event;
   logic                      deq_sync;
   logic [              31:0] frames_max;
+  logic [              31:0] untimed_max;
 
   wm_t  [NUM_REG_QUEUES-1:0] wm_r;
 
@@ -318,32 +327,42 @@ module nk_egress_guard
     if (timed_pend_r && later(timed_cand_r, frames_max)) begin
       frames_max = timed_cand_r;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      deq_pend_r   <= 1'b0;
-      timed_pend_r <= 1'b0;
-    end else if (step_r) begin
-      deq_pend_r   <= deq_pend_r;
-      timed_pend_r <= timed_pend_r;
-    end else begin
-      deq_pend_r   <= deq_event;
-      timed_pend_r <= timed_a_r;
+    untimed_max = free_untimed_r;
+    if (deq_untimed_r && later(deq_cand_r, untimed_max)) begin
+      untimed_max = deq_cand_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_frames_r <= '0;
-      free_res_r    <= '0;
+      deq_pend_r    <= 1'b0;
+      deq_untimed_r <= 1'b0;
+      timed_pend_r  <= 1'b0;
     end else if (step_r) begin
-      free_frames_r <= free_frames_r + step_delta_r;
+      deq_pend_r    <= deq_pend_r;
+      deq_untimed_r <= deq_untimed_r;
+      timed_pend_r  <= timed_pend_r;
+    end else begin
+      deq_pend_r    <= deq_event;
+      deq_untimed_r <= deq_event && !deq_sync;
+      timed_pend_r  <= timed_a_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_frames_r  <= '0;
+      free_untimed_r <= '0;
+      free_res_r     <= '0;
+    end else if (step_r) begin
+      free_frames_r  <= free_frames_r + step_delta_r;
+      free_untimed_r <= free_untimed_r + step_delta_r;
       free_res_r    <= free_res_r + step_delta_r;
       deq_cand_r    <= deq_cand_r + step_delta_r;
       timed_cand_r  <= timed_cand_r + step_delta_r;
     end else begin
-      free_frames_r <= frames_max;
+      free_frames_r  <= frames_max;
+      free_untimed_r <= untimed_max;
       if (i_launched_valid && later(
               i_launched_end, free_res_r
           ) && !(res_pop && later(
@@ -364,7 +383,8 @@ module nk_egress_guard
   logic               reserved_r;
 
   always_ff @(posedge i_clk) begin
-    free_all_r <= later(free_res_r, free_frames_r) ? free_res_r : free_frames_r;
+    free_all_r  <= later(free_res_r, free_untimed_r) ? free_res_r : free_untimed_r;
+    free_sync_r <= later(free_res_r, free_frames_r) ? free_res_r : free_frames_r;
     start_r    <= later(free_all_r, now_start_r) ? free_all_r : now_start_r;
     slack_r    <= $signed(next_r - start_r);
     reserved_r <= later(free_res_r, now_r);
@@ -387,12 +407,14 @@ module nk_egress_guard
   logic [NUM_REG_QUEUES-1:0][     LEN_W-1:0] len_r;
   logic [NUM_REG_QUEUES-1:0]                 settled;
 
-  // The margin of a head is ready three cycles after it appears
+  // The margin of a head is ready three cycles after it appears. An empty
+  // queue keeps its age at zero, because a frame that reuses the head cell of
+  // the last one would otherwise inherit its settled margin.
   for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_head
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         age_r[q] <= '0;
-      end else if (i_rq_head[q].head != head_prev_r[q]) begin
+      end else if (!i_rq_nonempty[q] || (i_rq_head[q].head != head_prev_r[q])) begin
         age_r[q] <= '0;
       end else if (age_r[q] != '1) begin
         age_r[q] <= age_r[q] + 1'b1;
@@ -421,7 +443,7 @@ module nk_egress_guard
 
   assign sync_launch_fix = now_lead_r + 32'(T_FIX_NS);
   assign sync_end = now_lead_r + 32'(wm_r[QID_SYNC]);
-  assign sync_free = i_synced ? free_frames_r : free_all_r;
+  assign sync_free = i_synced ? free_frames_r : free_sync_r;
 
   // A sync frame is launched L_TT from now, once the wire_ns is free then
   always_comb begin
@@ -445,7 +467,7 @@ module nk_egress_guard
         fit_r[q] <= !reserved_r && (!constrained_r || (settled[q] && (slack_r >= $signed(
             {14'd0, wm_r[q]}
         ))));
-        drop_r[q] <= i_sched_running && (i_max_gap != '0) && settled[q]
+        drop_r[q] <= i_sched_running && settled[q]
                    && i_rq_nonempty[q] && (32'(wm_r[q]) > i_max_gap);
       end
       fit_r[QID_SYNC]  <= sync_fit;
@@ -460,9 +482,21 @@ module nk_egress_guard
     assign current[q] = settled[q] && (i_rq_head[q].head == head_prev_r[q]);
   end
 
+  // The fit bit of a head is valid a cycle after its margin settles
+  logic [NUM_CLASS_QUEUES-1:0] known_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      known_r <= '0;
+    end else begin
+      known_r <= current[QID_BE0+:NUM_CLASS_QUEUES];
+    end
+  end
+
   // Without a running schedule every head passes at once
-  assign o_rq_fit  = i_sched_running ? (fit_r & current) : '1;
-  assign o_rq_drop = drop_r & current;
+  assign o_rq_fit   = i_sched_running ? (fit_r & current) : '1;
+  assign o_be_known = i_sched_running ? (known_r & current[QID_BE0+:NUM_CLASS_QUEUES]) : '1;
+  assign o_rq_drop  = drop_r & current;
 
   // ==========================================================================
   // Choice hold

@@ -14,6 +14,7 @@ module nk_egress_select
     input logic [NUM_CLASS_QUEUES-1:0][15:0] i_be_quantum,
 
     input logic [  NUM_REG_QUEUES-1:0] i_rq_fit,
+    input logic [NUM_CLASS_QUEUES-1:0] i_be_known,
     input logic [  NUM_REG_QUEUES-1:0] i_rq_drop,
     input logic [NUM_CLASS_QUEUES-1:0] i_rc_first,
     input logic                        i_hold,
@@ -90,30 +91,44 @@ module nk_egress_select
   // Deficit round robin
   // ==========================================================================
 
-  qidx_t                         dwrr_ptr_r;
-  logic  [NQ-1:0][DEFICIT_W-1:0] deficit_r;
-  logic  [NQ-1:0]                enough;
-  logic                          dwrr_hold;
-  logic                          dwrr_ok;
-  logic                          dwrr_advance;
-  qidx_t                         dwrr_next;
-  logic                          take_dwrr;
-  logic                          dwrr_stale_r;
+  qidx_t                          dwrr_ptr_r;
+  logic                           dwrr_visit_r;
+  logic   [NQ-1:0][DEFICIT_W-1:0] deficit_r;
+  logic   [NQ-1:0]                enough;
+  qmask_t                         be_known;
+  qmask_t                         weighted_fit;
+  logic                           dwrr_here;
+  logic                           dwrr_wait;
+  logic                           dwrr_grant;
+  logic                           dwrr_ok;
+  logic                           dwrr_advance;
+  qidx_t                          dwrr_next;
+  logic                           take_dwrr;
+  logic                           dwrr_stale_r;
 
   for (genvar q = 0; q < NQ; q++) begin : g_enough
     assign enough[q] = (deficit_r[q] >= DEFICIT_W'(i_rq_head[QID_BE0+q].len));
   end
 
-  // A head that is waiting for its link is neither served nor skipped
-  assign dwrr_hold = weighted_nonempty[dwrr_ptr_r] && !be_ready[dwrr_ptr_r];
-  assign dwrr_ok = weighted_nonempty[dwrr_ptr_r] && be_ready[dwrr_ptr_r] && enough[dwrr_ptr_r]
-                && be_fit[dwrr_ptr_r];
-  assign dwrr_advance = !i_drain && !dwrr_ok && !dwrr_hold && !dwrr_stale_r
-                      && (weighted_nonempty != '0);
+  assign be_known = i_be_known;
+  assign weighted_fit = weighted_nonempty & be_ready & be_known & be_fit;
+  assign dwrr_here = weighted_nonempty[dwrr_ptr_r];
+
+  // A head that waits for its link or for its guard-band margin is neither
+  // served nor passed over. The queue shows the served head for one more
+  // cycle, so the round also waits a cycle after a take.
+  assign dwrr_wait = dwrr_stale_r
+                   || (dwrr_here && (!be_ready[dwrr_ptr_r] || !be_known[dwrr_ptr_r]));
+
+  // The quantum is added once per visit, when the head is known to fit
+  assign dwrr_grant = !i_drain && !dwrr_wait && dwrr_visit_r && weighted_fit[dwrr_ptr_r];
+  assign dwrr_ok = !dwrr_wait && !dwrr_visit_r && weighted_fit[dwrr_ptr_r] && enough[dwrr_ptr_r];
+
+  // The round moves only while some weighted head fits, so a window that
+  // holds the wire leaves it where it is
+  assign dwrr_advance = !i_drain && !dwrr_wait && !dwrr_grant && !dwrr_ok && (weighted_fit != '0);
   assign dwrr_next = rr_next(weighted_nonempty, dwrr_ptr_r);
 
-  // The queue shows the served head for one more cycle, so the pointer
-  // waits a cycle after a take to avoid skipping on a stale length
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dwrr_stale_r <= 1'b0;
@@ -124,21 +139,25 @@ module nk_egress_select
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dwrr_ptr_r <= qidx_t'(NQ - 1);
-      deficit_r  <= '0;
+      dwrr_ptr_r   <= '0;
+      dwrr_visit_r <= 1'b1;
+      deficit_r    <= '0;
     end else if (i_drain) begin
       deficit_r <= '0;
-    end else if (take_dwrr) begin
-      deficit_r[dwrr_ptr_r] <= deficit_r[dwrr_ptr_r]
-                             - DEFICIT_W'(i_rq_head[int'(QID_BE0)+int'(dwrr_ptr_r)].len);
-    end else if (dwrr_advance) begin
-      dwrr_ptr_r <= dwrr_next;
-      if (!weighted_nonempty[dwrr_ptr_r]) begin
+    end else begin
+      if (take_dwrr) begin
+        deficit_r[dwrr_ptr_r] <= deficit_r[dwrr_ptr_r]
+                               - DEFICIT_W'(i_rq_head[int'(QID_BE0)+int'(dwrr_ptr_r)].len);
+      end else if (dwrr_grant) begin
+        deficit_r[dwrr_ptr_r] <= deficit_r[dwrr_ptr_r] + DEFICIT_W'(i_be_quantum[dwrr_ptr_r]);
+        dwrr_visit_r          <= 1'b0;
+      end else if (!dwrr_wait && !dwrr_here) begin
         deficit_r[dwrr_ptr_r] <= '0;
       end
-      // A head passed over by the guard band keeps its deficit without growing it
-      if (be_fit[dwrr_next]) begin
-        deficit_r[dwrr_next] <= deficit_r[dwrr_next] + DEFICIT_W'(i_be_quantum[dwrr_next]);
+
+      if (dwrr_advance) begin
+        dwrr_ptr_r   <= dwrr_next;
+        dwrr_visit_r <= 1'b1;
       end
     end
   end
@@ -276,8 +295,14 @@ module nk_egress_select
 
   a_deficit_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !dwrr_advance || (deficit_r[dwrr_next] < DEFICIT_W'(MAX_STORED_BYTES)))
+                   !dwrr_grant || (deficit_r[dwrr_ptr_r] < DEFICIT_W'(MAX_STORED_BYTES)))
   else $error("nk_egress_select: deficit grows past one frame");
+
+  a_dwrr_one_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {take_dwrr, dwrr_grant, dwrr_advance}
+  ))
+  else $error("nk_egress_select: more than one round step in a cycle");
 `endif
 
 endmodule

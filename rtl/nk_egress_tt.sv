@@ -96,6 +96,8 @@ module nk_egress_tt
   localparam int BYTE_PS = GMII ? 8000 : 800;
   // SFD out after the launch instant, in 2^-16 ns
   localparam longint SFD_OFFSET_TS = ((longint'(T_FIX_PS) + 7 * longint'(BYTE_PS)) * 65536) / 1000;
+  // A generated frame carries its SFD instant, so it is launched this much earlier
+  localparam int GEN_LEAD_NS = (T_FIX_PS + 7 * BYTE_PS + 500) / 1000;
   localparam int TS_LOW_W = 64;
 
   typedef enum logic [1:0] {
@@ -180,11 +182,15 @@ module nk_egress_tt
   assign o_gen_ready  = i_gen_valid && (!link_up_r || (job_room && gen_due_r && !i_win_valid));
   assign o_sync_ready = i_sync_valid && job_room && !i_win_valid && !(i_gen_valid && gen_due_r);
 
+  logic [TIME_NS_W-1:0] gen_launch;
+
+  assign gen_launch = i_gen.launch - TIME_NS_W'(GEN_LEAD_NS);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gen_due_r <= 1'b0;
     end else begin
-      gen_due_r <= i_gen_valid && !o_gen_ready && !later(i_gen.launch[31:0] - 32'(L_TT_NS), now_r);
+      gen_due_r <= i_gen_valid && !o_gen_ready && !later(gen_launch[31:0] - 32'(L_TT_NS), now_r);
     end
   end
 
@@ -208,7 +214,7 @@ module nk_egress_tt
     end else if (i_gen_valid && gen_due_r) begin
       job_push    = o_gen_ready && link_up_r;
       job_in.kind = JOB_GEN;
-      job_in.launch = i_gen.launch;
+      job_in.launch = gen_launch;
       job_in.vl = i_gen.vl;
       job_in.len = LEN_W'(GEN_BYTES);
     end else begin
@@ -476,9 +482,7 @@ module nk_egress_tt
 
   logic                           fetch_valid;
   nk_word_t                       fetch_word;
-  // verilator lint_off UNUSEDSIGNAL
   nk_host_meta_t                  fetch_meta;
-  // verilator lint_on UNUSEDSIGNAL
   logic                           fetch_ready;
   logic                           fetch_rel_valid;
   logic          [CELL_IDX_W-1:0] fetch_rel_head;
@@ -531,112 +535,36 @@ module nk_egress_tt
   // Check and patch
   // ==========================================================================
 
-  // Three stages: compare and first sum, stale verdict and second sum, cable
-  // delay. A stale frame is dropped word by word up to its end.
-  typedef struct packed {
-    logic     valid;
-    nk_word_t word;
-    logic     stale;
-    logic     patch;
-  } gate_t;
-
-  logic                  advance;
-  // verilator lint_off UNUSEDSIGNAL
-  gate_t                 g1_r;
-  // verilator lint_on UNUSEDSIGNAL
-  gate_t                 g2_r;
-  // verilator lint_off UNUSEDSIGNAL
-  gate_t                 g3_r;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                  hi_lt_r;
-  logic                  hi_eq_r;
-  logic                  lo_lt_r;
-  logic  [ TS_LOW_W-1:0] tc1_r;
-  logic  [ TS_LOW_W-1:0] tc2_r;
-  logic  [         15:0] cable_r;
-  logic  [         15:0] cable2_r;
-  logic                  discard_r;
-  logic  [ TS_LOW_W-1:0] tc_in;
-  logic  [ TS_LOW_W-1:0] tc3;
-  logic                  is_tt;
-  logic                  is_sync;
-  logic  [TIME_NS_W-1:0] ts_ns;
+  logic     advance;
+  logic     gate_valid;
+  nk_word_t gate_word;
 
   assign out_ready   = !o_ttx_valid || i_ttx_ready;
   assign advance     = out_ready && !gen_push;
   assign fetch_ready = advance || !link_up_r;
-  assign is_tt       = (job_r.kind == JOB_TT);
-  assign is_sync     = (job_r.kind == JOB_SYNC) && EN_RESIDENCE;
-  assign ts_ns       = fetch_meta.ts[TS_W-1:TS_FRAC_W];
 
-  always_comb begin
-    for (int b = 0; b < 8; b++) begin
-      tc_in[8*(7-b)+:8] = fetch_word.data[8*(SYNC_OFF_TC+b)+:8];
-    end
-  end
+  nk_egress_gate #(
+      .EN_RESIDENCE(EN_RESIDENCE)
+  ) u_gate (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_advance    (advance),
+      .i_valid      (fetch_valid),
+      .i_word       (fetch_word),
+      .i_meta       (fetch_meta),
+      .i_check_stale(job_r.kind == JOB_TT),
+      .i_patch      (job_r.kind == JOB_SYNC),
+      .i_stale_limit(stale_limit_r),
+      .i_sfd_base   (sfd_base_r),
+      .o_sof        (gate_sof),
+      .o_stale      (gate_stale),
+      .o_eof        (gate_eof),
+      .o_valid      (gate_valid),
+      .o_word       (gate_word)
+  );
 
-  // Words keep flowing while the link is down, so that a cut frame still
-  // ends, and the MAC discards them
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      g1_r.valid <= 1'b0;
-      g2_r.valid <= 1'b0;
-      g3_r.valid <= 1'b0;
-    end else if (advance) begin
-      g1_r.valid <= fetch_valid;
-      g2_r.valid <= g1_r.valid;
-      g3_r.valid <= g2_r.valid && !(g2_r.stale || (discard_r && !g2_r.word.sof));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      g1_r.word  <= fetch_word;
-      g1_r.stale <= 1'b0;
-      g1_r.patch <= fetch_word.sof && is_sync;
-      hi_lt_r    <= ts_ns[63:32] < stale_limit_r[63:32];
-      hi_eq_r    <= ts_ns[63:32] == stale_limit_r[63:32];
-      lo_lt_r    <= ts_ns[31:0] < stale_limit_r[31:0];
-      tc1_r      <= tc_in - fetch_meta.ts[TS_LOW_W-1:0];
-      cable_r    <= i_cfg.port[fetch_meta.in_port].cable_delay;
-
-      g2_r.word  <= g1_r.word;
-      g2_r.patch <= g1_r.patch;
-      g2_r.stale <= g1_r.word.sof && is_tt && (hi_lt_r || (hi_eq_r && lo_lt_r));
-      tc2_r      <= tc1_r + sfd_base_r;
-      cable2_r   <= cable_r;
-
-      g3_r.word  <= g2_r.word;
-      g3_r.stale <= 1'b0;
-      g3_r.patch <= g2_r.patch;
-      if (g2_r.patch) begin
-        for (int b = 0; b < 8; b++) begin
-          g3_r.word.data[8*(SYNC_OFF_TC+b)+:8] <= tc3[8*(7-b)+:8];
-        end
-      end
-    end
-  end
-
-  assign tc3 = tc2_r + {32'd0, cable2_r, 16'd0};
-
-  // A stale first word drops the rest of its frame
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      discard_r <= 1'b0;
-    end else if (advance && g2_r.valid) begin
-      if (g2_r.word.sof) begin
-        discard_r <= g2_r.stale && !g2_r.word.eof;
-      end else if (g2_r.word.eof) begin
-        discard_r <= 1'b0;
-      end
-    end
-  end
-
-  assign gate_sof   = advance && g2_r.valid && g2_r.word.sof;
-  assign gate_stale = g2_r.stale;
-  assign gate_eof   = advance && g3_r.valid && g3_r.word.eof;
-
-  assign o_stale    = gate_sof && g2_r.stale;
+  assign o_stale    = gate_sof && gate_stale;
   assign o_stale_vl = job_r.vl;
 
   // ==========================================================================
@@ -647,13 +575,13 @@ module nk_egress_tt
     if (!i_rst_n) begin
       o_ttx_valid <= 1'b0;
     end else if (out_ready) begin
-      o_ttx_valid <= (gen_push && link_up_r) || g3_r.valid;
+      o_ttx_valid <= (gen_push && link_up_r) || gate_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (out_ready) begin
-      o_ttx_word <= gen_push ? gen_word : g3_r.word;
+      o_ttx_word <= gen_push ? gen_word : gate_word;
     end
   end
 
@@ -760,7 +688,7 @@ module nk_egress_tt
   else $error("nk_egress_tt: TT response with no request");
 
   a_one_frame_in_gate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gen_push && g3_r.valid && advance))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gen_push && gate_valid && advance))
   else $error("nk_egress_tt: generated frame meets a fetched one");
 
 `endif

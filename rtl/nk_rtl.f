@@ -25,8 +25,11 @@ rtl/nk_queue.sv
 rtl/nk_egress_select.sv
 rtl/nk_egress_fetch.sv
 rtl/nk_egress_guard.sv
+rtl/nk_egress_gate.sv
 rtl/nk_egress_tt.sv
+rtl/nk_egress_sweep.sv
 rtl/nk_egress.sv
+rtl/nk_tt_no_dest.sv
 rtl/nk_be_hash.sv
 rtl/nk_lookup_be.sv
 rtl/nk_lookup.sv
@@ -52,6 +55,8 @@ rtl/nk_mac_tx_xgmii.sv
 rtl/nk_mac_tx_gmii.sv
 rtl/nk_mac.sv
 rtl/nk_time.sv
+rtl/nk_sched_gap.sv
+rtl/nk_sched_walk.sv
 rtl/nk_sched_port.sv
 rtl/nk_sched.sv
 rtl/nk_sync_pkg.sv

@@ -101,6 +101,7 @@ module nk_sched
   logic            [             11:0]       tbl_entry;
   logic            [              1:0]       tbl_word;
   logic                                      tbl_refused;
+  logic                                      ctrl_wait;
 
   logic            [NUM_NET_PORTS-1:0]       reg_read;
   logic            [NUM_NET_PORTS-1:0]       reg_write;
@@ -112,6 +113,7 @@ module nk_sched
   logic            [NUM_NET_PORTS-1:0]       active_bank;
   logic            [NUM_NET_PORTS-1:0]       swap_pending;
   logic            [NUM_NET_PORTS-1:0]       running;
+  logic            [NUM_NET_PORTS-1:0]       gap_busy;
 
   logic            [             31:0]       stage_offset_r;
   logic            [             31:0]       stage_len_r;
@@ -143,12 +145,16 @@ module nk_sched
 
   assign read_entry = tbl_rdata[tbl_port];
 
+  // A start or a swap waits until the longest gaps of the port are known
+  assign ctrl_wait = blk_hit && req_r.write && gap_busy[blk_port]
+                  && ((blk_word == SREG_CTRL) || (blk_word == SREG_SWAP));
+
   always_comb begin
     reg_read  = '0;
     reg_write = '0;
     tbl_we    = '0;
     tbl_re    = '0;
-    if (csr_state_r == CSR_DECODE && blk_hit) begin
+    if (csr_state_r == CSR_DECODE && blk_hit && !ctrl_wait) begin
       reg_read[blk_port]  = !req_r.write;
       reg_write[blk_port] = req_r.write;
     end
@@ -184,7 +190,9 @@ module nk_sched
           rsp_rdata_r <= '0;
           rsp_err_r   <= 1'b0;
           csr_state_r <= CSR_RESPOND;
-          if (blk_hit) begin
+          if (ctrl_wait) begin
+            csr_state_r <= CSR_DECODE;
+          end else if (blk_hit) begin
             rsp_rdata_r <= req_r.write ? '0 : reg_rdata[blk_port];
             rsp_err_r   <= reg_err[blk_port];
           end else if (tbl_hit && req_r.write) begin
@@ -279,6 +287,7 @@ module nk_sched
         .o_win         (o_win[p]),
         .i_win_take    (i_win_take[p]),
         .o_max_gap     (o_max_gap[p]),
+        .o_gap_busy    (gap_busy[p]),
         .o_running     (running[p]),
         .o_tt_active   (o_tt_active[p]),
         .o_cyc         (o_cyc[p]),

@@ -44,6 +44,7 @@ module nk_sched_port
     output nk_win_t              o_win,
     input  logic                 i_win_take,
     output logic          [31:0] o_max_gap,
+    output logic                 o_gap_busy,
     output logic                 o_running,
     output logic                 o_tt_active,
     output nk_sched_cyc_t        o_cyc,
@@ -77,7 +78,7 @@ module nk_sched_port
   logic         [SCHED_BANKS-1:0][SCHED_CNT_W-1:0] entries_r;
   logic                                            active_bank_r;
   logic         [           31:0]                  cycle_count_r;
-  logic         [           31:0]                  order_errors_r;
+  logic         [           31:0]                  order_errors;
   logic         [           31:0]                  cycle_start_hi_latch_r;
   logic         [  TIME_NS_W-1:0]                  cur_start_r;
   logic         [           31:0]                  cur_len_r;
@@ -130,7 +131,7 @@ module nk_sched_port
       SREG_CYCLE_COUNT: o_reg_rdata = cycle_count_r;
       SREG_CYCLE_START_LO: o_reg_rdata = cur_start_r[31:0];
       SREG_CYCLE_START_HI: o_reg_rdata = cycle_start_hi_latch_r;
-      SREG_ORDER_ERRORS: o_reg_rdata = order_errors_r;
+      SREG_ORDER_ERRORS: o_reg_rdata = order_errors;
       default: o_reg_rdata = '0;
     endcase
   end
@@ -524,84 +525,101 @@ module nk_sched_port
   end
 
   // ==========================================================================
-  // Entry RAM
+  // Entry RAMs
   // ==========================================================================
 
-  logic                      ram_re;
-  logic            [IDX_W:0] ram_raddr;
-  nk_sched_entry_t           ram_rdata;
-  logic                      gen_issue;
-  logic            [IDX_W:0] gen_addr;
+  // One RAM per bank, so that the gap scan of the inactive bank never meets
+  // the walk. Host reads go first, then the walk, then the scan.
+  logic                                         gen_issue;
+  logic                                         gen_rd_bank;
+  logic            [      IDX_W-1:0]            gen_rd_idx;
+  logic                                         scan_valid;
+  logic                                         scan_bank;
+  logic            [      IDX_W-1:0]            scan_idx;
+  logic                                         scan_grant;
+  logic                                         host_bank_r;
+  logic                                         gen_bank_rd_r;
+  logic                                         scan_bank_rd_r;
+  logic            [SCHED_BANKS-1:0]            ram_re;
+  logic            [SCHED_BANKS-1:0]            ram_we;
+  logic            [SCHED_BANKS-1:0][IDX_W-1:0] ram_raddr;
+  nk_sched_entry_t [SCHED_BANKS-1:0]            bank_rdata;
+  nk_sched_entry_t                              ram_rdata;
+  nk_sched_entry_t                              scan_rdata;
 
-  // Host reads go first, and the walk waits a cycle
-  assign ram_re    = i_tbl_re || gen_issue;
-  assign ram_raddr = i_tbl_re ? {i_tbl_rbank, i_tbl_ridx} : gen_addr;
+  assign scan_grant = scan_valid && !(i_tbl_re && (i_tbl_rbank == scan_bank))
+                   && !(gen_issue && (gen_rd_bank == scan_bank));
 
-  nk_ram_1r1w #(
-      .DEPTH(SCHED_BANKS * SCHED_DEPTH),
-      .WIDTH($bits(nk_sched_entry_t))
-  ) u_entries (
-      .i_clk  (i_clk),
-      .i_we   (i_tbl_we),
-      .i_waddr({i_tbl_wbank, i_tbl_widx}),
-      .i_wdata(i_tbl_wdata),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata)
-  );
+  always_comb begin
+    for (int b = 0; b < SCHED_BANKS; b++) begin
+      ram_we[b] = i_tbl_we && (i_tbl_wbank == 1'(b));
+      if (i_tbl_re && (i_tbl_rbank == 1'(b))) begin
+        ram_re[b]    = 1'b1;
+        ram_raddr[b] = i_tbl_ridx;
+      end else if (gen_issue && (gen_rd_bank == 1'(b))) begin
+        ram_re[b]    = 1'b1;
+        ram_raddr[b] = gen_rd_idx;
+      end else begin
+        ram_re[b]    = scan_grant && (scan_bank == 1'(b));
+        ram_raddr[b] = scan_idx;
+      end
+    end
+  end
 
-  assign o_tbl_rdata = ram_rdata;
+  for (genvar b = 0; b < SCHED_BANKS; b++) begin : g_bank
+    nk_ram_1r1w #(
+        .DEPTH(SCHED_DEPTH),
+        .WIDTH($bits(nk_sched_entry_t))
+    ) u_entries (
+        .i_clk  (i_clk),
+        .i_we   (ram_we[b]),
+        .i_waddr(i_tbl_widx),
+        .i_wdata(i_tbl_wdata),
+        .i_re   (ram_re[b]),
+        .i_raddr(ram_raddr[b]),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tbl_re) begin
+      host_bank_r <= i_tbl_rbank;
+    end
+    if (gen_issue) begin
+      gen_bank_rd_r <= gen_rd_bank;
+    end
+    if (scan_grant) begin
+      scan_bank_rd_r <= scan_bank;
+    end
+  end
+
+  assign o_tbl_rdata = bank_rdata[host_bank_r];
+  assign ram_rdata   = bank_rdata[gen_bank_rd_r];
+  assign scan_rdata  = bank_rdata[scan_bank_rd_r];
 
   // ==========================================================================
   // Window walk
   // ==========================================================================
 
   // The walk reads the entries of one cycle in order, at most one cycle
-  // ahead of the current one. One entry is read at a time, and the output
-  // register and one stage behind it hold the next two windows.
-  logic                              gen_on;
-  logic                              gen_active_r;
-  logic                              gen_ahead_r;
-  logic                              gen_bank_r;
-  logic            [  TIME_NS_W-1:0] gen_base_r;
-  logic            [           31:0] gen_len_r;
-  logic            [SCHED_CNT_W-1:0] gen_count_r;
-  logic            [SCHED_CNT_W-1:0] gen_idx_r;
-  logic                              gen_first_r;
-  logic            [           31:0] gen_last_off_r;
-  logic                              gen_issued;
-  logic                              gen_idle;
-  logic                              gen_flush;
-  logic                              gen_restart_cur;
-  logic                              gen_restart_next;
-  logic                              gen_keep;
+  // ahead of the current one
+  logic gen_on;
+  logic gen_active;
+  logic gen_ahead;
+  logic gen_bank;
+  logic gen_idle;
+  logic gen_flush;
+  logic gen_restart_cur;
+  logic gen_restart_next;
+  logic gen_keep;
+  logic gen_load;
+  logic commit_walk_r;
 
-  logic                              rd_pend_r;
-  logic                              d_valid_r;
-  nk_sched_entry_t                   d_entry_r;
-  logic                              d_in_order;
-  logic                              a_valid_r;
-  logic            [           32:0] a_lo_r;
-  logic            [           31:0] a_hi_r;
-  logic            [           31:0] a_hi_inc_r;
-  logic            [           31:0] a_cycle_len_r;
-  logic            [           31:0] a_len_r;
-  logic            [       VL_W-1:0] a_vl_r;
-  logic                              a_sync_r;
-  logic                              out_free;
-
-  logic                              order_logged_r;
-  logic                              fault_pend_r;
-  nk_fault_t                         fault_r;
-
-  assign gen_on     = (state_r == TRACK_NEXT || state_r == TRACK_RUN || state_r == TRACK_WAIT);
-  assign gen_issued = (gen_idx_r == gen_count_r);
-  assign gen_idle   = !gen_active_r || (gen_issued && !rd_pend_r && !d_valid_r);
-  assign out_free   = !o_win_valid || i_win_take;
+  assign gen_on   = (state_r == TRACK_NEXT || state_r == TRACK_RUN || state_r == TRACK_WAIT);
 
   // The walk keeps a look-ahead cycle across the boundary when it was read
   // from the bank that the boundary selected
-  assign gen_keep   = gen_active_r && gen_ahead_r && (gen_bank_r == next_bank);
+  assign gen_keep = gen_active && gen_ahead && (gen_bank == next_bank);
 
   always_comb begin
     gen_flush        = 1'b0;
@@ -616,298 +634,106 @@ module nk_sched_port
         gen_flush       = 1'b1;
         gen_restart_cur = 1'b1;
       end
-    end else if (decision_ok && gen_active_r && gen_ahead_r && gen_bank_r != next_bank) begin
+    end else if (decision_ok && gen_active && gen_ahead && gen_bank != next_bank) begin
       gen_flush        = 1'b1;
       gen_restart_next = 1'b1;
-    end else if (decision_ok && gen_idle && !gen_ahead_r) begin
+    end else if (decision_ok && gen_idle && !gen_ahead) begin
       gen_restart_next = 1'b1;
     end
   end
 
   // The first walk after a catch-up starts on the current cycle
-  logic commit_walk_r;
-
-  assign gen_issue = gen_active_r && !gen_issued && !rd_pend_r && !d_valid_r && !a_valid_r
-                  && !i_tbl_re && !gen_flush && !commit_walk_r;
-  assign gen_addr = {gen_bank_r, gen_idx_r[IDX_W-1:0]};
-
-  assign d_in_order = (gen_first_r || d_entry_r.offset > gen_last_off_r)
-                   && (d_entry_r.offset < gen_len_r);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_active_r   <= 1'b0;
-      gen_ahead_r    <= 1'b0;
-      gen_idx_r      <= '0;
-      gen_count_r    <= '0;
-      gen_first_r    <= 1'b1;
-      rd_pend_r      <= 1'b0;
-      d_valid_r      <= 1'b0;
-      a_valid_r      <= 1'b0;
-      o_win_valid    <= 1'b0;
-      commit_walk_r  <= 1'b0;
-      order_errors_r <= '0;
-      order_logged_r <= 1'b0;
-      fault_pend_r   <= 1'b0;
+      commit_walk_r <= 1'b0;
     end else begin
       commit_walk_r <= diff_done && commit_catch;
-      rd_pend_r     <= gen_issue;
-      d_valid_r     <= rd_pend_r && !gen_flush;
-
-      if (gen_issue) begin
-        gen_idx_r <= gen_idx_r + 1'b1;
-      end
-
-      // Order check and window start, low half
-      if (d_valid_r && !gen_flush) begin
-        if (d_in_order) begin
-          gen_first_r    <= 1'b0;
-          gen_last_off_r <= d_entry_r.offset;
-          a_valid_r      <= 1'b1;
-        end else begin
-          order_errors_r <= order_errors_r + 1'b1;
-          if (!order_logged_r) begin
-            order_logged_r <= 1'b1;
-            fault_pend_r   <= 1'b1;
-          end
-        end
-      end
-
-      // Output register
-      if (i_win_take) begin
-        o_win_valid <= 1'b0;
-      end
-      if (a_valid_r && out_free) begin
-        a_valid_r   <= 1'b0;
-        o_win_valid <= 1'b1;
-      end
-
-      if (gen_flush) begin
-        gen_active_r <= 1'b0;
-        gen_ahead_r  <= 1'b0;
-        a_valid_r    <= 1'b0;
-        o_win_valid  <= 1'b0;
-      end
-      if (commit_walk_r && !gen_flush) begin
-        gen_active_r <= 1'b1;
-        gen_ahead_r  <= 1'b0;
-        gen_idx_r    <= '0;
-        gen_count_r  <= entries_r[active_bank_r];
-        gen_first_r  <= 1'b1;
-      end
-      if (gen_restart_cur) begin
-        gen_active_r <= 1'b1;
-        gen_ahead_r  <= 1'b0;
-        gen_idx_r    <= '0;
-        gen_count_r  <= entries_r[next_bank];
-        gen_first_r  <= 1'b1;
-      end else if (gen_restart_next) begin
-        gen_active_r <= 1'b1;
-        gen_ahead_r  <= 1'b1;
-        gen_idx_r    <= '0;
-        gen_count_r  <= entries_r[next_bank];
-        gen_first_r  <= 1'b1;
-      end else if (advance && gen_keep) begin
-        gen_ahead_r <= 1'b0;
-      end
-
-      // One order fault per start or swap
-      if (start_run || o_swap) begin
-        order_logged_r <= 1'b0;
-      end
-      if (i_fault_ack) begin
-        fault_pend_r <= 1'b0;
-      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (rd_pend_r) begin
-      d_entry_r <= ram_rdata;
-    end
+  assign gen_load = (commit_walk_r && !gen_flush) || gen_restart_cur || gen_restart_next;
 
-    if (commit_walk_r && !gen_flush) begin
-      gen_bank_r <= active_bank_r;
-      gen_base_r <= cur_start_r;
-      gen_len_r  <= cur_len_r;
-    end
-    if (gen_restart_cur || gen_restart_next) begin
-      gen_bank_r <= next_bank;
-      gen_base_r <= next_start_r;
-      gen_len_r  <= cycle_len_r[next_bank];
-    end
-
-    if (d_valid_r && d_in_order && !gen_flush) begin
-      a_lo_r        <= {1'b0, gen_base_r[31:0]} + {1'b0, d_entry_r.offset};
-      a_hi_r        <= gen_base_r[63:32];
-      a_hi_inc_r    <= gen_base_r[63:32] + 32'd1;
-      a_cycle_len_r <= gen_len_r;
-      a_len_r       <= d_entry_r.len;
-      a_vl_r        <= d_entry_r.vl;
-      a_sync_r      <= d_entry_r.sync;
-    end
-
-    if (a_valid_r && out_free) begin
-      o_win.start     <= {a_lo_r[32] ? a_hi_inc_r : a_hi_r, a_lo_r[31:0]};
-      o_win.cycle_len <= a_cycle_len_r;
-      o_win.len       <= a_len_r;
-      o_win.vl        <= a_vl_r;
-      o_win.sync      <= a_sync_r;
-    end
-
-    if (d_valid_r && !d_in_order && !order_logged_r && !gen_flush) begin
-      fault_r <= '{code: FAULT_SCHED_ORDER, port: PORT_W'(PORT_ID), vl: d_entry_r.vl};
-    end
-  end
-
-  assign o_fault_req = fault_pend_r;
-  assign o_fault     = fault_r;
+  nk_sched_walk #(
+      .PORT_ID    (PORT_ID),
+      .SCHED_DEPTH(SCHED_DEPTH)
+  ) u_walk (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (gen_flush),
+      .i_load        (gen_load),
+      .i_load_ahead  (gen_restart_next),
+      .i_load_bank   (commit_walk_r ? active_bank_r : next_bank),
+      .i_load_base   (commit_walk_r ? cur_start_r : next_start_r),
+      .i_load_len    (commit_walk_r ? cur_len_r : cycle_len_r[next_bank]),
+      .i_load_count  (commit_walk_r ? entries_r[active_bank_r] : entries_r[next_bank]),
+      .i_keep        (advance && gen_keep),
+      .i_host_read   (i_tbl_re),
+      .o_active      (gen_active),
+      .o_ahead       (gen_ahead),
+      .o_bank        (gen_bank),
+      .o_idle        (gen_idle),
+      .o_rd_valid    (gen_issue),
+      .o_rd_bank     (gen_rd_bank),
+      .o_rd_idx      (gen_rd_idx),
+      .i_rd_data     (ram_rdata),
+      .o_win_valid   (o_win_valid),
+      .o_win         (o_win),
+      .i_win_take    (i_win_take),
+      .i_rearm       (start_run || o_swap),
+      .o_order_errors(order_errors),
+      .o_fault_req   (o_fault_req),
+      .o_fault       (o_fault),
+      .i_fault_ack   (i_fault_ack)
+  );
 
   // ==========================================================================
   // Longest gap
   // ==========================================================================
 
-  // A walk of a whole cycle from its first entry, without a flush, measures
-  // the gaps between consecutive windows and the gap across the boundary
-  logic                         gap_on_r;
-  logic [           32:0]       gap_prev_end_r;
-  logic [           32:0]       gap_wrap_base_r;
-  logic                         gap_fold_r;
-  logic [           33:0]       gap_diff_r;
-  logic [           31:0]       gap_max_r;
-  logic [            1:0]       gap_final_r;
-  logic [           33:0]       gap_wrap_r;
-  logic                         gap_any_r;
-  logic [SCHED_BANKS-1:0]       gap_known_r;
-  logic [SCHED_BANKS-1:0][31:0] gap_val_r;
-  logic [           31:0]       gap_diff_sat;
-  logic [           31:0]       gap_wrap_sat;
-  logic                         gap_start;
-  logic                         gap_close;
-  logic [SCHED_BANKS-1:0]       gap_clear;
-  logic                         gap_fin_bank_r;
-  logic                         gap_fin_any_r;
-  logic [           31:0]       gap_fin_max_r;
+  logic [SCHED_BANKS-1:0]       gap_changed;
+  logic [SCHED_BANKS-1:0][31:0] gap;
 
-  function automatic logic [31:0] saturate_gap(input logic [33:0] value);
-    if (value[33]) begin
-      return '0;
-    end else if (value[32]) begin
-      return '1;
-    end
-    return value[31:0];
-  endfunction
-
-  assign gap_start = (commit_walk_r && !gen_flush) || gen_restart_cur || gen_restart_next;
-  assign gap_close    = gap_on_r && gen_active_r && gen_issued && !rd_pend_r && !d_valid_r
-                     && !gap_fold_r && !gen_flush;
-  assign gap_diff_sat = saturate_gap(gap_diff_r);
-  assign gap_wrap_sat = saturate_gap(gap_wrap_r);
-
-  // A write to a bank forgets its gap
+  // Every accepted write to a bank scans it again
   always_comb begin
-    gap_clear = '0;
+    gap_changed = '0;
     if (i_tbl_we) begin
-      gap_clear[i_tbl_wbank] = 1'b1;
+      gap_changed[i_tbl_wbank] = 1'b1;
     end
     if (i_reg_write && !o_reg_err) begin
       case (i_reg_word)
-        SREG_CYCLE_LEN0, SREG_ENTRIES0: gap_clear[0] = 1'b1;
-        SREG_CYCLE_LEN1, SREG_ENTRIES1: gap_clear[1] = 1'b1;
+        SREG_CYCLE_LEN0, SREG_ENTRIES0: gap_changed[0] = 1'b1;
+        SREG_CYCLE_LEN1, SREG_ENTRIES1: gap_changed[1] = 1'b1;
         default:                        ;
       endcase
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gap_on_r    <= 1'b0;
-      gap_fold_r  <= 1'b0;
-      gap_final_r <= '0;
-      gap_known_r <= '0;
-      gap_val_r   <= '0;
-      gap_max_r   <= '0;
-      gap_any_r   <= 1'b0;
-    end else begin
-      gap_fold_r <= 1'b0;
-      if (gap_fold_r && gap_diff_sat > gap_max_r) begin
-        gap_max_r <= gap_diff_sat;
-      end
+  nk_sched_gap #(
+      .SCHED_DEPTH(SCHED_DEPTH)
+  ) u_gap (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_changed  (gap_changed),
+      .i_entries  (entries_r),
+      .i_cycle_len(cycle_len_r),
+      .o_rd_valid (scan_valid),
+      .o_rd_bank  (scan_bank),
+      .o_rd_idx   (scan_idx),
+      .i_rd_grant (scan_grant),
+      .i_rd_data  (scan_rdata),
+      .o_gap      (gap),
+      .o_busy     (o_gap_busy)
+  );
 
-      if (d_valid_r && d_in_order && !gen_flush && gap_on_r) begin
-        gap_fold_r <= !gen_first_r;
-        gap_any_r  <= 1'b1;
-      end
-
-      // Closing gap across the boundary, then the bank's result. The walk
-      // may already have moved on, so the pass is kept aside.
-      if (gap_close) begin
-        gap_final_r    <= 2'd1;
-        gap_on_r       <= 1'b0;
-        gap_fin_bank_r <= gen_bank_r;
-        gap_fin_any_r  <= gap_any_r;
-        gap_fin_max_r  <= gap_max_r;
-      end
-      if (gap_final_r == 2'd1) begin
-        gap_final_r <= 2'd2;
-      end
-      if (gap_final_r == 2'd2) begin
-        gap_final_r <= '0;
-        gap_val_r[gap_fin_bank_r] <= !gap_fin_any_r ? '0
-                                   : (gap_wrap_sat > gap_fin_max_r) ? gap_wrap_sat : gap_fin_max_r;
-      end
-
-      if (gen_flush) begin
-        gap_on_r <= 1'b0;
-      end
-      if (gap_start) begin
-        gap_on_r  <= 1'b1;
-        gap_max_r <= '0;
-        gap_any_r <= 1'b0;
-      end
-
-      gap_known_r <= gap_known_r & ~gap_clear;
-      if (gap_final_r == 2'd2 && !gap_clear[gap_fin_bank_r]) begin
-        gap_known_r[gap_fin_bank_r] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (d_valid_r && d_in_order && !gen_flush) begin
-      gap_prev_end_r <= {1'b0, d_entry_r.offset} + {1'b0, d_entry_r.len};
-      gap_diff_r     <= {2'b0, d_entry_r.offset} - {1'b0, gap_prev_end_r};
-      if (gen_first_r) begin
-        gap_wrap_base_r <= {1'b0, gen_len_r} + {1'b0, d_entry_r.offset};
-      end
-    end
-    if (gap_final_r == 2'd1) begin
-      gap_wrap_r <= {1'b0, gap_wrap_base_r} - {1'b0, gap_prev_end_r};
-    end
-  end
-
-  assign o_max_gap = gap_known_r[active_bank_r] ? gap_val_r[active_bank_r] : '0;
+  assign o_max_gap = gap[active_bank_r];
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_win_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_win_valid && !i_win_take && !gen_flush |=> o_win_valid && $stable(
-      o_win
-  ));
-
-  a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_take |-> o_win_valid);
-
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_tbl_re && gen_issue));
-
-  a_idx_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gen_issue |-> 32'(gen_idx_r) < SCHED_DEPTH);
 
   a_entries_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -925,9 +751,14 @@ module nk_sched_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == TRACK_STOP |-> !o_win_valid && !cyc_known_r && !swap_pend_r);
 
-  a_ahead_in_order :
+  a_scan_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    a_valid_r && o_win_valid |-> {a_lo_r[32] ? a_hi_inc_r : a_hi_r, a_lo_r[31:0]} > o_win.start);
+    scan_valid && gen_active |-> scan_bank != gen_bank);
+
+  a_gap_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_ctrl || write_swap |-> !o_gap_busy);
+
 `endif
 
 endmodule
