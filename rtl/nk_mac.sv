@@ -39,8 +39,10 @@ module nk_mac
     input logic i_phy_link_up,
 
     // Time
-    input nk_time_t i_now,
-    input nk_time_t i_now_mono,
+    input nk_time_t                    i_now,
+    input nk_time_t                    i_now_mono,
+    input logic signed [INC_DEV_W-1:0] i_now_dev,
+    input logic signed [INC_DEV_W-1:0] i_mono_dev,
 
     // Receive stream
     output logic        o_rx_valid,
@@ -116,7 +118,11 @@ module nk_mac
   nk_chunk_t chunk;
   logic      sfd;
   logic      sfd_lane4;
+  logic      link_fault;
   logic      local_fault;
+  logic      remote_fault;
+  logic      local_start;
+  logic      remote_start;
 
   if (GMII) begin : g_rx_gmii
     nk_mac_rx_gmii u_rx_gmii (
@@ -130,19 +136,28 @@ module nk_mac
         .o_sfd        (sfd)
     );
 
-    assign sfd_lane4   = 1'b0;
-    assign local_fault = 1'b0;
+    // GMII carries no fault ordered sets
+    assign sfd_lane4    = 1'b0;
+    assign link_fault   = 1'b0;
+    assign local_fault  = 1'b0;
+    assign remote_fault = 1'b0;
+    assign local_start  = 1'b0;
+    assign remote_start = 1'b0;
   end else begin : g_rx_xgmii
     nk_mac_rx_xgmii u_rx_xgmii (
-        .i_clk        (i_rx_clk),
-        .i_rst_n      (i_rx_rst_n),
-        .i_rxd        (i_xgmii_rxd),
-        .i_rxc        (i_xgmii_rxc),
-        .o_chunk_valid(chunk_valid),
-        .o_chunk      (chunk),
-        .o_sfd        (sfd),
-        .o_sfd_lane4  (sfd_lane4),
-        .o_local_fault(local_fault)
+        .i_clk         (i_rx_clk),
+        .i_rst_n       (i_rx_rst_n),
+        .i_rxd         (i_xgmii_rxd),
+        .i_rxc         (i_xgmii_rxc),
+        .o_chunk_valid (chunk_valid),
+        .o_chunk       (chunk),
+        .o_sfd         (sfd),
+        .o_sfd_lane4   (sfd_lane4),
+        .o_link_fault  (link_fault),
+        .o_local_fault (local_fault),
+        .o_remote_fault(remote_fault),
+        .o_local_start (local_start),
+        .o_remote_start(remote_start)
     );
   end
 
@@ -163,6 +178,7 @@ module nk_mac
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    sfd_lane0_rx;
   logic                    sfd_lane4_rx;
+  logic                    refused_rx;
   logic                    sfd_lane0_core;
   logic                    sfd_lane4_core;
 
@@ -177,6 +193,7 @@ module nk_mac
       .i_sfd_lane4  (sfd_lane4),
       .o_sfd_lane0  (sfd_lane0_rx),
       .o_sfd_lane4  (sfd_lane4_rx),
+      .o_refused    (refused_rx),
       .o_wr_valid   (rx_wr_valid),
       .o_wr_word    (rx_wr_word),
       .i_wr_ready   (rx_wr_ready),
@@ -224,6 +241,8 @@ module nk_mac
   // Receive core side
   // ==========================================================================
 
+  nk_cnt_ev_t rx_cnt_ev;
+
   nk_mac_rx_core #(
       .GMII(GMII)
   ) u_rx_core (
@@ -234,6 +253,8 @@ module nk_mac
       .i_sfd_lane4 (sfd_lane4_core),
       .i_now       (i_now),
       .i_now_mono  (i_now_mono),
+      .i_now_dev   (i_now_dev),
+      .i_mono_dev  (i_mono_dev),
       .i_fifo_valid(rx_rd_valid),
       .i_fifo_word (rx_rd_word),
       .o_fifo_ready(rx_rd_ready),
@@ -241,9 +262,65 @@ module nk_mac
       .o_rx_word   (o_rx_word),
       .o_rx_meta   (o_rx_meta),
       .i_rx_ready  (i_rx_ready),
-      .o_cnt_ev    (o_cnt_ev),
+      .o_cnt_ev    (rx_cnt_ev),
       .o_rx_len_ev (o_rx_len_ev)
   );
+
+  // ==========================================================================
+  // Counts from the receive domain
+  // ==========================================================================
+
+  logic local_start_core;
+  logic remote_start_core;
+  logic refused_core;
+  logic refused_pending;
+  logic refused_hold_r;
+
+  nk_sync_pulse u_local_start_sync (
+      .i_src_clk  (i_rx_clk),
+      .i_src_rst_n(i_rx_rst_n),
+      .i_pulse    (local_start),
+      .i_dst_clk  (i_clk),
+      .i_dst_rst_n(i_rst_n),
+      .o_pulse    (local_start_core)
+  );
+
+  nk_sync_pulse u_remote_start_sync (
+      .i_src_clk  (i_rx_clk),
+      .i_src_rst_n(i_rx_rst_n),
+      .i_pulse    (remote_start),
+      .i_dst_clk  (i_clk),
+      .i_dst_rst_n(i_rst_n),
+      .o_pulse    (remote_start_core)
+  );
+
+  // A frame refused at its SFD never reaches the core, so it counts here
+  nk_sync_pulse u_refused_sync (
+      .i_src_clk  (i_rx_clk),
+      .i_src_rst_n(i_rx_rst_n),
+      .i_pulse    (refused_rx),
+      .i_dst_clk  (i_clk),
+      .i_dst_rst_n(i_rst_n),
+      .o_pulse    (refused_core)
+  );
+
+  // A refusal waits a cycle when an overflow of the core side counts
+  assign refused_pending = refused_core || refused_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_hold_r <= 1'b0;
+    end else begin
+      refused_hold_r <= refused_pending && rx_cnt_ev[CNT_RX_OVERFLOW];
+    end
+  end
+
+  always_comb begin
+    o_cnt_ev                   = rx_cnt_ev;
+    o_cnt_ev[CNT_RX_OVERFLOW]  = rx_cnt_ev[CNT_RX_OVERFLOW] || refused_pending;
+    o_cnt_ev[CNT_LOCAL_FAULT]  = local_start_core;
+    o_cnt_ev[CNT_REMOTE_FAULT] = remote_start_core;
+  end
 
   // ==========================================================================
   // Link state
@@ -254,24 +331,29 @@ module nk_mac
   // core reset also counts as link down here, which empties the prefetch
   // queue and cuts the frame on the wire at once.
   logic phy_link_tx;
+  logic link_fault_tx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fault types are used by the XGMII transmitter only
   logic local_fault_tx;
+  logic remote_fault_tx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic link_tx_r;
   logic link_core;
 
   nk_sync_level #(
-      .WIDTH(2)
+      .WIDTH(4)
   ) u_link_tx_sync (
       .i_clk  (i_tx_clk),
       .i_rst_n(i_tx_rst_n),
-      .i_d    ({i_phy_link_up, local_fault}),
-      .o_q    ({phy_link_tx, local_fault_tx})
+      .i_d    ({i_phy_link_up, link_fault, local_fault, remote_fault}),
+      .o_q    ({phy_link_tx, link_fault_tx, local_fault_tx, remote_fault_tx})
   );
 
   always_ff @(posedge i_tx_clk) begin
     if (!i_tx_rst_n) begin
       link_tx_r <= 1'b0;
     end else begin
-      link_tx_r <= phy_link_tx && !local_fault_tx && rx_alive_tx && core_alive_tx;
+      link_tx_r <= phy_link_tx && !link_fault_tx && rx_alive_tx && core_alive_tx;
     end
   end
 
@@ -421,6 +503,7 @@ module nk_mac
         .i_col_ctrl (col_ctrl),
         .i_col_shift(col_shift),
         .i_send_rf  (local_fault_tx),
+        .i_send_idle(remote_fault_tx),
         .o_txd      (o_xgmii_txd),
         .o_txc      (o_xgmii_txc)
     );
@@ -442,6 +525,9 @@ module nk_mac
   a_rx_sof_has_meta_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_rx_valid && o_rx_word.sof |-> !o_rx_word.err || o_rx_word.eof);
+
+  a_refusal_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(refused_hold_r && refused_core));
 
   a_link_down_accepts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

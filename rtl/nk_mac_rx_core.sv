@@ -12,10 +12,15 @@ module nk_mac_rx_core
     input logic i_rst_n,
     input logic i_port_alive,
 
-    input logic     i_sfd_lane0,
-    input logic     i_sfd_lane4,
-    input nk_time_t i_now,
-    input nk_time_t i_now_mono,
+    input logic                        i_sfd_lane0,
+    input logic                        i_sfd_lane4,
+    input nk_time_t                    i_now,
+    input nk_time_t                    i_now_mono,
+    // The low bits of the deviations are below the resolution needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic signed [INC_DEV_W-1:0] i_now_dev,
+    input logic signed [INC_DEV_W-1:0] i_mono_dev,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic     i_fifo_valid,
     input  nk_word_t i_fifo_word,
@@ -35,20 +40,81 @@ module nk_mac_rx_core
   // ==========================================================================
 
   // The pulse reaches the capture register 2 to 3 core cycles after the port
-  // clock toggles it, so half a core cycle is taken off to centre the error.
-  // Port cycles count from the pin register of the SFD column or byte to the
-  // toggle. The SFD instant is the start of the SFD byte on the pins.
+  // clock toggles it, and the register takes local time as the time base
+  // showed it one cycle before, so 1.5 core cycles are taken off to centre
+  // the error. Port cycles count from the pin register of the SFD column or
+  // byte to the toggle. The SFD instant is the start of the SFD byte on the
+  // pins.
   localparam real CORE_NS = 1.0e9 / 600.0e6;
   localparam real PORT_NS = GMII ? 8.0 : 6.4;
   localparam real PORT_CYCLES = GMII ? 2.0 : 3.0;
   localparam real SFD_LANE0_NS = GMII ? 0.0 : 5.6;
   localparam real SFD_LANE4_NS = GMII ? 0.0 : 8.8;
-  localparam real COMP0_NS = 2.5 * CORE_NS + PORT_CYCLES * PORT_NS - SFD_LANE0_NS;
-  localparam real COMP4_NS = 2.5 * CORE_NS + PORT_CYCLES * PORT_NS - SFD_LANE4_NS;
+  localparam real COMP0_NS = 1.5 * CORE_NS + PORT_CYCLES * PORT_NS - SFD_LANE0_NS;
+  localparam real COMP4_NS = 1.5 * CORE_NS + PORT_CYCLES * PORT_NS - SFD_LANE4_NS;
   localparam real TS_UNIT = 65536.0;
 
-  localparam logic [TS_W-1:0] COMP0 = TS_W'(longint'(COMP0_NS * TS_UNIT + 0.5));
-  localparam logic [TS_W-1:0] COMP4 = TS_W'(longint'(COMP4_NS * TS_UNIT + 0.5));
+  localparam int COMP_W = 32;
+  localparam int SCALE_W = 9;
+  localparam int DEV_SHIFT = 8;
+  localparam int DEV_W = INC_DEV_W - DEV_SHIFT;
+  localparam int PROD_W = DEV_W + SCALE_W;
+  localparam int PROD_SHIFT = 12;
+
+  localparam logic [COMP_W-1:0] COMP0 = COMP_W'(longint'(COMP0_NS * TS_UNIT + 0.5));
+  localparam logic [COMP_W-1:0] COMP4 = COMP_W'(longint'(COMP4_NS * TS_UNIT + 0.5));
+
+  // Compensation in sixteenths of a core cycle
+  localparam logic signed [SCALE_W-1:0] SCALE0 = SCALE_W'(longint'(COMP0_NS / CORE_NS * 16.0 + 0.5));
+  localparam logic signed [SCALE_W-1:0] SCALE4 = SCALE_W'(longint'(COMP4_NS / CORE_NS * 16.0 + 0.5));
+
+  // ==========================================================================
+  // Compensation at the current rate
+  // ==========================================================================
+
+  // Local time and the monotonic count advance faster or slower than nominal
+  // by their increment deviation, and the compensation follows in proportion.
+  // The deviation changes rarely, so the product is formed all the time.
+  // Deviations are taken in 2^-24 ns, which puts the product 12 bits above
+  // 2^-16 ns.
+  logic signed [ DEV_W-1:0] now_dev_r;
+  logic signed [ DEV_W-1:0] mono_dev_r;
+  logic signed [PROD_W-1:0] now_prod0_r;
+  logic signed [PROD_W-1:0] now_prod4_r;
+  logic signed [PROD_W-1:0] mono_prod0_r;
+  logic signed [PROD_W-1:0] mono_prod4_r;
+  logic        [COMP_W-1:0] now_comp0_r;
+  logic        [COMP_W-1:0] now_comp4_r;
+  logic        [COMP_W-1:0] mono_comp0_r;
+  logic        [COMP_W-1:0] mono_comp4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_dev_r    <= '0;
+      mono_dev_r   <= '0;
+      now_prod0_r  <= '0;
+      now_prod4_r  <= '0;
+      mono_prod0_r <= '0;
+      mono_prod4_r <= '0;
+      now_comp0_r  <= COMP0;
+      now_comp4_r  <= COMP4;
+      mono_comp0_r <= COMP0;
+      mono_comp4_r <= COMP4;
+    end else begin
+      now_dev_r    <= i_now_dev[INC_DEV_W-1:DEV_SHIFT];
+      mono_dev_r   <= i_mono_dev[INC_DEV_W-1:DEV_SHIFT];
+
+      now_prod0_r  <= now_dev_r * SCALE0;
+      now_prod4_r  <= now_dev_r * SCALE4;
+      mono_prod0_r <= mono_dev_r * SCALE0;
+      mono_prod4_r <= mono_dev_r * SCALE4;
+
+      now_comp0_r  <= COMP0 + COMP_W'(now_prod0_r >>> PROD_SHIFT);
+      now_comp4_r  <= COMP4 + COMP_W'(now_prod4_r >>> PROD_SHIFT);
+      mono_comp0_r <= COMP0 + COMP_W'(mono_prod0_r >>> PROD_SHIFT);
+      mono_comp4_r <= COMP4 + COMP_W'(mono_prod4_r >>> PROD_SHIFT);
+    end
+  end
 
   // ==========================================================================
   // Capture
@@ -78,32 +144,32 @@ module nk_mac_rx_core
   // Compensation subtract, 32 bits per stage
   // ==========================================================================
 
-  logic             sub1_valid_r;
-  logic             sub2_valid_r;
-  logic             sub3_valid_r;
-  logic [TS_W-1:32] comp1_r;
-  logic [TS_W-1:64] comp2_r;
-  logic [ TS_W-1:0] ts1_r;
-  logic [ TS_W-1:0] mono1_r;
-  logic [ TS_W-1:0] ts2_r;
-  logic [ TS_W-1:0] mono2_r;
-  logic [ TS_W-1:0] ts3_r;
-  logic [ TS_W-1:0] mono3_r;
-  logic             ts_borrow1_r;
-  logic             mono_borrow1_r;
-  logic             ts_borrow2_r;
-  logic             mono_borrow2_r;
-  logic [     32:0] ts_low;
-  logic [     32:0] mono_low;
-  logic [     32:0] ts_mid;
-  logic [     32:0] mono_mid;
-  logic [ TS_W-1:0] comp_sel;
+  logic              sub1_valid_r;
+  logic              sub2_valid_r;
+  logic              sub3_valid_r;
+  logic [  TS_W-1:0] ts1_r;
+  logic [  TS_W-1:0] mono1_r;
+  logic [  TS_W-1:0] ts2_r;
+  logic [  TS_W-1:0] mono2_r;
+  logic [  TS_W-1:0] ts3_r;
+  logic [  TS_W-1:0] mono3_r;
+  logic              ts_borrow1_r;
+  logic              mono_borrow1_r;
+  logic              ts_borrow2_r;
+  logic              mono_borrow2_r;
+  logic [      32:0] ts_low;
+  logic [      32:0] mono_low;
+  logic [      32:0] ts_mid;
+  logic [      32:0] mono_mid;
+  logic [COMP_W-1:0] ts_comp;
+  logic [COMP_W-1:0] mono_comp;
 
-  assign comp_sel = cap_lane4_r ? COMP4 : COMP0;
-  assign ts_low   = {1'b0, cap_ts_r[31:0]} - {1'b0, comp_sel[31:0]};
-  assign mono_low = {1'b0, cap_mono_r[31:0]} - {1'b0, comp_sel[31:0]};
-  assign ts_mid   = {1'b0, ts1_r[63:32]} - {1'b0, comp1_r[63:32]} - 33'(ts_borrow1_r);
-  assign mono_mid = {1'b0, mono1_r[63:32]} - {1'b0, comp1_r[63:32]} - 33'(mono_borrow1_r);
+  assign ts_comp   = cap_lane4_r ? now_comp4_r : now_comp0_r;
+  assign mono_comp = cap_lane4_r ? mono_comp4_r : mono_comp0_r;
+  assign ts_low    = {1'b0, cap_ts_r[31:0]} - {1'b0, ts_comp};
+  assign mono_low  = {1'b0, cap_mono_r[31:0]} - {1'b0, mono_comp};
+  assign ts_mid    = {1'b0, ts1_r[63:32]} - 33'(ts_borrow1_r);
+  assign mono_mid  = {1'b0, mono1_r[63:32]} - 33'(mono_borrow1_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,20 +184,18 @@ module nk_mac_rx_core
   end
 
   always_ff @(posedge i_clk) begin
-    comp1_r <= comp_sel[TS_W-1:32];
-    ts1_r <= {cap_ts_r[TS_W-1:32], ts_low[31:0]};
-    mono1_r <= {cap_mono_r[TS_W-1:32], mono_low[31:0]};
-    ts_borrow1_r <= ts_low[32];
+    ts1_r          <= {cap_ts_r[TS_W-1:32], ts_low[31:0]};
+    mono1_r        <= {cap_mono_r[TS_W-1:32], mono_low[31:0]};
+    ts_borrow1_r   <= ts_low[32];
     mono_borrow1_r <= mono_low[32];
 
-    comp2_r <= comp1_r[TS_W-1:64];
-    ts2_r <= {ts1_r[TS_W-1:64], ts_mid[31:0], ts1_r[31:0]};
-    mono2_r <= {mono1_r[TS_W-1:64], mono_mid[31:0], mono1_r[31:0]};
-    ts_borrow2_r <= ts_mid[32];
+    ts2_r          <= {ts1_r[TS_W-1:64], ts_mid[31:0], ts1_r[31:0]};
+    mono2_r        <= {mono1_r[TS_W-1:64], mono_mid[31:0], mono1_r[31:0]};
+    ts_borrow2_r   <= ts_mid[32];
     mono_borrow2_r <= mono_mid[32];
 
-    ts3_r <= {ts2_r[TS_W-1:64] - comp2_r[TS_W-1:64] - (TS_W - 64)'(ts_borrow2_r), ts2_r[63:0]};
-    mono3_r <= {mono2_r[TS_W-1:64] - comp2_r - (TS_W - 64)'(mono_borrow2_r), mono2_r[63:0]};
+    ts3_r          <= {ts2_r[TS_W-1:64] - (TS_W - 64)'(ts_borrow2_r), ts2_r[63:0]};
+    mono3_r        <= {mono2_r[TS_W-1:64] - (TS_W - 64)'(mono_borrow2_r), mono2_r[63:0]};
   end
 
   // ==========================================================================

@@ -18,6 +18,7 @@ module nk_mac_rx_pack
 
     output logic o_sfd_lane0,
     output logic o_sfd_lane4,
+    output logic o_refused,
 
     output logic                 o_wr_valid,
     output nk_word_t             o_wr_word,
@@ -45,6 +46,7 @@ module nk_mac_rx_pack
 
   assign o_sfd_lane0 = accept_now && !i_sfd_lane4;
   assign o_sfd_lane4 = accept_now && i_sfd_lane4;
+  assign o_refused = i_sfd && !accept_now;
 
   assign chunk_take = i_chunk_valid && accept_r;
 

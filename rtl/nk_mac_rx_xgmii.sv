@@ -15,10 +15,14 @@ module nk_mac_rx_xgmii
     output nk_chunk_t o_chunk,
     output logic      o_sfd,
     output logic      o_sfd_lane4,
-    output logic      o_local_fault
+    output logic      o_link_fault,
+    output logic      o_local_fault,
+    output logic      o_remote_fault,
+    output logic      o_local_start,
+    output logic      o_remote_start
 );
 
-  localparam int FAULT_HOLD_W = 7;
+  localparam int QUIET_W = 7;
 
   // ==========================================================================
   // Input registers
@@ -144,13 +148,27 @@ module nk_mac_rx_xgmii
   end
 
   // ==========================================================================
-  // Fault sequences
+  // Link fault
   // ==========================================================================
 
-  // A fault holds for 128 columns after its last ordered set. Remote fault
-  // ordered sets are not acted on.
-  logic                    local_seen;
-  logic [FAULT_HOLD_W-1:0] local_hold_r;
+  // Fault ordered sets are counted per lane, lane 0 before lane 4. The fourth
+  // set of one type in a row starts a fault of that type, and 128 columns
+  // without any set end it. A set of the other type restarts the count and
+  // leaves the current fault in place.
+  logic               local0;
+  logic               local4;
+  logic               remote0;
+  logic               remote4;
+  logic               set_seen;
+  logic               set_remote;
+  logic [        2:0] set_count;
+  logic               track_remote_r;
+  logic [        2:0] run_count_r;
+  logic [        2:0] run_count_nxt;
+  logic [QUIET_W-1:0] quiet_r;
+  logic               link_fault_r;
+  logic               local_fault_r;
+  logic               remote_fault_r;
 
   function automatic logic seq_match(input logic [31:0] data, input logic [3:0] ctrl,
                                      input logic [7:0] code);
@@ -158,25 +176,73 @@ module nk_mac_rx_xgmii
         && (data[31:24] == code);
   endfunction
 
-  assign local_seen = seq_match(
-      rxd_r[31:0], rxc_r[3:0], SEQ_LOCAL
-  ) || seq_match(
-      rxd_r[63:32], rxc_r[7:4], SEQ_LOCAL
-  );
+  assign local0     = seq_match(rxd_r[31:0], rxc_r[3:0], SEQ_LOCAL);
+  assign local4     = seq_match(rxd_r[63:32], rxc_r[7:4], SEQ_LOCAL);
+  assign remote0    = seq_match(rxd_r[31:0], rxc_r[3:0], SEQ_REMOTE);
+  assign remote4    = seq_match(rxd_r[63:32], rxc_r[7:4], SEQ_REMOTE);
+
+  assign set_seen   = local0 || local4 || remote0 || remote4;
+  assign set_remote = (local4 || remote4) ? remote4 : remote0;
+
+  // Run length after the column
+  always_comb begin
+    set_count = 3'd1;
+    if ((local0 && local4) || (remote0 && remote4)) begin
+      set_count = 3'd2;
+    end
+    if ((run_count_r != '0) && (track_remote_r == set_remote)
+        && !((local0 && remote4) || (remote0 && local4))) begin
+      run_count_nxt = run_count_r + set_count;
+    end else begin
+      run_count_nxt = set_count;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      local_hold_r  <= '0;
-      o_local_fault <= 1'b0;
-    end else begin
-      if (local_seen) begin
-        local_hold_r <= '1;
-      end else if (local_hold_r != '0) begin
-        local_hold_r <= local_hold_r - 1'b1;
+      track_remote_r <= 1'b0;
+      run_count_r    <= '0;
+      quiet_r        <= '0;
+      link_fault_r   <= 1'b0;
+      local_fault_r  <= 1'b0;
+      remote_fault_r <= 1'b0;
+      o_local_start  <= 1'b0;
+      o_remote_start <= 1'b0;
+    end else if (set_seen) begin
+      track_remote_r <= set_remote;
+      quiet_r        <= '0;
+      o_local_start  <= 1'b0;
+      o_remote_start <= 1'b0;
+      if (run_count_nxt >= 3'd4) begin
+        run_count_r    <= 3'd4;
+        link_fault_r   <= 1'b1;
+        local_fault_r  <= !set_remote;
+        remote_fault_r <= set_remote;
+        o_local_start  <= !set_remote && !local_fault_r;
+        o_remote_start <= set_remote && !remote_fault_r;
+      end else begin
+        run_count_r <= run_count_nxt;
       end
-      o_local_fault <= local_seen || (local_hold_r != '0);
+    end else begin
+      o_local_start  <= 1'b0;
+      o_remote_start <= 1'b0;
+      if (run_count_r != '0) begin
+        quiet_r <= quiet_r + 1'b1;
+        if (quiet_r == '1) begin
+          run_count_r    <= '0;
+          link_fault_r   <= 1'b0;
+          local_fault_r  <= 1'b0;
+          remote_fault_r <= 1'b0;
+        end
+      end
     end
   end
+
+  // The link crosses on its own bit, which stays set when the fault type
+  // changes, so the link never comes up between two faults
+  assign o_link_fault   = link_fault_r;
+  assign o_local_fault  = local_fault_r;
+  assign o_remote_fault = remote_fault_r;
 
   // ==========================================================================
   // Assertions
@@ -189,6 +255,23 @@ module nk_mac_rx_xgmii
   a_last_chunk_short :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_chunk_valid && o_chunk.last |-> o_chunk.nbytes < CHUNK_NB_W'(8));
+
+  a_local_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_local_start |-> local_fault_r);
+
+  a_remote_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_remote_start |-> remote_fault_r);
+
+  a_one_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(local_fault_r && remote_fault_r));
+
+  a_link_fault_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   link_fault_r == (local_fault_r || remote_fault_r));
+
+  a_fault_needs_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (local_fault_r || remote_fault_r) |-> run_count_r != '0);
 
   a_full_chunk_not_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

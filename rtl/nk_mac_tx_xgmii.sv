@@ -12,6 +12,7 @@ module nk_mac_tx_xgmii
     input logic [ 7:0] i_col_ctrl,
     input logic        i_col_shift,
     input logic        i_send_rf,
+    input logic        i_send_idle,
 
     output logic [63:0] o_txd,
     output logic [ 7:0] o_txc
@@ -49,6 +50,9 @@ module nk_mac_tx_xgmii
       if (i_send_rf) begin
         o_txd <= XGMII_RF_DATA;
         o_txc <= XGMII_RF_CTRL;
+      end else if (i_send_idle) begin
+        o_txd <= XGMII_IDLE_COL;
+        o_txc <= 8'hFF;
       end else if (i_col_shift) begin
         o_txd <= {i_col_data[31:0], low_data};
         o_txc <= {i_col_ctrl[3:0], low_ctrl};
@@ -66,7 +70,8 @@ module nk_mac_tx_xgmii
 `ifndef SYNTHESIS
   a_nothing_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   carry_valid_r && !i_col_shift && !i_send_rf |-> carry_ctrl_r == 4'hF
+                   carry_valid_r && !i_col_shift && !i_send_rf && !i_send_idle
+                   |-> carry_ctrl_r == 4'hF
                    && carry_data_r == {4{XGMII_IDLE}});
 
   a_start_lane :

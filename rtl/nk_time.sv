@@ -21,6 +21,8 @@ module nk_time
 
     output nk_time_t                    o_now,
     output nk_time_t                    o_now_mono,
+    output logic signed [INC_DEV_W-1:0] o_now_dev,
+    output logic signed [INC_DEV_W-1:0] o_mono_dev,
     output logic                        o_step_valid,
     output logic signed [TIME_NS_W-1:0] o_step_delta
 );
@@ -278,6 +280,21 @@ module nk_time
       if (step_apply) begin
         step_live_r <= step_req_r;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Increment deviation from nominal
+  // ==========================================================================
+
+  // Receive timestamps scale their crossing compensation by these
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_now_dev  <= '0;
+      o_mono_dev <= '0;
+    end else begin
+      o_now_dev  <= INC_DEV_W'(rate_r) + $signed(slew_term[INC_DEV_W-1:0]);
+      o_mono_dev <= INC_DEV_W'(rate_r);
     end
   end
 

@@ -106,6 +106,8 @@ module nk_top
   nk_cfg_t                                             cfg;
   nk_time_t                                            now;
   nk_time_t                                            now_mono;
+  logic signed    [     INC_DEV_W-1:0]                 now_dev;
+  logic signed    [     INC_DEV_W-1:0]                 mono_dev;
   nk_time_cmd_t                                        time_cmd;
   logic                                                time_step_valid;
   logic signed    [     TIME_NS_W-1:0]                 time_step_delta;
@@ -235,6 +237,8 @@ module nk_top
         .i_phy_link_up(i_phy_link_up[p]),
         .i_now        (now),
         .i_now_mono   (now_mono),
+        .i_now_dev    (now_dev),
+        .i_mono_dev   (mono_dev),
         .o_rx_valid   (rx_valid[p]),
         .o_rx_word    (rx_word[p]),
         .o_rx_meta    (rx_meta[p]),
@@ -384,6 +388,8 @@ module nk_top
       .i_step_hold (step_hold),
       .o_now       (now),
       .o_now_mono  (now_mono),
+      .o_now_dev   (now_dev),
+      .o_mono_dev  (mono_dev),
       .o_step_valid(time_step_valid),
       .o_step_delta(time_step_delta)
   );
@@ -557,6 +563,12 @@ module nk_top
   // Queues and egress
   // ==========================================================================
 
+  // Refusals of every port's TT queues, for the frames that no port takes
+  logic                     [NUM_PORTS-1:0] tt_refuse_valid;
+  nk_queue_pkg::nk_refuse_t [NUM_PORTS-1:0] tt_refuse;
+  logic                     [NUM_PORTS-1:0] no_dest_other;
+  logic                     [NUM_PORTS-1:0] no_dest_refused;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic                     [NUM_REG_QUEUES-1:0] rq_nonempty;
     logic                     [NUM_REG_QUEUES-1:0] rq_ready;
@@ -596,6 +608,9 @@ module nk_top
         .o_refuse      (refuse),
         .o_init_done   (queue_init_done[p])
     );
+
+    assign tt_refuse_valid[p] = refuse_valid;
+    assign tt_refuse[p]       = refuse;
 
     // Port 8 has no schedule, no timed stream and no generated frames
     logic           port_win_valid;
@@ -699,8 +714,26 @@ module nk_top
 
   assign init_done = lookup_init_done && buffer_init_done && (&queue_init_done);
 
+  // TT frames refused by every port of their mask count at their ingress port
+  nk_tt_no_dest u_tt_no_dest (
+      .i_clk         (i_core_clk),
+      .i_rst_n       (i_core_rst_n),
+      .i_enq_valid   (enq_valid),
+      .i_enq         (enq),
+      .i_refuse_valid(tt_refuse_valid),
+      .i_refuse      (tt_refuse),
+      .i_other       (no_dest_other),
+      .o_no_dest     (no_dest_refused)
+  );
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cnt_ev
-    assign cnt_ev[p] = cnt_ev_mac[p] | cnt_ev_ingress[p] | cnt_ev_buffer[p] | cnt_ev_egress[p];
+    nk_cnt_ev_t refused_ev;
+
+    assign no_dest_other[p] = cnt_ev_ingress[p][CNT_DROP_NO_DEST]
+                            | cnt_ev_buffer[p][CNT_DROP_NO_DEST];
+    assign refused_ev = no_dest_refused[p] ? (NUM_CNT'(1) << CNT_DROP_NO_DEST) : '0;
+    assign cnt_ev[p] = cnt_ev_mac[p] | cnt_ev_ingress[p] | cnt_ev_buffer[p] | cnt_ev_egress[p]
+                     | refused_ev;
   end
 
   nk_csr #(
