@@ -55,6 +55,7 @@ package nk_classify_pkg;
   localparam logic [7:0] LREG_BE_STATUS = 8'h10;
   localparam logic [7:0] LREG_LEARN_FAIL = 8'h14;
   localparam logic [7:0] LREG_LEARN_CTRL = 8'h18;
+  localparam logic [7:0] LREG_LEARN_LOST = 8'h1C;
 
   localparam logic [1:0] BE_CMD_INSERT = 2'd1;
   localparam logic [1:0] BE_CMD_DELETE = 2'd2;

@@ -119,6 +119,8 @@ module nk_csr
   nk_csr_access_rsp_t stats_rsp;
   nk_csr_access_rsp_t fault_rsp;
   logic               quota_refused;
+  logic               own_fault_valid;
+  nk_fault_t          own_fault;
   logic               fault_logged;
   logic               fault_lost;
 
@@ -166,17 +168,18 @@ module nk_csr
   );
 
   nk_csr_fault u_fault (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_access_valid (access_valid),
-      .i_access       (access),
-      .o_access_rsp   (fault_rsp),
-      .i_now          (i_now),
-      .i_fault_valid  (i_fault_valid),
-      .i_fault        (i_fault),
-      .i_quota_refused(quota_refused),
-      .o_fault_logged (fault_logged),
-      .o_fault_lost   (fault_lost)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_access_valid   (access_valid),
+      .i_access         (access),
+      .o_access_rsp     (fault_rsp),
+      .i_now            (i_now),
+      .i_fault_valid    (i_fault_valid),
+      .i_fault          (i_fault),
+      .i_own_fault_valid(own_fault_valid),
+      .i_own_fault      (own_fault),
+      .o_fault_logged   (fault_logged),
+      .o_fault_lost     (fault_lost)
   );
 
   // ==========================================================================
@@ -224,20 +227,31 @@ module nk_csr
     UNIT_WAIT
   } nk_csr_unit_state_e;
 
-  nk_csr_unit_state_e unit_state_r;
-  nk_unit_e           unit_r;
-  logic               unit_ready;
-  logic               unit_rsp_valid;
-  nk_csr_rsp_t        unit_rsp;
-  logic               unit_done;
+  nk_csr_unit_state_e                    unit_state_r;
+  nk_unit_e                              unit_r;
+  logic                                  unit_ready;
+  logic                                  unit_rsp_valid;
+  nk_csr_rsp_t                           unit_rsp;
+  logic                                  unit_take;
+  logic                                  unit_done;
+  logic               [   NUM_UNITS-1:0] orphan_r;
+  logic               [UNIT_TIMER_W-1:0] timer_r;
+  logic                                  timeout;
 
   assign unit_ready = i_unit_req_ready[unit_r];
   assign unit_rsp_valid = i_unit_rsp_valid[unit_r];
   assign unit_rsp = i_unit_rsp[unit_r];
 
+  // A unit that still owes the answer to a timed-out access gets no new
+  // request until that answer has come and been dropped
+  assign unit_take = (unit_state_r == UNIT_REQUEST) && !orphan_r[unit_r] && unit_ready;
+
   // A unit may answer in the cycle of its handshake
-  assign unit_done = ((unit_state_r == UNIT_REQUEST) && unit_ready && unit_rsp_valid)
+  assign unit_done = (unit_take && unit_rsp_valid)
                   || ((unit_state_r == UNIT_WAIT) && unit_rsp_valid);
+
+  assign timeout = (unit_state_r != UNIT_IDLE) && !unit_done
+                && (timer_r == UNIT_TIMER_W'(UNIT_TIMEOUT_CYCLES - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -250,19 +264,47 @@ module nk_csr
           end
         end
         UNIT_REQUEST: begin
-          if (unit_done) begin
+          if (unit_done || timeout) begin
             unit_state_r <= UNIT_IDLE;
-          end else if (unit_ready) begin
+          end else if (unit_take) begin
             unit_state_r <= UNIT_WAIT;
           end
         end
         UNIT_WAIT: begin
-          if (unit_done) begin
+          if (unit_done || timeout) begin
             unit_state_r <= UNIT_IDLE;
           end
         end
         default: unit_state_r <= UNIT_IDLE;
       endcase
+    end
+  end
+
+  // Time-out
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timer_r  <= '0;
+      orphan_r <= '0;
+    end else begin
+      timer_r <= (unit_state_r == UNIT_IDLE) ? '0 : timer_r + 1'b1;
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        if (i_unit_rsp_valid[u] && orphan_r[u]) begin
+          orphan_r[u] <= 1'b0;
+        end
+      end
+      if (timeout && (unit_take || unit_state_r == UNIT_WAIT)) begin
+        orphan_r[unit_r] <= 1'b1;
+      end
+    end
+  end
+
+  // Time-outs and refused quota writes never fall in one cycle, because
+  // only one access is served at a time
+  assign own_fault_valid = timeout || quota_refused;
+  always_comb begin
+    own_fault = '{code: FAULT_QUOTA_CONFIG, port: '0, vl: '0};
+    if (timeout) begin
+      own_fault = '{code: FAULT_CSR_TIMEOUT, port: PORT_W'(unit_r), vl: '0};
     end
   end
 
@@ -280,7 +322,8 @@ module nk_csr
 
   always_comb begin
     for (int u = 0; u < NUM_UNITS; u++) begin
-      o_unit_req_valid[u] = (unit_state_r == UNIT_REQUEST) && (unit_r == nk_unit_e'(u));
+      o_unit_req_valid[u] = (unit_state_r == UNIT_REQUEST) && (unit_r == nk_unit_e'(u))
+                         && !orphan_r[u];
     end
   end
 
@@ -313,7 +356,7 @@ module nk_csr
     if (!i_rst_n) begin
       rsp_valid_r <= 1'b0;
     end else begin
-      rsp_valid_r <= own_done || unit_done;
+      rsp_valid_r <= own_done || unit_done || timeout;
     end
   end
 
@@ -321,6 +364,9 @@ module nk_csr
     if (unit_done) begin
       rsp_rdata_r <= unit_rsp.rdata;
       rsp_err_r   <= unit_rsp.err;
+    end else if (timeout) begin
+      rsp_rdata_r <= '0;
+      rsp_err_r   <= 1'b1;
     end else begin
       rsp_rdata_r <= own_rsp.rdata;
       rsp_err_r   <= !own_rsp.hit || own_rsp.err;
@@ -341,7 +387,7 @@ module nk_csr
   always_comb begin
     for (int u = 0; u < NUM_UNITS; u++) begin
       unit_valid_vec[u] = o_unit_req_valid[u];
-      unit_rsp_stray[u] = i_unit_rsp_valid[u]
+      unit_rsp_stray[u] = i_unit_rsp_valid[u] && !orphan_r[u]
                        && (unit_state_r == UNIT_IDLE || unit_r != nk_unit_e'(u));
     end
   end
@@ -350,7 +396,7 @@ module nk_csr
                   + 3'(absent_pipe_r[ACCESS_LATENCY]);
 
   always_ff @(posedge i_clk) begin
-    unit_stall_r <= i_rst_n && unit_state_r == UNIT_REQUEST && !unit_ready;
+    unit_stall_r <= i_rst_n && unit_state_r == UNIT_REQUEST && !unit_take && !timeout;
     unit_req_r   <= o_unit_req;
   end
 
@@ -364,7 +410,9 @@ module nk_csr
   a_unit_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_rsp_stray == '0);
   a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(own_done && unit_done));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(own_done && (unit_done || timeout)));
+  a_own_fault_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(timeout && quota_refused));
   a_own_decode_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_done || own_hits <= 3'd1);
 

@@ -18,15 +18,16 @@ module nk_csr_fault
     input nk_time_t                 i_now,
     input logic      [NUM_FSRC-1:0] i_fault_valid,
     input nk_fault_t [NUM_FSRC-1:0] i_fault,
-    input logic                     i_quota_refused,
+    input logic                     i_own_fault_valid,
+    input nk_fault_t                i_own_fault,
 
     output logic o_fault_logged,
     output logic o_fault_lost
 );
 
-  // The refused quota write is one more source after the unit sources
+  // nk_csr itself is one more source after the unit sources
   localparam int NUM_SRC = NUM_FSRC + 1;
-  localparam int SRC_QUOTA = NUM_FSRC;
+  localparam int SRC_OWN = NUM_FSRC;
   localparam int LOG_DEPTH = 16;
   localparam int COUNT_W = $clog2(LOG_DEPTH + 1);
 
@@ -50,8 +51,8 @@ module nk_csr_fault
   always_comb begin
     src_valid[NUM_FSRC-1:0] = i_fault_valid;
     src_fault[NUM_FSRC-1:0] = i_fault;
-    src_valid[SRC_QUOTA]    = i_quota_refused;
-    src_fault[SRC_QUOTA]    = '{code: FAULT_QUOTA_CONFIG, port: '0, vl: '0};
+    src_valid[SRC_OWN]      = i_own_fault_valid;
+    src_fault[SRC_OWN]      = i_own_fault;
   end
 
   logic                 [NUM_SRC-1:0] hold_full_r;

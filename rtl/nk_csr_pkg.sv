@@ -26,6 +26,10 @@ package nk_csr_pkg;
   // Cycles from an access on the internal bus to its registered response
   localparam int ACCESS_LATENCY = 3;
 
+  // Core cycles a unit may take to answer, four times the longest table sweep
+  localparam int UNIT_TIMEOUT_CYCLES = 65536;
+  localparam int UNIT_TIMER_W = $clog2(UNIT_TIMEOUT_CYCLES);
+
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
 

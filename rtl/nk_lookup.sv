@@ -154,15 +154,17 @@ module nk_lookup
   // BE table
   // ==========================================================================
 
-  logic                be_op_valid;
-  nk_be_op_t           be_op;
-  logic                be_op_ready;
-  logic                be_op_done;
-  logic                be_op_fail;
-  nk_be_entry_t        be_op_entry;
-  logic                be_learn_fail;
-  nk_be_row_t          be_lk_row;
-  logic         [31:0] learn_ctrl_r;
+  logic                         be_op_valid;
+  nk_be_op_t                    be_op;
+  logic                         be_op_ready;
+  logic                         be_op_done;
+  logic                         be_op_fail;
+  nk_be_entry_t                 be_op_entry;
+  logic                         be_learn_fail;
+  logic                         be_learn_lost;
+  logic         [NUM_PORTS-1:0] be_learn_busy;
+  nk_be_row_t                   be_lk_row;
+  logic         [         31:0] learn_ctrl_r;
 
   nk_lookup_be #(
       .BE_TABLE_SETS(BE_TABLE_SETS),
@@ -186,6 +188,8 @@ module nk_lookup
       .i_learn_enable(learn_ctrl_r[0]),
       .i_age_period  (learn_ctrl_r[31:8]),
       .o_learn_fail  (be_learn_fail),
+      .o_learn_lost  (be_learn_lost),
+      .o_learn_busy  (be_learn_busy),
       .o_init_done   (be_init_done)
   );
 
@@ -224,9 +228,21 @@ module nk_lookup
   logic         [NUM_PORTS-1:0] l4_in_bit_r;
 
   nk_lkup_rsp_t                 rsp;
+  logic                         req_port_busy;
+
+  // A request waits while a learning request of its port is not yet applied,
+  // so that it sees the station learned from that port's previous frame
+  always_comb begin
+    req_port_busy = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_req.port == PORT_W'(port)) begin
+        req_port_busy = be_learn_busy[port];
+      end
+    end
+  end
 
   // Requests are taken in odd cycles so that their reads fall in even ones
-  assign o_req_ready = init_done_r && phase_r;
+  assign o_req_ready = init_done_r && phase_r && !req_port_busy;
   assign accept      = i_req_valid && o_req_ready;
 
   always_ff @(posedge i_clk) begin
@@ -357,6 +373,7 @@ module nk_lookup
   logic                               be_busy_r;
   logic                               be_failed_r;
   logic        [          31:0]       learn_fail_r;
+  logic        [          31:0]       learn_lost_r;
   nk_be_op_t                          be_op_r;
 
   logic        [CSR_ADDR_W-1:0]       vl_offset;
@@ -402,6 +419,7 @@ module nk_lookup
       LREG_BE_STATUS:  reg_rdata = {30'd0, be_failed_r, be_busy_r};
       LREG_LEARN_FAIL: reg_rdata = learn_fail_r;
       LREG_LEARN_CTRL: reg_rdata = learn_ctrl_r;
+      LREG_LEARN_LOST: reg_rdata = learn_lost_r;
       default:         reg_known = 1'b0;
     endcase
   end
@@ -428,6 +446,7 @@ module nk_lookup
       be_busy_r       <= 1'b0;
       be_failed_r     <= 1'b0;
       learn_fail_r    <= '0;
+      learn_lost_r    <= '0;
       learn_ctrl_r    <= EN_LEARNING ? 32'h1 : 32'h0;
       csr_err_r       <= 1'b0;
       csr_rdata_r     <= '0;
@@ -442,6 +461,9 @@ module nk_lookup
       end
       if (EN_LEARNING && be_learn_fail) begin
         learn_fail_r <= learn_fail_r + 1'b1;
+      end
+      if (EN_LEARNING && be_learn_lost) begin
+        learn_lost_r <= learn_lost_r + 1'b1;
       end
 
       case (csr_state_r)

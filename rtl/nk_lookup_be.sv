@@ -34,13 +34,18 @@ module nk_lookup_be
     input  logic             i_learn_enable,
     input  logic      [23:0] i_age_period,
     output logic             o_learn_fail,
+    output logic             o_learn_lost,
+
+    // Ports with a learning request not yet applied
+    output logic [NUM_PORTS-1:0] o_learn_busy,
 
     output logic o_init_done
 );
 
   localparam int ROW_W = $bits(nk_be_row_t);
   localparam int LEARN_W = $bits(nk_learn_t);
-  localparam int LEARN_DEPTH = 8;
+  localparam int LEARN_DEPTH = 16;
+  localparam int PEND_W = $clog2(LEARN_DEPTH + 4);
   localparam int AGE_SHIFT = (SET_W < 16) ? 16 - SET_W : 1;
 
   // ==========================================================================
@@ -69,15 +74,15 @@ module nk_lookup_be
   // ==========================================================================
 
   logic      learn_push;
+  logic      learn_take;
   logic      learn_space;
   logic      learn_pending;
   nk_learn_t learn_head;
   logic      learn_pop;
 
-  // A request that finds the queue full is lost, and the station is learned
-  // from its next frame
   assign learn_push = EN_LEARNING && i_learn_valid && i_learn_enable && o_init_done
                     && !i_learn.sa[40];
+  assign learn_take = learn_push && learn_space;
 
   // Occupancy is not needed, because a push is simply refused when full
   // verilator lint_off PINCONNECTEMPTY
@@ -87,7 +92,7 @@ module nk_lookup_be
   ) u_learn_fifo (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_wr_valid(learn_push),
+      .i_wr_valid(learn_take),
       .i_wr_data (i_learn),
       .o_wr_ready(learn_space),
       .o_rd_valid(learn_pending),
@@ -96,6 +101,16 @@ module nk_lookup_be
       .o_count   ()
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // A request that finds the queue full is lost and counted. The ingress
+  // holds at most one request per port, so this needs a queue misused.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_learn_lost <= 1'b0;
+    end else begin
+      o_learn_lost <= learn_push && !learn_space;
+    end
+  end
 
   // ==========================================================================
   // Aging pace
@@ -470,6 +485,41 @@ module nk_lookup_be
   end
 
   // ==========================================================================
+  // Learning requests not yet applied, per port
+  // ==========================================================================
+
+  // A request leaves the count in its compare cycle, so that a lookup
+  // accepted in the next cycle reads the table after the write.
+  logic                             learn_applied;
+  logic [NUM_PORTS-1:0]             pend_up;
+  logic [NUM_PORTS-1:0]             pend_down;
+  logic [NUM_PORTS-1:0][PEND_W-1:0] pend_r;
+
+  assign learn_applied = cmp_valid_r && cmp_op_r.op == BE_OP_LEARN;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      pend_up[port]      = learn_take && i_learn.port == PORT_W'(port);
+      pend_down[port]    = learn_applied && cmp_op_r.port == PORT_W'(port);
+      o_learn_busy[port] = pend_r[port] != '0 || pend_up[port];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (pend_up[port] && !pend_down[port]) begin
+          pend_r[port] <= pend_r[port] + 1'b1;
+        end else if (pend_down[port] && !pend_up[port]) begin
+          pend_r[port] <= pend_r[port] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -491,9 +541,19 @@ module nk_lookup_be
   a_no_op_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(init_active_r && issue_valid));
 
-  a_learn_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) learn_push |-> learn_space)
-  else $warning("nk_lookup_be: learn request lost, queue full");
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pend_checks
+    a_pend_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_down[port] |-> pend_r[port] != '0);
+
+    a_pend_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_r[port] <= PEND_W'(LEARN_DEPTH + 3));
+  end
+
+  a_learn_port_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !learn_take || 32'(i_learn.port) < NUM_PORTS);
 `endif
 
 endmodule

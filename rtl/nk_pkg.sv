@@ -60,6 +60,7 @@ package nk_pkg;
   localparam int TIME_FRAC_W = 32;
   localparam int TS_FRAC_W = 16;
   localparam int TS_W = TIME_NS_W + TS_FRAC_W;
+  localparam int INC_DEV_W = 24;
 
   typedef struct packed {
     logic [TIME_NS_W-1:0]   ns;
@@ -299,7 +300,7 @@ package nk_pkg;
   localparam logic [CSR_ADDR_W-1:0] REG_USED_RC = 24'h00_0118;
   localparam logic [CSR_ADDR_W-1:0] REG_USED_BE = 24'h00_011C;
 
-  // Unit register blocks, decoded by their owners
+  // Unit register blocks, each decoded by its unit
   localparam logic [CSR_ADDR_W-1:0] BLK_TIME = 24'h00_0200;
   localparam logic [CSR_ADDR_W-1:0] BLK_SYNC = 24'h00_0300;
   localparam logic [CSR_ADDR_W-1:0] BLK_LOOKUP = 24'h00_0400;
@@ -360,10 +361,12 @@ package nk_pkg;
     CNT_TX_FRAMES      = 5'd18,
     CNT_TX_ECC_ABORT   = 5'd19,
     CNT_DROP_HOST_RING = 5'd20,
-    CNT_DROP_NOT_READY = 5'd21
+    CNT_DROP_NOT_READY = 5'd21,
+    CNT_LOCAL_FAULT    = 5'd22,
+    CNT_REMOTE_FAULT   = 5'd23
   } nk_cnt_e;
 
-  localparam int NUM_CNT = 22;
+  localparam int NUM_CNT = 24;
 
   typedef logic [NUM_CNT-1:0] nk_cnt_ev_t;
 
@@ -394,7 +397,8 @@ package nk_pkg;
     FAULT_AXI_ERROR    = 8'h0D,
     FAULT_QUOTA_CONFIG = 8'h0E,
     FAULT_SYNC_WINDOW  = 8'h0F,
-    FAULT_HOST_LEN     = 8'h10
+    FAULT_HOST_LEN     = 8'h10,
+    FAULT_CSR_TIMEOUT  = 8'h11
   } nk_fault_e;
 
   typedef struct packed {

@@ -134,6 +134,7 @@
 #define NK_REG_BE_STATUS          0x000410u
 #define NK_REG_LEARN_FAIL         0x000414u
 #define NK_REG_LEARN_CTRL         0x000418u
+#define NK_REG_LEARN_LOST         0x00041Cu
 
 #define NK_BE_CMD_INSERT          1u
 #define NK_BE_CMD_DELETE          2u
@@ -209,7 +210,9 @@
 #define NK_CNT_TX_ECC_ABORT       19
 #define NK_CNT_DROP_HOST_RING     20
 #define NK_CNT_DROP_NOT_READY     21
-#define NK_NUM_CNT                22
+#define NK_CNT_LOCAL_FAULT        22
+#define NK_CNT_REMOTE_FAULT       23
+#define NK_NUM_CNT                24
 
 /* ============================================================================
  * Fault codes
@@ -232,6 +235,7 @@
 #define NK_FAULT_QUOTA_CONFIG     0x0E
 #define NK_FAULT_SYNC_WINDOW      0x0F
 #define NK_FAULT_HOST_LEN         0x10
+#define NK_FAULT_CSR_TIMEOUT      0x11
 
 /* ============================================================================
  * Table windows
