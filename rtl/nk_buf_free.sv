@@ -27,8 +27,8 @@ module nk_buf_free
     input logic [CELL_W-1:0] i_link_next,
 
     // Chain walk for readers, odd cycles
-    input  logic              i_walk_re,
-    input  logic [CELL_W-1:0] i_walk_addr,
+    input  logic              i_walk_re_nxt,
+    input  logic [CELL_W-1:0] i_walk_addr_nxt,
     output logic [CELL_W-1:0] o_walk_next,
 
     // Freed chains
@@ -168,27 +168,29 @@ module nk_buf_free
   // List head, tail and length
   // ==========================================================================
 
+  logic [CELL_W-1:0] fl_head_nxt;
+
   // The head is reloaded from the pointer read one cycle after a pop. When
   // that pop emptied the list, the pointer is stale and a chain appended in
   // the same cycle supplies the new head instead.
+  assign fl_head_nxt = !i_rst_n ? '0
+                     : (append && (fl_count_r == '0)) ? append_chain.head[CELL_W-1:0]
+                     : (fl_pop_pending_r && (fl_count_r != '0)) ? next_rdata : fl_head_r;
+
+  always_ff @(posedge i_clk) begin
+    fl_head_r <= fl_head_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fl_pop_pending_r <= 1'b0;
-      fl_head_r        <= '0;
       fl_tail_r        <= CELL_W'(NUM_CELLS - 1);
       fl_count_r       <= CELL_CNT_W'(NUM_CELLS);
       prefer_release_r <= 1'b0;
     end else begin
       fl_pop_pending_r <= pop;
 
-      if (fl_pop_pending_r && (fl_count_r != '0)) begin
-        fl_head_r <= next_rdata;
-      end
-
       if (append) begin
-        if (fl_count_r == '0) begin
-          fl_head_r <= append_chain.head[CELL_W-1:0];
-        end
         fl_tail_r        <= append_chain.tail[CELL_W-1:0];
         prefer_release_r <= !append_release;
       end
@@ -223,12 +225,19 @@ module nk_buf_free
     end
   end
 
-  assign next_re    = pop || i_walk_re;
-  assign next_raddr = i_phase ? i_walk_addr : fl_head_r;
+  // Reads are chosen a cycle ahead and registered in copies at the RAM
+  // tiles. The free-list slot reads the head's pointer in every even cycle,
+  // and the result is used only after a pop.
+  logic phase_nxt;
+
+  assign phase_nxt  = i_rst_n && !i_phase;
+  assign next_re    = phase_nxt ? i_walk_re_nxt : 1'b1;
+  assign next_raddr = phase_nxt ? i_walk_addr_nxt : fl_head_nxt;
 
   nk_ram_1r1w #(
-      .DEPTH(NUM_CELLS),
-      .WIDTH(CELL_W)
+      .DEPTH     (NUM_CELLS),
+      .WIDTH     (CELL_W),
+      .EARLY_READ(1'b1)
   ) u_next_ram (
       .i_clk  (i_clk),
       .i_we   (next_we),
@@ -297,7 +306,7 @@ module nk_buf_free
                    !(i_link_we && (i_phase || init_busy_r)));
 
   a_walk_odd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_walk_re && !i_phase));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_walk_re_nxt && i_phase));
 
   a_alloc_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc && !pf_valid));

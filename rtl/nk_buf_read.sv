@@ -21,18 +21,19 @@ module nk_buf_read
     output logic       [NUM_PORTS-1:0] o_rd_rsp_valid,
     output nk_rd_rsp_t                 o_rd_rsp,
 
-    // Cell data, word 0 in odd cycles and word 1 in even cycles
-    output logic              o_bank_re,
-    output logic [CELL_W-1:0] o_bank_addr,
+    // Cell read of the next cycle, word 0 in odd cycles and word 1 in even
+    // cycles, with the data a cycle after the read
+    output logic              o_bank_re_nxt,
+    output logic [CELL_W-1:0] o_bank_addr_nxt,
     input  logic [ ROW_W-1:0] i_bank0_rdata,
     input  logic [ ROW_W-1:0] i_bank1_rdata,
 
     // Chain walk and descriptor
-    output logic                  o_walk_re,
-    output logic     [CELL_W-1:0] o_walk_addr,
+    output logic                  o_walk_re_nxt,
+    output logic     [CELL_W-1:0] o_walk_addr_nxt,
     input  logic     [CELL_W-1:0] i_walk_next,
-    output logic                  o_desc_re,
-    output logic     [CELL_W-1:0] o_desc_addr,
+    output logic                  o_desc_re_nxt,
+    output logic     [CELL_W-1:0] o_desc_addr_nxt,
     input  nk_desc_t              i_desc,
 
     // Errors
@@ -81,28 +82,35 @@ module nk_buf_read
   logic [CELL_W-1:0] rq_addr_r;
   logic              rq_first_r;
 
+  logic              rq_valid_nxt;
+  logic [CELL_W-1:0] rq_addr_nxt;
+  logic              rq_first_nxt;
+
+  // The next values also feed the bank and descriptor reads, which are
+  // registered in copies at the RAM tiles
+  assign rq_valid_nxt = !i_rst_n ? 1'b0
+                      : (!i_phase ? ((ready_r & i_rd_req_valid) != '0) : rq_valid_r);
+  assign rq_addr_nxt = (ready_r != '0) ? i_rd_req[ready_port_r].cell_idx[CELL_W-1:0] : rq_addr_r;
+  assign rq_first_nxt = (ready_r != '0) ? i_rd_req[ready_port_r].first : rq_first_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rq_valid_r <= 1'b0;
-    end else if (!i_phase) begin
-      rq_valid_r <= (ready_r & i_rd_req_valid) != '0;
-    end
+    rq_valid_r <= rq_valid_nxt;
+    rq_addr_r  <= rq_addr_nxt;
+    rq_first_r <= rq_first_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (ready_r != '0) begin
-      rq_port_r  <= ready_port_r;
-      rq_addr_r  <= i_rd_req[ready_port_r].cell_idx[CELL_W-1:0];
-      rq_first_r <= i_rd_req[ready_port_r].first;
+      rq_port_r <= ready_port_r;
     end
   end
 
-  assign o_bank_re   = rq_valid_r;
-  assign o_bank_addr = rq_addr_r;
-  assign o_walk_re   = rq_valid_r && i_phase;
-  assign o_walk_addr = rq_addr_r;
-  assign o_desc_re   = rq_valid_r && i_phase && rq_first_r;
-  assign o_desc_addr = rq_addr_r;
+  assign o_bank_re_nxt   = rq_valid_nxt;
+  assign o_bank_addr_nxt = rq_addr_nxt;
+  assign o_walk_re_nxt   = rq_valid_nxt && !i_phase;
+  assign o_walk_addr_nxt = rq_addr_nxt;
+  assign o_desc_re_nxt   = rq_valid_nxt && !i_phase && rq_first_nxt;
+  assign o_desc_addr_nxt = rq_addr_nxt;
 
   // ==========================================================================
   // Read tokens
@@ -154,7 +162,22 @@ module nk_buf_read
   logic [ECC_LANES-1:0] single;
   logic [ECC_LANES-1:0] double;
 
-  assign row = i_phase ? i_bank1_rdata : i_bank0_rdata;
+  // The bank select is the slot phase, registered in one copy per slice of
+  // the row so that no copy drives more than a slice of multiplexers
+  localparam int ROW_SLICES = (ROW_W + nk_ram_pkg::SELECT_FANOUT - 1) / nk_ram_pkg::SELECT_FANOUT;
+
+  (* keep *) logic [ROW_SLICES-1:0] bank1_sel_r;
+
+  always_ff @(posedge i_clk) begin
+    bank1_sel_r <= {ROW_SLICES{i_rst_n && !i_phase}};
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < ROW_W; bit_index++) begin
+      row[bit_index] = bank1_sel_r[bit_index/nk_ram_pkg::SELECT_FANOUT] ? i_bank1_rdata[bit_index]
+                                                                        : i_bank0_rdata[bit_index];
+    end
+  end
 
   for (genvar lane = 0; lane < ECC_LANES; lane++) begin : g_lane
     nk_secded_dec u_dec (
@@ -227,6 +250,10 @@ module nk_buf_read
 `ifndef SYNTHESIS
   a_ready_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ready_r & (ready_r - 1'b1)) == '0);
+
+  a_bank_select_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank1_sel_r == {ROW_SLICES{i_phase}})
+  else $error("nk_buf_read: bank select copy differs from the slot phase");
 
 `ifndef FORMAL
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks

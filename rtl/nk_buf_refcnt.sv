@@ -83,12 +83,23 @@ module nk_buf_refcnt
   logic [PORT_W-1:0] rl2_port_r;
   logic [CELL_W-1:0] rl2_head_r;
 
+  logic              rl1_valid_nxt;
+  logic [CELL_W-1:0] rl1_head_nxt;
+
+  // The next values also feed the RAM reads, which are registered in copies
+  // at the RAM tiles
+  assign rl1_valid_nxt = i_rst_n && ((ready_r & i_rel_valid) != '0);
+  assign rl1_head_nxt  = (ready_r != '0) ? i_rel[ready_port_r].head[CELL_W-1:0] : rl1_head_r;
+
+  always_ff @(posedge i_clk) begin
+    rl1_valid_r <= rl1_valid_nxt;
+    rl1_head_r  <= rl1_head_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rl1_valid_r <= 1'b0;
       rl2_valid_r <= 1'b0;
     end else begin
-      rl1_valid_r <= (ready_r & i_rel_valid) != '0;
       rl2_valid_r <= rl1_valid_r;
     end
   end
@@ -96,7 +107,6 @@ module nk_buf_refcnt
   always_ff @(posedge i_clk) begin
     if (ready_r != '0) begin
       rl1_port_r <= ready_port_r;
-      rl1_head_r <= i_rel[ready_port_r].head[CELL_W-1:0];
     end
     rl2_port_r <= rl1_port_r;
     rl2_head_r <= rl1_head_r;
@@ -110,28 +120,30 @@ module nk_buf_refcnt
   logic            [REFCNT_W-1:0] count_wdata;
 
   nk_ram_1r1w #(
-      .DEPTH(NUM_CELLS),
-      .WIDTH(REFCNT_W)
+      .DEPTH     (NUM_CELLS),
+      .WIDTH     (REFCNT_W),
+      .EARLY_READ(1'b1)
   ) u_count_ram (
       .i_clk  (i_clk),
       .i_we   (count_we),
       .i_waddr(count_waddr),
       .i_wdata(count_wdata),
-      .i_re   (rl1_valid_r),
-      .i_raddr(rl1_head_r),
+      .i_re   (rl1_valid_nxt),
+      .i_raddr(rl1_head_nxt),
       .o_rdata(count_rdata)
   );
 
   nk_ram_1r1w #(
-      .DEPTH(NUM_CELLS),
-      .WIDTH($bits(nk_buf_relinfo_t))
+      .DEPTH     (NUM_CELLS),
+      .WIDTH     ($bits(nk_buf_relinfo_t)),
+      .EARLY_READ(1'b1)
   ) u_relinfo_ram (
       .i_clk  (i_clk),
       .i_we   (i_set_valid),
       .i_waddr(i_set_head),
       .i_wdata(i_set_relinfo),
-      .i_re   (rl1_valid_r),
-      .i_raddr(rl1_head_r),
+      .i_re   (rl1_valid_nxt),
+      .i_raddr(rl1_head_nxt),
       .o_rdata(relinfo_rdata)
   );
 

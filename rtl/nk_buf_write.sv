@@ -29,10 +29,11 @@ module nk_buf_write
     input  logic       [NUM_QCLASSES-1:0] i_under_quota,
     input  logic                          i_end_room,
 
-    // Cell data, word 0 in even cycles and word 1 in odd cycles
-    output logic              o_bank_we,
-    output logic [CELL_W-1:0] o_bank_addr,
-    output logic [ ROW_W-1:0] o_bank_wdata,
+    // Cell write of the next cycle, word 0 to bank 0 in even cycles and
+    // word 1 to bank 1 in odd cycles
+    output logic                                 o_bank_we_nxt,
+    output logic [        CELL_W-1:0]            o_bank_addr_nxt,
+    output logic [WORDS_PER_CELL-1:0][ROW_W-1:0] o_bank_wdata,
 
     // Frame links
     output logic              o_link_we,
@@ -195,27 +196,37 @@ module nk_buf_write
     end
   end
 
+  logic              write_nxt;
+  logic [CELL_W-1:0] addr_nxt;
+
+  // The next values also feed the bank controls, which are registered in
+  // copies at the RAM tiles
+  assign write_nxt = !i_rst_n ? 1'b0 : (i_phase ? alloc : write_r);
+  assign addr_nxt  = alloc ? i_alloc_cell : addr_r;
+
+  always_ff @(posedge i_clk) begin
+    write_r <= write_nxt;
+    addr_r  <= addr_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_r <= 1'b0;
-      link_r  <= 1'b0;
+      link_r <= 1'b0;
     end else if (i_phase) begin
-      write_r <= alloc;
-      link_r  <= alloc && !first;
+      link_r <= alloc && !first;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (alloc) begin
       row_r       <= row;
-      addr_r      <= i_alloc_cell;
       link_addr_r <= prev_r[w1_port_r];
     end
   end
 
-  assign o_bank_we    = write_r;
-  assign o_bank_addr  = addr_r;
-  assign o_bank_wdata = i_phase ? row_r[1] : row_r[0];
+  assign o_bank_we_nxt   = write_nxt;
+  assign o_bank_addr_nxt = addr_nxt;
+  assign o_bank_wdata    = row_r;
   assign o_link_we    = link_r && !i_phase;
   assign o_link_addr  = link_addr_r;
   assign o_link_next  = addr_r;

@@ -84,66 +84,66 @@ module nk_buffer
   // Internal connections
   // ==========================================================================
 
-  logic                               init_done;
+  logic                                            init_done;
 
-  logic            [      CELL_W-1:0] alloc_cell;
-  logic            [    PF_CNT_W-1:0] alloc_count;
-  logic                               alloc;
-  nk_qclass_e                         alloc_qclass;
-  logic            [NUM_QCLASSES-1:0] under_quota;
+  logic            [        CELL_W-1:0]            alloc_cell;
+  logic            [      PF_CNT_W-1:0]            alloc_count;
+  logic                                            alloc;
+  nk_qclass_e                                      alloc_qclass;
+  logic            [  NUM_QCLASSES-1:0]            under_quota;
 
-  logic                               wr_bank_we;
-  logic            [      CELL_W-1:0] wr_bank_addr;
-  logic            [       ROW_W-1:0] wr_bank_wdata;
-  logic                               link_we;
-  logic            [      CELL_W-1:0] link_addr;
-  logic            [      CELL_W-1:0] link_next;
+  logic                                            wr_bank_we_nxt;
+  logic            [        CELL_W-1:0]            wr_bank_addr_nxt;
+  logic            [WORDS_PER_CELL-1:0][ROW_W-1:0] wr_bank_wdata;
+  logic                                            link_we;
+  logic            [        CELL_W-1:0]            link_addr;
+  logic            [        CELL_W-1:0]            link_next;
 
-  logic                               end_valid;
-  nk_buf_end_t                        end_record;
-  logic                               eof_hint;
+  logic                                            end_valid;
+  nk_buf_end_t                                     end_record;
+  logic                                            eof_hint;
 
-  logic                               rd_bank_re;
-  logic            [      CELL_W-1:0] rd_bank_addr;
-  logic            [       ROW_W-1:0] bank0_rdata;
-  logic            [       ROW_W-1:0] bank1_rdata;
-  logic                               walk_re;
-  logic            [      CELL_W-1:0] walk_addr;
-  logic            [      CELL_W-1:0] walk_next;
-  logic                               desc_re;
-  logic            [      CELL_W-1:0] desc_raddr;
-  nk_desc_t                           desc_rdata;
+  logic                                            rd_bank_re_nxt;
+  logic            [        CELL_W-1:0]            rd_bank_addr_nxt;
+  logic            [         ROW_W-1:0]            bank0_rdata;
+  logic            [         ROW_W-1:0]            bank1_rdata;
+  logic                                            walk_re_nxt;
+  logic            [        CELL_W-1:0]            walk_addr_nxt;
+  logic            [        CELL_W-1:0]            walk_next;
+  logic                                            desc_re_nxt;
+  logic            [        CELL_W-1:0]            desc_raddr_nxt;
+  nk_desc_t                                        desc_rdata;
 
-  logic                               desc_we;
-  logic            [      CELL_W-1:0] desc_waddr;
-  nk_desc_t                           desc_wdata;
-  nk_buf_relinfo_t                    relinfo;
-  logic                               set_valid;
-  logic            [      CELL_W-1:0] set_head;
-  logic            [    REFCNT_W-1:0] set_count;
+  logic                                            desc_we;
+  logic            [        CELL_W-1:0]            desc_waddr;
+  nk_desc_t                                        desc_wdata;
+  nk_buf_relinfo_t                                 relinfo;
+  logic                                            set_valid;
+  logic            [        CELL_W-1:0]            set_head;
+  logic            [      REFCNT_W-1:0]            set_count;
 
-  logic                               wfree_valid;
-  nk_buf_chain_t                      wfree;
-  logic            [    FR_CNT_W-1:0] wfree_count;
-  logic                               rfree_valid;
-  nk_buf_chain_t                      rfree;
-  logic            [    FR_CNT_W-1:0] rfree_count;
+  logic                                            wfree_valid;
+  nk_buf_chain_t                                   wfree;
+  logic            [      FR_CNT_W-1:0]            wfree_count;
+  logic                                            rfree_valid;
+  nk_buf_chain_t                                   rfree;
+  logic            [      FR_CNT_W-1:0]            rfree_count;
 
-  logic                               ret_valid;
-  logic            [      PORT_W-1:0] ret_port;
-  nk_qclass_e                         ret_qclass;
-  logic            [     CELLS_W-1:0] ret_cells;
+  logic                                            ret_valid;
+  logic            [        PORT_W-1:0]            ret_port;
+  nk_qclass_e                                      ret_qclass;
+  logic            [       CELLS_W-1:0]            ret_cells;
 
-  nk_cnt_ev_t      [   NUM_PORTS-1:0] write_cnt_ev;
-  nk_cnt_ev_t      [   NUM_PORTS-1:0] commit_cnt_ev;
-  logic                               quota_fault_valid;
-  nk_fault_t                          quota_fault;
-  logic                               ecc_fault_valid;
-  nk_fault_t                          ecc_fault;
+  nk_cnt_ev_t      [     NUM_PORTS-1:0]            write_cnt_ev;
+  nk_cnt_ev_t      [     NUM_PORTS-1:0]            commit_cnt_ev;
+  logic                                            quota_fault_valid;
+  nk_fault_t                                       quota_fault;
+  logic                                            ecc_fault_valid;
+  nk_fault_t                                       ecc_fault;
 
   // Room left in the free queues for records already in flight
-  logic                               end_room;
-  logic                               release_room;
+  logic                                            end_room;
+  logic                                            release_room;
 
   assign end_room     = (wfree_count <= FR_CNT_W'(FREE_DEPTH - 4));
   assign release_room = (rfree_count <= FR_CNT_W'(FREE_DEPTH - 5));
@@ -155,38 +155,39 @@ module nk_buffer
   nk_buf_write #(
       .NUM_CELLS(NUM_CELLS)
   ) u_write (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_phase       (phase_r),
-      .i_init_done   (init_done),
-      .i_cell_valid  (i_cell_valid),
-      .i_cell        (i_cell),
-      .i_cell_info   (i_cell_info),
-      .o_cell_ready  (o_cell_ready),
-      .i_alloc_cell  (alloc_cell),
-      .i_alloc_count (alloc_count),
-      .o_alloc       (alloc),
-      .o_alloc_qclass(alloc_qclass),
-      .i_under_quota (under_quota),
-      .i_end_room    (end_room),
-      .o_bank_we     (wr_bank_we),
-      .o_bank_addr   (wr_bank_addr),
-      .o_bank_wdata  (wr_bank_wdata),
-      .o_link_we     (link_we),
-      .o_link_addr   (link_addr),
-      .o_link_next   (link_next),
-      .o_end_valid   (end_valid),
-      .o_end         (end_record),
-      .o_eof_hint    (eof_hint),
-      .o_cnt_ev      (write_cnt_ev),
-      .o_fault_valid (quota_fault_valid),
-      .o_fault       (quota_fault)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_phase        (phase_r),
+      .i_init_done    (init_done),
+      .i_cell_valid   (i_cell_valid),
+      .i_cell         (i_cell),
+      .i_cell_info    (i_cell_info),
+      .o_cell_ready   (o_cell_ready),
+      .i_alloc_cell   (alloc_cell),
+      .i_alloc_count  (alloc_count),
+      .o_alloc        (alloc),
+      .o_alloc_qclass (alloc_qclass),
+      .i_under_quota  (under_quota),
+      .i_end_room     (end_room),
+      .o_bank_we_nxt  (wr_bank_we_nxt),
+      .o_bank_addr_nxt(wr_bank_addr_nxt),
+      .o_bank_wdata   (wr_bank_wdata),
+      .o_link_we      (link_we),
+      .o_link_addr    (link_addr),
+      .o_link_next    (link_next),
+      .o_end_valid    (end_valid),
+      .o_end          (end_record),
+      .o_eof_hint     (eof_hint),
+      .o_cnt_ev       (write_cnt_ev),
+      .o_fault_valid  (quota_fault_valid),
+      .o_fault        (quota_fault)
   );
 
   // ==========================================================================
   // Cell banks
   // ==========================================================================
 
+  logic              phase_nxt;
   logic              bank0_en;
   logic              bank0_we;
   logic [CELL_W-1:0] bank0_addr;
@@ -194,34 +195,40 @@ module nk_buffer
   logic              bank1_we;
   logic [CELL_W-1:0] bank1_addr;
 
-  assign bank0_en   = phase_r ? rd_bank_re : wr_bank_we;
-  assign bank0_we   = !phase_r && wr_bank_we;
-  assign bank0_addr = phase_r ? rd_bank_addr : wr_bank_addr;
-  assign bank1_en   = phase_r ? wr_bank_we : rd_bank_re;
-  assign bank1_we   = phase_r && wr_bank_we;
-  assign bank1_addr = phase_r ? wr_bank_addr : rd_bank_addr;
+  // The bank controls are chosen a cycle ahead, from the next slot phase and
+  // the next writer and reader requests, and registered in copies at the
+  // tiles. Bank 0 always takes word 0 and bank 1 word 1.
+  assign phase_nxt  = i_rst_n && !phase_r;
+  assign bank0_en   = phase_nxt ? rd_bank_re_nxt : wr_bank_we_nxt;
+  assign bank0_we   = !phase_nxt && wr_bank_we_nxt;
+  assign bank0_addr = phase_nxt ? rd_bank_addr_nxt : wr_bank_addr_nxt;
+  assign bank1_en   = phase_nxt ? wr_bank_we_nxt : rd_bank_re_nxt;
+  assign bank1_we   = phase_nxt && wr_bank_we_nxt;
+  assign bank1_addr = phase_nxt ? wr_bank_addr_nxt : rd_bank_addr_nxt;
 
   nk_ram_sp #(
-      .DEPTH(NUM_CELLS),
-      .WIDTH(ROW_W)
+      .DEPTH     (NUM_CELLS),
+      .WIDTH     (ROW_W),
+      .EARLY_CTRL(1'b1)
   ) u_bank0 (
       .i_clk  (i_clk),
       .i_en   (bank0_en),
       .i_we   (bank0_we),
       .i_addr (bank0_addr),
-      .i_wdata(wr_bank_wdata),
+      .i_wdata(wr_bank_wdata[0]),
       .o_rdata(bank0_rdata)
   );
 
   nk_ram_sp #(
-      .DEPTH(NUM_CELLS),
-      .WIDTH(ROW_W)
+      .DEPTH     (NUM_CELLS),
+      .WIDTH     (ROW_W),
+      .EARLY_CTRL(1'b1)
   ) u_bank1 (
       .i_clk  (i_clk),
       .i_en   (bank1_en),
       .i_we   (bank1_we),
       .i_addr (bank1_addr),
-      .i_wdata(wr_bank_wdata),
+      .i_wdata(wr_bank_wdata[1]),
       .o_rdata(bank1_rdata)
   );
 
@@ -232,30 +239,30 @@ module nk_buffer
   nk_buf_free #(
       .NUM_CELLS(NUM_CELLS)
   ) u_free (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_phase       (phase_r),
-      .o_alloc_cell  (alloc_cell),
-      .o_alloc_count (alloc_count),
-      .i_alloc       (alloc),
-      .i_alloc_qclass(alloc_qclass),
-      .i_link_we     (link_we),
-      .i_link_addr   (link_addr),
-      .i_link_next   (link_next),
-      .i_walk_re     (walk_re),
-      .i_walk_addr   (walk_addr),
-      .o_walk_next   (walk_next),
-      .i_wfree_valid (wfree_valid),
-      .i_wfree       (wfree),
-      .o_wfree_count (wfree_count),
-      .i_rfree_valid (rfree_valid),
-      .i_rfree       (rfree),
-      .o_rfree_count (rfree_count),
-      .i_quota       (i_cfg.quota),
-      .o_under_quota (under_quota),
-      .o_free_cells  (o_free_cells),
-      .o_used_cells  (o_used_cells),
-      .o_init_done   (init_done)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_phase        (phase_r),
+      .o_alloc_cell   (alloc_cell),
+      .o_alloc_count  (alloc_count),
+      .i_alloc        (alloc),
+      .i_alloc_qclass (alloc_qclass),
+      .i_link_we      (link_we),
+      .i_link_addr    (link_addr),
+      .i_link_next    (link_next),
+      .i_walk_re_nxt  (walk_re_nxt),
+      .i_walk_addr_nxt(walk_addr_nxt),
+      .o_walk_next    (walk_next),
+      .i_wfree_valid  (wfree_valid),
+      .i_wfree        (wfree),
+      .o_wfree_count  (wfree_count),
+      .i_rfree_valid  (rfree_valid),
+      .i_rfree        (rfree),
+      .o_rfree_count  (rfree_count),
+      .i_quota        (i_cfg.quota),
+      .o_under_quota  (under_quota),
+      .o_free_cells   (o_free_cells),
+      .o_used_cells   (o_used_cells),
+      .o_init_done    (init_done)
   );
 
   assign o_init_done = init_done;
@@ -293,15 +300,16 @@ module nk_buffer
   );
 
   nk_ram_1r1w #(
-      .DEPTH(NUM_CELLS),
-      .WIDTH($bits(nk_desc_t))
+      .DEPTH     (NUM_CELLS),
+      .WIDTH     ($bits(nk_desc_t)),
+      .EARLY_READ(1'b1)
   ) u_desc_ram (
       .i_clk  (i_clk),
       .i_we   (desc_we),
       .i_waddr(desc_waddr),
       .i_wdata(desc_wdata),
-      .i_re   (desc_re),
-      .i_raddr(desc_raddr),
+      .i_re   (desc_re_nxt),
+      .i_raddr(desc_raddr_nxt),
       .o_rdata(desc_rdata)
   );
 
@@ -348,15 +356,15 @@ module nk_buffer
       .o_rd_req_ready (o_rd_req_ready),
       .o_rd_rsp_valid (o_rd_rsp_valid),
       .o_rd_rsp       (o_rd_rsp),
-      .o_bank_re      (rd_bank_re),
-      .o_bank_addr    (rd_bank_addr),
+      .o_bank_re_nxt  (rd_bank_re_nxt),
+      .o_bank_addr_nxt(rd_bank_addr_nxt),
       .i_bank0_rdata  (bank0_rdata),
       .i_bank1_rdata  (bank1_rdata),
-      .o_walk_re      (walk_re),
-      .o_walk_addr    (walk_addr),
+      .o_walk_re_nxt  (walk_re_nxt),
+      .o_walk_addr_nxt(walk_addr_nxt),
       .i_walk_next    (walk_next),
-      .o_desc_re      (desc_re),
-      .o_desc_addr    (desc_raddr),
+      .o_desc_re_nxt  (desc_re_nxt),
+      .o_desc_addr_nxt(desc_raddr_nxt),
       .i_desc         (desc_rdata),
       .o_ecc_corrected(o_ecc_corrected),
       .o_ecc_double   (o_ecc_double),

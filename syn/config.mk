@@ -24,6 +24,15 @@ export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# ABC maps one kept module at a time. Flat, it spent over an hour on the
+# million-cell core. Modules under the keep size are flattened into their
+# parent, so each unit is mapped whole and ABC is started a few hundred times.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 20000
+
+# Register copies made to bound fan-out must survive opt_merge
+export SYNTH_CANONICALIZE_TCL = $(NK_HOME)/syn/keep_copies.tcl
+
 # ============================================================================
 # Memory macros
 # ============================================================================

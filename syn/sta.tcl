@@ -12,6 +12,10 @@ file mkdir $report_dir
 # delay means nothing, so reset ports are left out of this report only.
 set_false_path -from [get_ports {i_core_rst_n i_rx_rst_n* i_tx_rst_n*}]
 
+# ============================================================================
+# Detailed paths
+# ============================================================================
+
 report_checks -path_delay max -group_path_count 20 -fields {slew cap fanout} \
   -format full_clock_expanded > $report_dir/worst_setup_paths.txt
 report_checks -path_delay min -group_path_count 10 > $report_dir/worst_hold_paths.txt
@@ -22,9 +26,59 @@ report_checks -path_delay max -group_path_count 1 -format slack_only \
 report_checks -path_delay min -group_path_count 1 -format slack_only \
   > $report_dir/clock_hold.txt
 
-report_worst_slack -max -digits 1 > $report_dir/summary.txt
-report_worst_slack -min -digits 1 >> $report_dir/summary.txt
-report_tns -digits 1 >> $report_dir/summary.txt
+# ============================================================================
+# Time base adder
+# ============================================================================
+
+# Both halves of the two-stage adder, with the registered carry between them
+set time_cells [get_cells -hierarchical {*time_low_r* *time_carry_r* *time_high_r*}]
+if {[llength $time_cells] == 0} {
+  puts "sta: no time base adder registers found"
+  exit 1
+}
+report_checks -path_delay max -from $time_cells -to $time_cells -fields {slew cap fanout} \
+  > $report_dir/time_adder_path.txt
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+set cells 0
+set flops 0
+foreach inst [[ord::get_db_block] getInsts] {
+  incr cells
+  if {[[$inst getMaster] isSequential]} {
+    incr flops
+  }
+}
+
+set summary [open $report_dir/summary.txt w]
+puts $summary "Cells                 $cells"
+puts $summary "Sequential cells      $flops"
+close $summary
+
 report_design_area >> $report_dir/summary.txt
+
+set summary [open $report_dir/summary.txt a]
+puts $summary "\nWorst setup slack per clock (ps)"
+close $summary
 report_checks -path_delay max -group_path_count 1 -format slack_only >> $report_dir/summary.txt
 
+set summary [open $report_dir/summary.txt a]
+puts $summary "\nWorst hold slack per clock (ps)"
+close $summary
+report_checks -path_delay min -group_path_count 1 -format slack_only >> $report_dir/summary.txt
+
+set summary [open $report_dir/summary.txt a]
+puts $summary "\nWorst ten core_clk setup endpoints"
+close $summary
+report_checks -path_delay max -path_group core_clk -group_path_count 10 -format summary \
+  >> $report_dir/summary.txt
+
+set summary [open $report_dir/summary.txt a]
+puts $summary "\nTime base adder, worst setup path"
+close $summary
+report_checks -path_delay max -from $time_cells -to $time_cells -format summary \
+  >> $report_dir/summary.txt
+
+report_tns -digits 1 >> $report_dir/summary.txt

@@ -184,13 +184,141 @@ module nk_async_fifo #(
   assign wr_active = wr_rst_n && both_rst_n;
   assign rd_active = rd_rst_n && both_rst_n;
 
+  // --------------------------------------------------------------------------
+  // Shadow counts and the tracked word
+  // --------------------------------------------------------------------------
+
+  // Pushes and pops are counted in their own domains, so their difference is
+  // the true occupancy. One word is remembered with its push number. In a
+  // proof the solver picks it, and in simulation a random draw does.
+  logic             track_pick;
+  logic [PTR_W-1:0] pushed_r;
+  logic [PTR_W-1:0] popped_r;
+  logic [PTR_W-1:0] held;
+  logic             track_set_r;
+  logic [PTR_W-1:0] track_index_r;
+  logic [WIDTH-1:0] track_data_r;
+  logic             track_done_r;
+  logic             track_held;
+  logic             track_at_head;
+
+`ifdef FORMAL
+  (* anyseq *) logic track_choice;
+  assign track_pick = track_choice;
+`else
+  // A local LFSR rather than $urandom, so that the testbench's random
+  // sequence is not disturbed
+  logic [15:0] track_lfsr_r;
+
+  always_ff @(posedge i_wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      track_lfsr_r <= 16'hACE1;
+    end else begin
+      track_lfsr_r <= {track_lfsr_r[14:0], ^(track_lfsr_r & 16'hB400)};
+    end
+  end
+
+  assign track_pick = (track_lfsr_r[2:0] == '0);
+`endif
+
+  assign held = pushed_r - popped_r;
+
+  always_ff @(posedge i_wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      pushed_r    <= '0;
+      track_set_r <= 1'b0;
+    end else begin
+      pushed_r <= pushed_r + PTR_W'(push);
+      if (push && track_pick) begin
+        track_set_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_wr_clk) begin
+    if (push && track_pick && !track_set_r) begin
+      track_index_r <= pushed_r;
+      track_data_r  <= i_wr_data;
+    end
+  end
+
+  always_ff @(posedge i_rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      popped_r     <= '0;
+      track_done_r <= 1'b0;
+    end else begin
+      popped_r <= popped_r + PTR_W'(pop);
+      if (pop && track_at_head) begin
+        track_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign track_held    = track_set_r && !track_done_r;
+  assign track_at_head = track_held && (popped_r == track_index_r);
+
+  // --------------------------------------------------------------------------
+  // Crossing
+  // --------------------------------------------------------------------------
+
+  // The tracked word leaves exactly when every earlier word has, so nothing
+  // is lost, duplicated or reordered
+  a_order :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_active)
+                   !(pop && track_at_head) || (o_rd_data == track_data_r))
+  else $error("nk_async_fifo: word %0d read out of order", track_index_r);
+
+  a_track_held_rd :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_active)
+                   !track_held || ((track_index_r - popped_r) < held))
+  else $error("nk_async_fifo: tracked word lost");
+
+  a_track_held_wr :
+  assert property (@(posedge i_wr_clk) disable iff (!wr_active)
+                   !track_held || ((track_index_r - popped_r) < held))
+  else $error("nk_async_fifo: tracked word lost");
+
+  a_track_stored :
+  assert property (@(posedge i_wr_clk) disable iff (!wr_active)
+                   !track_held || (mem_r[track_index_r[ADDR_W-1:0]] == track_data_r))
+  else $error("nk_async_fifo: tracked word overwritten");
+
+  // Full and empty are never wrong
+  a_held_bounded :
+  assert property (@(posedge i_wr_clk) disable iff (!wr_active) held <= PTR_W'(DEPTH))
+  else $error("nk_async_fifo: %0d words held", held);
+
+  a_no_overflow :
+  assert property (@(posedge i_wr_clk) disable iff (!wr_active) !push || (held < PTR_W'(DEPTH)))
+  else $error("nk_async_fifo: push into a full FIFO");
+
+  a_no_underflow :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_active) !o_rd_valid || (held != '0))
+  else $error("nk_async_fifo: valid while empty");
+
+  // --------------------------------------------------------------------------
+  // Pointers
+  // --------------------------------------------------------------------------
+
+  a_wr_pointer :
+  assert property (@(posedge i_wr_clk) disable iff (!wr_active)
+                   (wr_bin_r == pushed_r) && (wr_gray_r == bin_to_gray(
+      pushed_r
+  )));
+
+  a_rd_pointer :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_active)
+                   (rd_bin_r == popped_r) && (rd_gray_r == bin_to_gray(
+      popped_r
+  )));
+
   a_wr_no_overflow :
   assert property (@(posedge i_wr_clk) disable iff (!wr_active) o_wr_count <= PTR_W'(DEPTH))
   else $error("nk_async_fifo: write side sees more than DEPTH entries");
 
   a_wr_full_blocks :
   assert property (@(posedge i_wr_clk) disable iff (!wr_active)
-                   o_wr_count == PTR_W'(DEPTH) |-> !o_wr_ready)
+                   (o_wr_count != PTR_W'(DEPTH)) || !o_wr_ready)
   else $error("nk_async_fifo: ready while full");
 
   a_rd_no_underflow :
@@ -198,26 +326,39 @@ module nk_async_fifo #(
   else $error("nk_async_fifo: read side count wrapped");
 
   a_rd_valid_count :
-  assert property (@(posedge i_rd_clk) disable iff (!rd_active) o_rd_valid |-> o_rd_count != '0)
+  assert property (@(posedge i_rd_clk) disable iff (!rd_active) !o_rd_valid || (o_rd_count != '0))
   else $error("nk_async_fifo: valid with no entry");
+
+  // Values at the previous edge of each side. They are plain registers rather
+  // than $past so that a proof can relate them to the pointers.
+  logic [PTR_W-1:0] wr_gray_last_r;
+  logic [PTR_W-1:0] rd_gray_last_r;
+  logic             rd_stall_last_r;
+  logic [WIDTH-1:0] rd_data_last_r;
+
+  always_ff @(posedge i_wr_clk) begin
+    wr_gray_last_r <= wr_gray_r;
+  end
+
+  always_ff @(posedge i_rd_clk) begin
+    rd_gray_last_r  <= rd_gray_r;
+    rd_stall_last_r <= o_rd_valid && !i_rd_ready;
+    rd_data_last_r  <= o_rd_data;
+  end
 
   a_rd_stable :
   assert property (@(posedge i_rd_clk) disable iff (!rd_active)
-                   o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
-      o_rd_data
-  ))
+                   !rd_stall_last_r || (o_rd_valid && (o_rd_data == rd_data_last_r)))
   else $error("nk_async_fifo: read data changed while stalled");
 
   a_wr_gray_one_bit :
-  assert property (@(posedge i_wr_clk) disable iff (!wr_active) $onehot0(
-      wr_gray_r ^ $past(wr_gray_r)
-  ))
+  assert property (@(posedge i_wr_clk) disable iff (!wr_active)
+                   ((wr_gray_r ^ wr_gray_last_r) & ((wr_gray_r ^ wr_gray_last_r) - 1'b1)) == '0)
   else $error("nk_async_fifo: write Gray pointer moved more than one bit");
 
   a_rd_gray_one_bit :
-  assert property (@(posedge i_rd_clk) disable iff (!rd_active) $onehot0(
-      rd_gray_r ^ $past(rd_gray_r)
-  ))
+  assert property (@(posedge i_rd_clk) disable iff (!rd_active)
+                   ((rd_gray_r ^ rd_gray_last_r) & ((rd_gray_r ^ rd_gray_last_r) - 1'b1)) == '0)
   else $error("nk_async_fifo: read Gray pointer moved more than one bit");
 `endif
 

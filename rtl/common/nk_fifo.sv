@@ -167,18 +167,25 @@ module nk_fifo
   else $error("nk_fifo: overflow");
 
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pop || (count_r != '0))
   else $error("nk_fifo: underflow");
 
   a_valid_matches_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rd_valid || (count_r != '0))
   else $error("nk_fifo: valid with no entry");
+
+  // Values at the previous edge, as registers so that a proof can use them
+  logic             stall_last_r;
+  logic [WIDTH-1:0] data_last_r;
+
+  always_ff @(posedge i_clk) begin
+    stall_last_r <= o_rd_valid && !i_rd_ready;
+    data_last_r  <= o_rd_data;
+  end
 
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
-      o_rd_data
-  ))
+                   !stall_last_r || (o_rd_valid && (o_rd_data == data_last_r)))
   else $error("nk_fifo: read data changed while stalled");
 `endif
 

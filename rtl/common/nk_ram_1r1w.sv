@@ -5,9 +5,11 @@
 module nk_ram_1r1w
   import nk_ram_pkg::*;
 #(
-    parameter  int DEPTH  = 64,
-    parameter  int WIDTH  = 32,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH      = 64,
+    parameter  int WIDTH      = 32,
+    // Read enable and read address lead the read cycle by one clock
+    parameter  bit EARLY_READ = 1'b0,
+    localparam int ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_we,
@@ -35,7 +37,25 @@ module nk_ram_1r1w
     // Array model
     // ========================================================================
 
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [ WIDTH-1:0] mem_r [DEPTH];
+    logic              re;
+    logic [ADDR_W-1:0] raddr;
+
+    if (EARLY_READ) begin : g_early
+      logic              re_r;
+      logic [ADDR_W-1:0] raddr_r;
+
+      always_ff @(posedge i_clk) begin
+        re_r    <= i_re;
+        raddr_r <= i_raddr;
+      end
+
+      assign re    = re_r;
+      assign raddr = raddr_r;
+    end else begin : g_direct
+      assign re    = i_re;
+      assign raddr = i_raddr;
+    end
 
     always_ff @(posedge i_clk) begin
       if (i_we) begin
@@ -44,8 +64,8 @@ module nk_ram_1r1w
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        o_rdata <= mem_r[i_raddr];
+      if (re) begin
+        o_rdata <= mem_r[raddr];
       end
     end
 
@@ -65,51 +85,107 @@ module nk_ram_1r1w
     localparam int PAD_WIDTH = COLUMNS * MACRO_WIDTH;
     localparam int PAD_ADDR_W = MACRO_ADDR_W + ROW_W;
 
-    logic [PAD_ADDR_W-1:0]                waddr;
-    logic [PAD_ADDR_W-1:0]                raddr;
-    logic [     ROW_W-1:0]                wrow;
-    logic [     ROW_W-1:0]                rrow;
-    logic [ PAD_WIDTH-1:0]                macro_wdata;
-    logic [      ROWS-1:0][PAD_WIDTH-1:0] row_rdata;
+    // Each address copy serves a group of whole rows, and each write data
+    // copy the rows of one column
+    localparam int GROUP_ROWS = (COLUMNS >= TILE_FANOUT) ? 1 : TILE_FANOUT / COLUMNS;
+    localparam int GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+    localparam int DATA_GROUPS = (ROWS + TILE_FANOUT - 1) / TILE_FANOUT;
+    localparam int SLICES = (WIDTH + SELECT_FANOUT - 1) / SELECT_FANOUT;
 
-    logic                                 pend_we_r;
-    logic [    ADDR_W-1:0]                pend_addr_r;
-    logic [     WIDTH-1:0]                pend_data_r;
-    logic                                 read_r;
-    logic                                 forward_r;
-    logic [     ROW_W-1:0]                rrow_r;
-    logic [     WIDTH-1:0]                side_r;
-    logic                                 hit;
+    logic [PAD_ADDR_W-1:0]                   waddr;
+    logic [PAD_ADDR_W-1:0]                   raddr;
+    logic [     ROW_W-1:0]                   wrow;
+    logic [     ROW_W-1:0]                   rrow;
+    logic [      ROWS-1:0][   PAD_WIDTH-1:0] row_rdata;
+    logic [      ROWS-1:0]                   tile_re;
+    logic [    GROUPS-1:0][MACRO_ADDR_W-1:0] group_raddr;
+    logic                                    read_now;
+    logic                                    hit_now;
+
+    assign waddr = PAD_ADDR_W'(i_waddr);
+    assign raddr = PAD_ADDR_W'(i_raddr);
+    assign wrow  = (ROWS > 1) ? waddr[MACRO_ADDR_W+:ROW_W] : '0;
+    assign rrow  = (ROWS > 1) ? raddr[MACRO_ADDR_W+:ROW_W] : '0;
+
+    // ========================================================================
+    // Held write
+    // ========================================================================
 
     // Writes are held one cycle before they reach the macros. A read of the
     // held address is served from the holding register, so the macro never
-    // sees a read and a write of one address on the same edge.
+    // sees a read and a write of one address on the same edge. The tile
+    // controls are copies of the held write, which synthesis must not merge.
+    (* keep *) logic [ROWS-1:0] we_r;
+    (* keep *) logic [GROUPS-1:0][MACRO_ADDR_W-1:0] waddr_r;
+    (* keep *) logic [DATA_GROUPS-1:0][PAD_WIDTH-1:0] wdata_r;
+
     always_ff @(posedge i_clk) begin
-      pend_we_r <= i_we;
+      for (int row = 0; row < ROWS; row++) begin
+        we_r[row] <= i_we && (wrow == ROW_W'(row));
+      end
       if (i_we) begin
-        pend_addr_r <= i_waddr;
-        pend_data_r <= i_wdata;
+        for (int group = 0; group < GROUPS; group++) begin
+          waddr_r[group] <= waddr[MACRO_ADDR_W-1:0];
+        end
+        for (int group = 0; group < DATA_GROUPS; group++) begin
+          wdata_r[group] <= PAD_WIDTH'(i_wdata);
+        end
       end
     end
 
-    assign hit = pend_we_r && (pend_addr_r == i_raddr);
+    // ========================================================================
+    // Read controls
+    // ========================================================================
 
-    // Read select and hold
-    always_ff @(posedge i_clk) begin
-      read_r <= i_re;
-      if (i_re) begin
-        forward_r <= hit;
-        rrow_r    <= rrow;
+    if (EARLY_READ) begin : g_early
+
+      (* keep *) logic [ROWS-1:0] re_r;
+      (* keep *) logic [GROUPS-1:0][MACRO_ADDR_W-1:0] raddr_r;
+      logic read_r;
+      logic hit_r;
+
+      // The compare with the held write is made a cycle ahead, against the
+      // write that will be held in the read cycle
+      always_ff @(posedge i_clk) begin
+        for (int row = 0; row < ROWS; row++) begin
+          re_r[row] <= i_re && (rrow == ROW_W'(row));
+        end
+        for (int group = 0; group < GROUPS; group++) begin
+          raddr_r[group] <= raddr[MACRO_ADDR_W-1:0];
+        end
+        read_r <= i_re;
+        hit_r  <= i_we && (i_waddr == i_raddr);
       end
-      side_r <= (i_re && hit) ? pend_data_r : o_rdata;
+
+      assign tile_re     = re_r;
+      assign group_raddr = raddr_r;
+      assign read_now    = read_r;
+      assign hit_now     = hit_r;
+
+    end else begin : g_direct
+
+      logic              pend_we_r;
+      logic [ADDR_W-1:0] pend_addr_r;
+
+      always_ff @(posedge i_clk) begin
+        pend_we_r <= i_we;
+        if (i_we) begin
+          pend_addr_r <= i_waddr;
+        end
+      end
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row_re
+        assign tile_re[row] = i_re && (rrow == ROW_W'(row));
+      end
+      assign group_raddr = {GROUPS{raddr[MACRO_ADDR_W-1:0]}};
+      assign read_now    = i_re;
+      assign hit_now     = pend_we_r && (pend_addr_r == i_raddr);
+
     end
 
-    // Address split
-    assign waddr       = PAD_ADDR_W'(pend_addr_r);
-    assign raddr       = PAD_ADDR_W'(i_raddr);
-    assign wrow        = (ROWS > 1) ? waddr[MACRO_ADDR_W+:ROW_W] : '0;
-    assign rrow        = (ROWS > 1) ? raddr[MACRO_ADDR_W+:ROW_W] : '0;
-    assign macro_wdata = PAD_WIDTH'(pend_data_r);
+    // ========================================================================
+    // Tiles
+    // ========================================================================
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
@@ -117,18 +193,56 @@ module nk_ram_1r1w
             .MACRO(MACRO)
         ) u_tile (
             .i_clk  (i_clk),
-            .i_we   (pend_we_r && (wrow == ROW_W'(row))),
-            .i_waddr(waddr[MACRO_ADDR_W-1:0]),
-            .i_wdata(macro_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .i_re   (i_re && (rrow == ROW_W'(row))),
-            .i_raddr(raddr[MACRO_ADDR_W-1:0]),
+            .i_we   (we_r[row]),
+            .i_waddr(waddr_r[row/GROUP_ROWS]),
+            .i_wdata(wdata_r[row/TILE_FANOUT][column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .i_re   (tile_re[row]),
+            .i_raddr(group_raddr[row/GROUP_ROWS]),
             .o_rdata(row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
 
+    // ========================================================================
+    // Read select and hold
+    // ========================================================================
+
+    // The select is one-hot by row, with one copy for each slice of the
+    // output, so no select net drives more than a slice of AND-OR gates. A
+    // forwarded read takes the held write data, and no read holds the output.
+    (* keep *) logic [SLICES-1:0][ROWS-1:0] select_r;
+    (* keep *) logic [SLICES-1:0] forward_sel_r;
+    (* keep *) logic [SLICES-1:0] hold_sel_r;
+    logic [WIDTH-1:0] forward_r;
+    logic [WIDTH-1:0] hold_r;
+
+    always_ff @(posedge i_clk) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        select_r[slice]      <= tile_re;
+        forward_sel_r[slice] <= read_now && hit_now;
+        hold_sel_r[slice]    <= !read_now;
+      end
+      forward_r <= wdata_r[0][WIDTH-1:0];
+      hold_r    <= o_rdata;
+    end
+
     // The macros do not hold their output between reads
-    assign o_rdata = (read_r && !forward_r) ? row_rdata[rrow_r][WIDTH-1:0] : side_r;
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+      localparam int LOW = slice * SELECT_FANOUT;
+      localparam int SIZE = (WIDTH - LOW < SELECT_FANOUT) ? WIDTH - LOW : SELECT_FANOUT;
+
+      logic [SIZE-1:0] picked;
+
+      always_comb begin
+        picked = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          picked |= row_rdata[row][LOW+:SIZE] & {SIZE{select_r[slice][row]}};
+        end
+      end
+
+      assign o_rdata[LOW+:SIZE] = forward_sel_r[slice] ? forward_r[LOW+:SIZE]
+                                : hold_sel_r[slice] ? hold_r[LOW+:SIZE] : picked;
+    end
 
   end
 
@@ -138,11 +252,11 @@ module nk_ram_1r1w
 
 `ifndef SYNTHESIS
   a_waddr_range :
-  assert property (@(posedge i_clk) i_we |-> (32'(i_waddr) < DEPTH))
+  assert property (@(posedge i_clk) !i_we || (32'(i_waddr) < DEPTH))
   else $error("nk_ram_1r1w: write address %0d out of range", i_waddr);
 
   a_raddr_range :
-  assert property (@(posedge i_clk) i_re |-> (32'(i_raddr) < DEPTH))
+  assert property (@(posedge i_clk) !i_re || (32'(i_raddr) < DEPTH))
   else $error("nk_ram_1r1w: read address %0d out of range", i_raddr);
 `endif
 

@@ -7,6 +7,11 @@ package nk_ram_pkg;
   // Arrays up to this size stay in flops
   localparam int FLOP_RAM_MAX_BITS = 4096;
 
+  // Tile pins driven by one replicated control flop, and read data bits
+  // selected by one copy of the row select
+  localparam int TILE_FANOUT = 32;
+  localparam int SELECT_FANOUT = 32;
+
   // ==========================================================================
   // Single-port fakeram7 macros
   // ==========================================================================

@@ -5,9 +5,11 @@
 module nk_ram_sp
   import nk_ram_pkg::*;
 #(
-    parameter  int DEPTH  = 64,
-    parameter  int WIDTH  = 32,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH      = 64,
+    parameter  int WIDTH      = 32,
+    // Enable, write enable and address lead the RAM cycle by one clock
+    parameter  bit EARLY_CTRL = 1'b0,
+    localparam int ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_en,
@@ -34,14 +36,37 @@ module nk_ram_sp
     // Array model
     // ========================================================================
 
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [ WIDTH-1:0] mem_r[DEPTH];
+    logic              en;
+    logic              we;
+    logic [ADDR_W-1:0] addr;
+
+    if (EARLY_CTRL) begin : g_early
+      logic              en_r;
+      logic              we_r;
+      logic [ADDR_W-1:0] addr_r;
+
+      always_ff @(posedge i_clk) begin
+        en_r   <= i_en;
+        we_r   <= i_we;
+        addr_r <= i_addr;
+      end
+
+      assign en   = en_r;
+      assign we   = we_r;
+      assign addr = addr_r;
+    end else begin : g_direct
+      assign en   = i_en;
+      assign we   = i_we;
+      assign addr = i_addr;
+    end
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          mem_r[i_addr] <= i_wdata;
+      if (en) begin
+        if (we) begin
+          mem_r[addr] <= i_wdata;
         end else begin
-          o_rdata <= mem_r[i_addr];
+          o_rdata <= mem_r[addr];
         end
       end
     end
@@ -62,17 +87,72 @@ module nk_ram_sp
     localparam int PAD_WIDTH = COLUMNS * MACRO_WIDTH;
     localparam int PAD_ADDR_W = MACRO_ADDR_W + ROW_W;
 
-    logic [PAD_ADDR_W-1:0]                addr;
-    logic [     ROW_W-1:0]                row_sel;
-    logic [ PAD_WIDTH-1:0]                macro_wdata;
-    logic [      ROWS-1:0][PAD_WIDTH-1:0] row_rdata;
-    logic                                 read_r;
-    logic [     ROW_W-1:0]                row_sel_r;
-    logic [     WIDTH-1:0]                hold_r;
+    // Each copy of the address and write enable serves a group of whole rows
+    localparam int GROUP_ROWS = (COLUMNS >= TILE_FANOUT) ? 1 : TILE_FANOUT / COLUMNS;
+    localparam int GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+    localparam int SLICES = (WIDTH + SELECT_FANOUT - 1) / SELECT_FANOUT;
+
+    logic [PAD_ADDR_W-1:0]                   addr;
+    logic [     ROW_W-1:0]                   row_sel;
+    logic [      ROWS-1:0]                   row_read;
+    logic [    GROUPS-1:0]                   group_we;
+    logic [    GROUPS-1:0][MACRO_ADDR_W-1:0] group_addr;
+    logic [      ROWS-1:0]                   tile_ce;
+    logic [      ROWS-1:0]                   tile_read;
+    logic [      ROWS-1:0][   PAD_WIDTH-1:0] row_rdata;
+    logic [ PAD_WIDTH-1:0]                   macro_wdata;
+    logic [     WIDTH-1:0]                   hold_r;
 
     assign addr        = PAD_ADDR_W'(i_addr);
     assign row_sel     = (ROWS > 1) ? addr[MACRO_ADDR_W+:ROW_W] : '0;
     assign macro_wdata = PAD_WIDTH'(i_wdata);
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row_read
+      assign row_read[row] = i_en && !i_we && (row_sel == ROW_W'(row));
+    end
+
+    // ========================================================================
+    // Tile controls
+    // ========================================================================
+
+    if (EARLY_CTRL) begin : g_early
+
+      // Copies that synthesis must not merge, one per group of tiles
+      (* keep *) logic [ROWS-1:0] ce_r;
+      (* keep *) logic [ROWS-1:0] read_r;
+      (* keep *) logic [GROUPS-1:0] we_r;
+      (* keep *) logic [GROUPS-1:0][MACRO_ADDR_W-1:0] addr_r;
+
+      always_ff @(posedge i_clk) begin
+        for (int row = 0; row < ROWS; row++) begin
+          ce_r[row] <= i_en && (row_sel == ROW_W'(row));
+        end
+        read_r <= row_read;
+        for (int group = 0; group < GROUPS; group++) begin
+          we_r[group]   <= i_we;
+          addr_r[group] <= addr[MACRO_ADDR_W-1:0];
+        end
+      end
+
+      assign tile_ce    = ce_r;
+      assign tile_read  = read_r;
+      assign group_we   = we_r;
+      assign group_addr = addr_r;
+
+    end else begin : g_direct
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row_ce
+        assign tile_ce[row] = i_en && (row_sel == ROW_W'(row));
+      end
+      assign tile_read  = row_read;
+      assign group_we   = {GROUPS{i_we}};
+      assign group_addr = {GROUPS{addr[MACRO_ADDR_W-1:0]}};
+
+    end
+
+    // ========================================================================
+    // Tiles
+    // ========================================================================
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
@@ -80,26 +160,48 @@ module nk_ram_sp
             .MACRO(MACRO)
         ) u_tile (
             .i_clk  (i_clk),
-            .i_ce   (i_en && (row_sel == ROW_W'(row))),
-            .i_we   (i_we),
-            .i_addr (addr[MACRO_ADDR_W-1:0]),
+            .i_ce   (tile_ce[row]),
+            .i_we   (group_we[row/GROUP_ROWS]),
+            .i_addr (group_addr[row/GROUP_ROWS]),
             .i_wdata(macro_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
             .o_rdata(row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
 
+    // ========================================================================
     // Read select and hold
+    // ========================================================================
+
+    // The select is one-hot by row, with one copy for each slice of the
+    // output, so no select net drives more than a slice of AND-OR gates
+    (* keep *)logic [SLICES-1:0][ROWS-1:0] select_r;
+    (* keep *)logic [SLICES-1:0]           hold_sel_r;
+
     always_ff @(posedge i_clk) begin
-      read_r <= i_en && !i_we;
-      if (i_en && !i_we) begin
-        row_sel_r <= row_sel;
+      for (int slice = 0; slice < SLICES; slice++) begin
+        select_r[slice]   <= tile_read;
+        hold_sel_r[slice] <= (tile_read == '0);
       end
       hold_r <= o_rdata;
     end
 
     // The macros do not hold their output between reads
-    assign o_rdata = read_r ? row_rdata[row_sel_r][WIDTH-1:0] : hold_r;
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+      localparam int LOW = slice * SELECT_FANOUT;
+      localparam int SIZE = (WIDTH - LOW < SELECT_FANOUT) ? WIDTH - LOW : SELECT_FANOUT;
+
+      logic [SIZE-1:0] picked;
+
+      always_comb begin
+        picked = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          picked |= row_rdata[row][LOW+:SIZE] & {SIZE{select_r[slice][row]}};
+        end
+      end
+
+      assign o_rdata[LOW+:SIZE] = hold_sel_r[slice] ? hold_r[LOW+:SIZE] : picked;
+    end
 
   end
 
@@ -109,7 +211,7 @@ module nk_ram_sp
 
 `ifndef SYNTHESIS
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
+  assert property (@(posedge i_clk) !i_en || (32'(i_addr) < DEPTH))
   else $error("nk_ram_sp: address %0d out of range", i_addr);
 `endif
 
