@@ -443,6 +443,224 @@ module nk_queue
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Reference counts
+  // --------------------------------------------------------------------------
+
+  // Every enqueue is followed from the port's input. It reaches the TT
+  // table one cycle later and the register-held queue two cycles later, and
+  // its queue is worked out again from its class and queue.
+  logic    [               1:0]               ref_valid_r;
+  nk_enq_t [               1:0]               ref_enq_r;
+  logic    [NUM_REG_QUEUES-1:0][QCOUNT_W-1:0] ref_count_r;
+  logic    [     TT_QUEUES-1:0][QCOUNT_W-1:0] ref_tt_count_r;
+  logic    [   REG_QUEUE_W-1:0]               ref_qid;
+  logic                                       ref_reg_enq;
+  logic                                       ref_tt_enq;
+  logic    [    TT_INDEX_W-1:0]               ref_tt_index;
+  logic    [    TT_LIMIT_W-1:0]               ref_limit;
+  logic                                       ref_refuse;
+  logic                                       ref_tt_pop;
+  logic    [    TT_INDEX_W-1:0]               ref_req_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_valid_r[0] <= 1'b0;
+      ref_valid_r[1] <= 1'b0;
+    end else begin
+      ref_valid_r[0] <= i_enq_valid && i_enq.mask[PORT_ID];
+      ref_valid_r[1] <= ref_valid_r[0];
+    end
+    ref_enq_r[0] <= i_enq;
+    ref_enq_r[1] <= ref_enq_r[0];
+  end
+
+  always_comb begin
+    case (ref_enq_r[1].cls)
+      CLASS_RC: ref_qid = QID_RC0 + REG_QUEUE_W'(ref_enq_r[1].queue);
+      CLASS_BE: ref_qid = QID_BE0 + REG_QUEUE_W'(ref_enq_r[1].queue);
+      default:  ref_qid = QID_SYNC;
+    endcase
+  end
+
+  assign ref_reg_enq   = ref_valid_r[1] && (ref_enq_r[1].cls != CLASS_TT);
+  assign ref_tt_enq    = ref_valid_r[0] && (ref_enq_r[0].cls == CLASS_TT);
+  assign ref_tt_index  = IS_HOST ? '0 : TT_INDEX_W'(ref_enq_r[0].vl);
+  assign ref_limit     = (ref_enq_r[0].tt_limit == '0) ? TT_LIMIT_W'(1) : ref_enq_r[0].tt_limit;
+  assign ref_refuse    = !IS_HOST && (ref_tt_count_r[ref_tt_index] >= QCOUNT_W'(ref_limit));
+  assign ref_tt_pop    = egress_take && (i_tt_req.op == TT_POP);
+  assign ref_req_index = IS_HOST ? '0 : TT_INDEX_W'(i_tt_req.vl);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_count_r <= '0;
+      for (int v = 0; v < TT_QUEUES; v++) begin
+        ref_tt_count_r[v] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_REG_QUEUES; q++) begin
+        ref_count_r[q] <= ref_count_r[q]
+                        + QCOUNT_W'(ref_reg_enq && (ref_qid == REG_QUEUE_W'(q)))
+                        - QCOUNT_W'(i_deq_valid && (i_deq_qid == REG_QUEUE_W'(q)));
+      end
+      if (ref_tt_enq && !ref_refuse) begin
+        ref_tt_count_r[ref_tt_index] <= ref_tt_count_r[ref_tt_index] + 1'b1;
+      end else if (ref_tt_pop) begin
+        ref_tt_count_r[ref_req_index] <= ref_tt_count_r[ref_req_index] - 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tracked frames
+  // --------------------------------------------------------------------------
+
+  // One frame of a register-held queue and one of a TT queue are followed,
+  // each with the number of frames ahead of it. In a proof the solver picks
+  // them, and in simulation a random draw does.
+  logic                                      track_pick;
+  logic                                      rtrack_on_r;
+  logic      [REG_QUEUE_W-1:0]               rtrack_qid_r;
+  nk_qhead_t                                 rtrack_frame_r;
+  logic      [   QCOUNT_W-1:0]               rtrack_ahead_r;
+  logic                                      rtrack_deq;
+  logic                                      ttrack_on_r;
+  logic      [ TT_INDEX_W-1:0]               ttrack_index_r;
+  nk_qhead_t                                 ttrack_frame_r;
+  logic      [   QCOUNT_W-1:0]               ttrack_ahead_r;
+  logic                                      ttrack_pop;
+  logic      [            1:0]               expect_valid_r;
+  logic      [            1:0][QCOUNT_W-1:0] expect_count_r;
+  logic      [            1:0]               expect_head_r;
+  nk_qhead_t [            1:0]               expect_frame_r;
+  logic      [            1:0]               expect_refuse_r;
+  logic      [   QCOUNT_W-1:0]               expect_count;
+  logic                                      expect_head;
+
+`ifdef FORMAL
+  (* anyseq *) logic track_choice;
+  assign track_pick = track_choice;
+`else
+  // A local LFSR rather than $urandom, so that the testbench's random
+  // sequence is not disturbed
+  logic [15:0] track_lfsr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_lfsr_r <= 16'hACE1;
+    end else begin
+      track_lfsr_r <= {track_lfsr_r[14:0], ^(track_lfsr_r & 16'hB400)};
+    end
+  end
+
+  assign track_pick = (track_lfsr_r[3:0] == '0);
+`endif
+
+  assign rtrack_deq = rtrack_on_r && i_deq_valid && (i_deq_qid == rtrack_qid_r);
+  assign ttrack_pop = ttrack_on_r && ref_tt_pop && (ref_req_index == ttrack_index_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rtrack_on_r <= 1'b0;
+    end else if (!rtrack_on_r && ref_reg_enq && track_pick) begin
+      rtrack_on_r    <= 1'b1;
+      rtrack_qid_r   <= ref_qid;
+      rtrack_frame_r <= '{head: ref_enq_r[1].head, len: ref_enq_r[1].len};
+      rtrack_ahead_r <= ref_count_r[ref_qid]
+                      - QCOUNT_W'(i_deq_valid && (i_deq_qid == ref_qid));
+    end else if (rtrack_deq) begin
+      rtrack_on_r    <= (rtrack_ahead_r != '0);
+      rtrack_ahead_r <= rtrack_ahead_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ttrack_on_r <= 1'b0;
+    end else if (!ttrack_on_r && ref_tt_enq && !ref_refuse && track_pick) begin
+      ttrack_on_r    <= 1'b1;
+      ttrack_index_r <= ref_tt_index;
+      ttrack_frame_r <= '{head: ref_enq_r[0].head, len: ref_enq_r[0].len};
+      ttrack_ahead_r <= ref_tt_count_r[ref_tt_index];
+    end else if (ttrack_pop) begin
+      ttrack_on_r    <= (ttrack_ahead_r != '0);
+      ttrack_ahead_r <= ttrack_ahead_r - 1'b1;
+    end
+  end
+
+  // Expected TT response and refusal, two cycles after the table access
+  assign expect_count = ref_tt_count_r[ref_req_index] - QCOUNT_W'(ref_tt_pop);
+  assign expect_head  = ttrack_on_r && (ref_req_index == ttrack_index_r)
+                      && (ttrack_ahead_r == QCOUNT_W'(ttrack_pop));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expect_valid_r[0]  <= 1'b0;
+      expect_valid_r[1]  <= 1'b0;
+      expect_refuse_r[0] <= 1'b0;
+      expect_refuse_r[1] <= 1'b0;
+    end else begin
+      expect_valid_r[0]  <= egress_take;
+      expect_valid_r[1]  <= expect_valid_r[0];
+      expect_refuse_r[0] <= ref_tt_enq && ref_refuse;
+      expect_refuse_r[1] <= expect_refuse_r[0];
+    end
+    expect_count_r[0] <= expect_count;
+    expect_count_r[1] <= expect_count_r[0];
+    expect_head_r[0]  <= expect_head && !(ttrack_pop && (ttrack_ahead_r == '0));
+    expect_head_r[1]  <= expect_head_r[0];
+    expect_frame_r[0] <= ttrack_frame_r;
+    expect_frame_r[1] <= expect_frame_r[0];
+  end
+
+  // --------------------------------------------------------------------------
+  // Order, loss and counts
+  // --------------------------------------------------------------------------
+
+  // The tracked frame is the head exactly when every frame queued before it
+  // has left, so no frame is lost, duplicated or reordered
+  a_reg_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(rtrack_deq && (rtrack_ahead_r == '0)) || (o_rq_head[rtrack_qid_r] == rtrack_frame_r))
+  else $error("nk_queue: queue %0d dequeued out of order", rtrack_qid_r);
+
+  a_reg_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !rtrack_on_r || (rtrack_ahead_r < ref_count_r[rtrack_qid_r]))
+  else $error("nk_queue: tracked frame of queue %0d lost", rtrack_qid_r);
+
+  a_tt_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(expect_valid_r[1] && expect_head_r[1]) || (o_tt_rsp.head == expect_frame_r[1]))
+  else $error("nk_queue: TT queue head out of order");
+
+  a_tt_pop_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(ttrack_pop && (ttrack_ahead_r == '0)) || (i_tt_req.head == ttrack_frame_r.head))
+  else $error("nk_queue: TT pop of another frame than the tracked head");
+
+  a_tt_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !ttrack_on_r || (ttrack_ahead_r < ref_tt_count_r[ttrack_index_r]))
+  else $error("nk_queue: tracked TT frame lost");
+
+  a_tt_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_tt_rsp_valid == expect_valid_r[1])
+                   && (!o_tt_rsp_valid || (o_tt_rsp.count == expect_count_r[1])))
+  else $error("nk_queue: TT response count %0d, expected %0d", o_tt_rsp.count, expect_count_r[1]);
+
+  a_tt_refuse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_refuse_valid == expect_refuse_r[1])
+  else $error("nk_queue: TT refusal not as the limit gives");
+
+  for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_count_assert
+    a_count_reference :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (rq_count_r[q] == ref_count_r[q]) && (ref_count_r[q] <= QCOUNT_W'(NUM_CELLS)))
+    else $error("nk_queue: queue %0d count %0d, expected %0d", q, rq_count_r[q], ref_count_r[q]);
+  end
+
   a_deq_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_deq_valid || o_rq_ready[i_deq_qid])
   else $error("nk_queue: dequeue of a queue that is empty or waiting for its link");

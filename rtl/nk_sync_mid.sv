@@ -377,15 +377,135 @@ module nk_sync_mid
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Reference midpoint
+  // --------------------------------------------------------------------------
+
+  // The frames taken into the collection are kept in arrival order. At the
+  // close the (k+1)-th smallest and largest steps are found by counting, not
+  // sorting: a value is the (k+1)-th smallest when at most k values lie
+  // below it and more than k lie at or below it.
+  localparam int RANK_W = MASTER_W + 1;
+
+  logic        [NUM_MASTERS-1:0]            ref_inside_r;
+  logic signed [NUM_MASTERS-1:0][KEY_W-1:0] ref_step_r;
+  logic        [     RANK_W-1:0]            ref_taken_r;
+  logic        [     RANK_W-1:0]            ref_count;
+  logic signed [      KEY_W-1:0]            ref_lo;
+  logic signed [      KEY_W-1:0]            ref_hi;
+  logic                                     ref_valid;
+  logic signed [      KEY_W-1:0]            ref_mid;
+  logic                                     ref_valid_r;
+  logic signed [      KEY_W-1:0]            ref_mid_r;
+  logic        [     RANK_W-1:0]            ref_count_r;
+  logic signed [        KEY_W:0]            ref_sum;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_taken_r  <= '0;
+      ref_inside_r <= '0;
+    end else if (clear || i_flush) begin
+      ref_taken_r  <= '0;
+      ref_inside_r <= '0;
+    end else if (insert) begin
+      ref_taken_r                          <= ref_taken_r + 1'b1;
+      ref_inside_r[ref_taken_r[IDX_W-1:0]] <= cmp_inside_r;
+      ref_step_r[ref_taken_r[IDX_W-1:0]]   <= cmp_r.step;
+    end
+  end
+
+  // One comparator per ordered pair serves all four counts
+  logic [NUM_MASTERS-1:0][NUM_MASTERS-1:0] ref_less;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MASTERS; i++) begin
+      for (int j = 0; j < NUM_MASTERS; j++) begin
+        ref_less[i][j] = $signed(ref_step_r[i]) < $signed(ref_step_r[j]);
+      end
+    end
+  end
+
+  always_comb begin
+    logic [RANK_W-1:0] below;
+    logic [RANK_W-1:0] at_or_below;
+    logic [RANK_W-1:0] above;
+    logic [RANK_W-1:0] at_or_above;
+    ref_count = '0;
+    ref_lo    = '0;
+    ref_hi    = '0;
+    for (int i = 0; i < NUM_MASTERS; i++) begin
+      ref_count = ref_count + RANK_W'(ref_inside_r[i]);
+    end
+    for (int i = 0; i < NUM_MASTERS; i++) begin
+      below       = '0;
+      at_or_below = '0;
+      above       = '0;
+      at_or_above = '0;
+      for (int j = 0; j < NUM_MASTERS; j++) begin
+        if (ref_inside_r[j]) begin
+          below       = below + RANK_W'(ref_less[j][i]);
+          at_or_below = at_or_below + RANK_W'(!ref_less[i][j]);
+          above       = above + RANK_W'(ref_less[i][j]);
+          at_or_above = at_or_above + RANK_W'(!ref_less[j][i]);
+        end
+      end
+      if (ref_inside_r[i] && (below <= RANK_W'(i_sync_cfg.k))
+          && (at_or_below > RANK_W'(i_sync_cfg.k))) begin
+        ref_lo = ref_step_r[i];
+      end
+      if (ref_inside_r[i] && (above <= RANK_W'(i_sync_cfg.k))
+          && (at_or_above > RANK_W'(i_sync_cfg.k))) begin
+        ref_hi = ref_step_r[i];
+      end
+    end
+  end
+
+  // The mean keeps the unit's 2^-16 ns resolution and rounds down
+  logic unused_ref_half;
+
+  assign ref_sum         = (KEY_W + 1)'(ref_lo) + (KEY_W + 1)'(ref_hi);
+  assign unused_ref_half = ref_sum[0];
+  assign ref_valid       = (ref_count >= (RANK_W'(i_sync_cfg.k) << 1) + 1'b1);
+  assign ref_mid         = ref_valid ? ref_sum[KEY_W:1] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      ref_valid_r <= ref_valid;
+      ref_mid_r   <= ref_mid;
+      ref_count_r <= ref_count;
+    end
+  end
+
+  a_mid_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !o_result_valid || (o_result.mid_valid == ref_valid_r))
+  else $error("nk_sync_mid: midpoint formed with %0d values", ref_count_r);
+
+  a_mid_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !o_result_valid || (o_result.mid_step == ref_mid_r))
+  else $error("nk_sync_mid: midpoint %0d, expected %0d", o_result.mid_step, ref_mid_r);
+
+  a_in_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !o_result_valid || (32'(o_result.in_count) == 32'(ref_count_r)))
+  else $error("nk_sync_mid: %0d frames inside, expected %0d", o_result.in_count, ref_count_r);
+
+  // --------------------------------------------------------------------------
+  // Collection
+  // --------------------------------------------------------------------------
+
   a_fifo_never_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> fifo_wr_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid || fifo_wr_ready);
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert |-> !valid_r[NUM_MASTERS-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !insert || !valid_r[NUM_MASTERS-1]);
 
-  a_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   valid_r[1] |-> entry_r[0].step <= entry_r[1].step);
+  for (genvar i = 1; i < NUM_MASTERS; i++) begin : g_sorted
+    a_sorted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !valid_r[i] || (entry_r[i-1].step <= entry_r[i].step));
+  end
 
   a_valid_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((valid_r + 1'b1) & valid_r) == '0);

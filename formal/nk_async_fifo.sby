@@ -1,0 +1,20 @@
+# ============================================================================
+# nk_async_fifo.sby : dual-clock FIFO, order and occupancy
+# ============================================================================
+
+[options]
+mode       prove
+depth      20
+multiclock on
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --no-synthesis-define -D FORMAL nk_reset_sync.sv nk_async_fifo.sv nk_async_fifo_fv.sv --top nk_async_fifo_fv
+prep -top nk_async_fifo_fv
+
+[files]
+rtl/common/nk_reset_sync.sv
+rtl/common/nk_async_fifo.sv
+formal/nk_async_fifo_fv.sv
