@@ -593,6 +593,10 @@ package nk_model_pkg;
     real           free_idle_ns[NUM_PORTS];
     real           stall_bound_ns = 2000.0;
 
+    // Frames in the order each port sent them, with their first word
+    nk_frame       sent_log[NUM_PORTS][$];
+    realtime       sent_start[NUM_PORTS][$];
+
     // Bounds for the priority check, in ns
     real           ingress_bound_ns = 3000.0;
     real           lead_bytes = 8192.0;
@@ -666,6 +670,8 @@ package nk_model_pkg;
       copy = by_key[key].pop_front();
       copy.arrived = 1;
       copy.frame.arrived_copies++;
+      sent_log[port].push_back(copy.frame);
+      sent_start[port].push_back(t_start);
       received[port]++;
       wire_bytes[port] += bytes.size();
       if (first_start[port] < 0) begin
@@ -820,5 +826,6 @@ package nk_model_pkg;
   endclass
 
   `include "dv/model/nk_model_host.svh"
+  `include "dv/model/nk_model_order.svh"
 
 endpackage

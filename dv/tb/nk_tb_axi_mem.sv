@@ -429,7 +429,13 @@ module nk_tb_axi_mem
                             !$isunknown({i_awvalid, i_wvalid, i_arvalid, i_bready, i_rready}))
   else protocol_error("valid or ready unknown out of reset");
 
-  a_idle_in_reset: assert property (@(posedge i_clk) !i_rst_n && $past(!i_rst_n) |->
+  // Counted rather than taken from $past, whose value at the first edge is
+  // the random initial state
+  int unsigned reset_cycles;
+  initial reset_cycles = 0;
+  always @(posedge i_clk) reset_cycles <= i_rst_n ? 0 : reset_cycles + 1;
+
+  a_idle_in_reset: assert property (@(posedge i_clk) !i_rst_n && reset_cycles != 0 |->
                                     !i_awvalid && !i_wvalid && !i_arvalid)
   else protocol_error("valid high during core reset");
 

@@ -11,12 +11,17 @@ module nk_tb_clock #(
 
   real ppm = 0.0;
 
+  // Each edge is placed at its own instant, kept in a real, so that the
+  // femtosecond rounding of every delay does not add up. With 1/600 MHz it
+  // would otherwise run the core clock 0.4 ppm fast.
   initial begin
-    o_clk = 1'b0;
-    #(PHASE_NS * 1ns);
+    realtime next_edge;
+    o_clk     = 1'b0;
+    next_edge = PHASE_NS + PERIOD_NS * (1.0 + ppm * 1.0e-6) * 0.5;
     forever begin
-      #(PERIOD_NS * (1.0 + ppm * 1.0e-6) * 0.5ns);
+      #(next_edge - $realtime);
       o_clk = ~o_clk;
+      next_edge += PERIOD_NS * (1.0 + ppm * 1.0e-6) * 0.5;
     end
   end
 

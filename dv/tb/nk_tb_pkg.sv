@@ -29,6 +29,18 @@ package nk_tb_pkg;
   // Frames that end while the core is in reset are dropped without a count
   bit                 core_in_reset;
 
+  // Fault ordered sets: the XGMII PHY model sends fault_sets sets of
+  // fault_code in place of idles and frames (a negative count until it is set
+  // to 0), and counts the sets that the chip sends
+  localparam byte unsigned SEQ_LOCAL_FAULT  = 8'h01;
+  localparam byte unsigned SEQ_REMOTE_FAULT = 8'h02;
+
+  byte unsigned       fault_code[NUM_NET_PORTS];
+  int                 fault_sets[NUM_NET_PORTS];
+  realtime            fault_last[NUM_NET_PORTS];
+  int unsigned        local_seen[NUM_NET_PORTS];
+  int unsigned        remote_seen[NUM_NET_PORTS];
+
   // Wire checks of the PHY models
   int unsigned        wire_errors[NUM_NET_PORTS];
   int unsigned        error_marked[NUM_NET_PORTS];
@@ -50,6 +62,11 @@ package nk_tb_pkg;
       core_in_reset     = 0;
       pcap_fd[p]        = 0;
       pcap_frames[p]    = 0;
+      fault_code[p]     = 0;
+      fault_sets[p]     = 0;
+      fault_last[p]     = 0;
+      local_seen[p]     = 0;
+      remote_seen[p]    = 0;
     end
   endfunction
 

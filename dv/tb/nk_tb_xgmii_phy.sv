@@ -22,6 +22,7 @@ module nk_tb_xgmii_phy
   localparam logic [7:0] XG_START = 8'hFB;
   localparam logic [7:0] XG_TERM  = 8'hFD;
   localparam logic [7:0] XG_ERROR = 8'hFE;
+  localparam logic [7:0] XG_SEQ   = 8'h9C;
   localparam logic [7:0] PREAMBLE = 8'h55;
   localparam logic [7:0] SFD      = 8'hD5;
   localparam int         MIN_IPG  = 12;
@@ -34,15 +35,26 @@ module nk_tb_xgmii_phy
   bit           lane_ctrl[$];
   nk_frame      lane_frame[$];
   bit           lane_start[$];
+  bit           lane_seq[$];
   int           deficit;
 
   // A frame handle on a lane marks its start (/S/) or its end (/T/)
   function automatic void push(byte unsigned value, bit ctrl, nk_frame frame = null,
-                               bit start = 1'b0);
+                               bit start = 1'b0, bit seq = 1'b0);
     lane_data.push_back(value);
     lane_ctrl.push_back(ctrl);
     lane_frame.push_back(frame);
     lane_start.push_back(start);
+    lane_seq.push_back(seq);
+  endfunction
+
+  // The queue always ends on lane 0 or lane 4, so an ordered set lands there
+  function automatic void push_fault_set();
+    push(XG_SEQ, 1'b1, null, 1'b0, 1'b1);
+    push(8'h00, 1'b0);
+    push(8'h00, 1'b0);
+    push(fault_code[PORT], 1'b0);
+    if (fault_sets[PORT] > 0) fault_sets[PORT]--;
   endfunction
 
   function automatic void push_frame(nk_frame frame);
@@ -85,7 +97,10 @@ module nk_tb_xgmii_phy
 
       while (lane_data.size() < 8) begin
         nk_frame frame;
-        if (send_mbx[PORT] != null && link_cmd[PORT] && send_mbx[PORT].try_peek(frame) != 0 &&
+        if (fault_sets[PORT] != 0) begin
+          push_fault_set();
+          deficit = 0;
+        end else if (send_mbx[PORT] != null && link_cmd[PORT] && send_mbx[PORT].try_peek(frame) != 0 &&
             $realtime >= frame.t_start + cable_delay_ns[PORT] * 1ns) begin
           void'(send_mbx[PORT].try_get(frame));
           frames_taken[PORT]++;
@@ -103,6 +118,7 @@ module nk_tb_xgmii_phy
         automatic bit      start = lane_start.pop_front();
         o_rxd[8*lane+:8] = lane_data.pop_front();
         o_rxc[lane]      = lane_ctrl.pop_front();
+        if (lane_seq.pop_front()) fault_last[PORT] = $realtime;
         if (frame != null && start) begin
           frame.t_start  = $realtime;
           frame.ts_local = ($realtime - time_origin) / 1ns + 3.2 + 0.8 * (lane + 7);
@@ -138,6 +154,7 @@ module nk_tb_xgmii_phy
   endfunction
 
   int trace_words;
+  int seq_lanes;
 
   initial begin
     tx_active     = 0;
@@ -153,9 +170,30 @@ module nk_tb_xgmii_phy
         $display("[%t] port %0d tx %016h %02h", $realtime, PORT, i_txd, i_txc);
         trace_words--;
       end
+      seq_lanes = 0;
       for (int lane = 0; lane < 8; lane++) begin
         automatic logic [7:0] value = i_txd[8*lane+:8];
         automatic logic       ctrl = i_txc[lane];
+
+        // Fault ordered sets between frames, in lane 0 or lane 4
+        if (seq_lanes > 0) begin
+          seq_lanes--;
+          continue;
+        end
+        if (!tx_active && ctrl && value == XG_SEQ && (lane == 0 || lane == 4)) begin
+          automatic logic [7:0] code = i_txd[8*lane+24+:8];
+          seq_lanes = 3;
+          if (i_txc[lane+1+:3] != 3'b000 || i_txd[8*lane+8+:16] != 16'h0000 ||
+              (code != SEQ_LOCAL_FAULT && code != SEQ_REMOTE_FAULT)) begin
+            wire_error(PORT, $sformatf("ordered set %08h (control %04b)", i_txd[8*lane+:32],
+                                       i_txc[lane+:4]));
+          end else if (code == SEQ_LOCAL_FAULT) begin
+            local_seen[PORT]++;
+          end else begin
+            remote_seen[PORT]++;
+          end
+          continue;
+        end
 
         if (!tx_active) begin
           if (ctrl && value == XG_START) begin

@@ -1215,6 +1215,8 @@ module nk_tb_test
 
   `include "dv/tests/nk_tb_host_tests.svh"
 `include "dv/tests/nk_tb_dispatch.svh"
+`include "dv/tests/nk_tb_order.svh"
+`include "dv/tests/nk_tb_link_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1245,9 +1247,11 @@ module nk_tb_test
       "host_reset":      host_reset_test::run();
       "host_throughput": host_throughput_test::run();
       "host_tt":         host_tt_test::run();
+      "link_fault":      link_fault_test::run();
       default: begin
         bit found;
         run_sched_test(test_name, found);
+        if (!found) run_order_test(test_name, found);
         if (!found) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase
