@@ -14,7 +14,7 @@ NK_BUFFER_RUNS   := 256:1 256:2 256:3 16384:1
 NK_BUFFER_FRAMES := 3000
 
 NK_BUFFER_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
-                    -O2 -CFLAGS -O1 -j 4 lint/verilator_waivers.vlt lint/verilator_tb.vlt
+                    -O2 -CFLAGS -O1 -j 2 lint/verilator_waivers.vlt lint/verilator_tb.vlt
 
 $(NK_BUFFER_BUILD)/%/Vtb_nk_buffer: $(NK_BUFFER_RTL) $(NK_BUFFER_TB)
 	@mkdir -p $(@D)

@@ -22,7 +22,7 @@ test-nk_lookup:
 	@for build in default min; do \
 	  params=""; test $$build = min && params="-GEN_LEARNING=0"; \
 	  verilator --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
-	    --x-initial unique --x-assign unique -O2 -CFLAGS -O1 $$params \
+	    --x-initial unique --x-assign unique -O2 -CFLAGS -O1 -j 2 $$params \
 	    --Mdir $(NK_LOOKUP_BUILD)/$$build --top-module nk_lookup_tb \
 	    $(NK_LOOKUP_RTL) $(NK_LOOKUP_TB) > $(NK_LOOKUP_BUILD)/$$build.build.log 2>&1 \
 	    || { tail -40 $(NK_LOOKUP_BUILD)/$$build.build.log; exit 1; }; \

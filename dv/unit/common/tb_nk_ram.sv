@@ -10,7 +10,7 @@ module tb_nk_ram;
   localparam int WATCHDOG_STEPS = 100_000;
 
   logic       core_clk;
-  logic [5:0] done;
+  logic [8:0] done;
   int         passed;
   int         failed;
 
@@ -80,15 +80,51 @@ module tb_nk_ram;
       .o_done(done[5])
   );
 
+  // Early controls, as the cell banks and the descriptor RAM use them
+  tb_ram_agent #(
+      .DUAL (1'b1),
+      .EARLY(1'b1),
+      .DEPTH(4500),
+      .WIDTH(30),
+      .SEED (47)
+  ) u_rf_early (
+      .i_clk (core_clk),
+      .o_done(done[6])
+  );
+
+  tb_ram_agent #(
+      .DUAL (1'b0),
+      .EARLY(1'b1),
+      .DEPTH(3000),
+      .WIDTH(70),
+      .SEED (48)
+  ) u_sp_early (
+      .i_clk (core_clk),
+      .o_done(done[7])
+  );
+
+  tb_ram_agent #(
+      .DUAL (1'b0),
+      .EARLY(1'b1),
+      .DEPTH(16),
+      .WIDTH(8),
+      .SEED (49)
+  ) u_sp_early_flop (
+      .i_clk (core_clk),
+      .o_done(done[8])
+  );
+
   initial begin
     fork
       wait (&done);
       repeat (WATCHDOG_STEPS) @(posedge core_clk);
     join_any
     passed = u_rf_wide.passed + u_rf_narrow.passed + u_rf_flop.passed
-           + u_sp_deep.passed + u_sp_narrow.passed + u_sp_wide.passed;
+           + u_sp_deep.passed + u_sp_narrow.passed + u_sp_wide.passed + u_rf_early.passed
+           + u_sp_early.passed + u_sp_early_flop.passed;
     failed = u_rf_wide.failed + u_rf_narrow.failed + u_rf_flop.failed
-           + u_sp_deep.failed + u_sp_narrow.failed + u_sp_wide.failed;
+           + u_sp_deep.failed + u_sp_narrow.failed + u_sp_wide.failed + u_rf_early.failed
+           + u_sp_early.failed + u_sp_early_flop.failed;
     if (!(&done)) begin
       $display("FAIL watchdog: agents not done %b", done);
       failed++;

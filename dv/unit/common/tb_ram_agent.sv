@@ -6,6 +6,8 @@
 
 module tb_ram_agent #(
     parameter bit          DUAL   = 1'b1,
+    // Read controls (1R1W) or all controls (single port) are given a cycle early
+    parameter bit          EARLY  = 1'b0,
     parameter int          DEPTH  = 64,
     parameter int          WIDTH  = 32,
     parameter int          CYCLES = 6000,
@@ -24,6 +26,12 @@ module tb_ram_agent #(
   logic [ADDR_W-1:0] raddr;
   logic [ WIDTH-1:0] rdata;
 
+  // Controls of the next cycle, for the early views
+  logic              we_next;
+  logic [ADDR_W-1:0] waddr_next;
+  logic              re_next;
+  logic [ADDR_W-1:0] raddr_next;
+
   int                passed;
   int                failed;
   int                reads;
@@ -34,27 +42,29 @@ module tb_ram_agent #(
 
   if (DUAL) begin : g_dual
     nk_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .EARLY_READ(EARLY)
     ) u_dut (
         .i_clk  (i_clk),
         .i_we   (we),
         .i_waddr(waddr),
         .i_wdata(wdata),
-        .i_re   (re),
-        .i_raddr(raddr),
+        .i_re   (EARLY ? re_next : re),
+        .i_raddr(EARLY ? raddr_next : raddr),
         .o_rdata(rdata)
     );
   end else begin : g_single
     // One address bus: a write cycle uses waddr, a read cycle raddr
     nk_ram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .EARLY_CTRL(EARLY)
     ) u_dut (
         .i_clk  (i_clk),
-        .i_en   (we || re),
-        .i_we   (we),
-        .i_addr (we ? waddr : raddr),
+        .i_en   (EARLY ? (we_next || re_next) : (we || re)),
+        .i_we   (EARLY ? we_next : we),
+        .i_addr (EARLY ? (we_next ? waddr_next : raddr_next) : (we ? waddr : raddr)),
         .i_wdata(wdata),
         .o_rdata(rdata)
     );
@@ -106,8 +116,30 @@ module tb_ram_agent #(
   // Stimulus
   // ==========================================================================
 
+  // Each cycle's controls are drawn a cycle ahead into the next set, so the
+  // early views see them in time. The write data is never early.
+  task automatic advance(input logic next_we, input logic [ADDR_W-1:0] next_waddr,
+                         input logic next_re, input logic [ADDR_W-1:0] next_raddr,
+                         input logic [WIDTH-1:0] data);
+    @(negedge i_clk);
+    we         = we_next;
+    waddr      = waddr_next;
+    re         = re_next;
+    raddr      = raddr_next;
+    we_next    = next_we;
+    waddr_next = next_waddr;
+    re_next    = next_re;
+    raddr_next = next_raddr;
+    wdata      = data;
+  endtask
+
   initial begin
     logic [ADDR_W-1:0] window;
+    logic [ WIDTH-1:0] data_next;
+    logic              draw_we;
+    logic              draw_re;
+    logic [ADDR_W-1:0] draw_waddr;
+    logic [ADDR_W-1:0] draw_raddr;
     void'($urandom(SEED));
     o_done     = 1'b0;
     passed     = 0;
@@ -120,44 +152,47 @@ module tb_ram_agent #(
     waddr      = '0;
     raddr      = '0;
     wdata      = '0;
+    we_next    = 1'b0;
+    re_next    = 1'b0;
+    waddr_next = '0;
+    raddr_next = '0;
+    data_next  = '0;
 
     // Fill
     for (int address = 0; address < DEPTH; address++) begin
-      @(negedge i_clk);
-      we    = 1'b1;
-      waddr = ADDR_W'(address);
-      wdata = random_word();
+      advance(1'b1, ADDR_W'(address), 1'b0, '0, data_next);
+      data_next = random_word();
     end
 
     // Random traffic, part of it within a few addresses to meet the
     // pending write
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      @(negedge i_clk);
       if (cycle % 64 == 0) begin
         window = ADDR_W'($urandom % DEPTH);
       end
-      we    = ($urandom % 100) < 50;
-      re    = ($urandom % 100) < 60;
-      wdata = random_word();
+      draw_we = ($urandom % 100) < 50;
+      draw_re = ($urandom % 100) < 60;
       if ((cycle / 1000) % 2 == 1) begin
-        waddr = ADDR_W'((32'(window) + $urandom % 3) % DEPTH);
-        raddr = ADDR_W'((32'(window) + $urandom % 3) % DEPTH);
+        draw_waddr = ADDR_W'((32'(window) + $urandom % 3) % DEPTH);
+        draw_raddr = ADDR_W'((32'(window) + $urandom % 3) % DEPTH);
       end else begin
-        waddr = ADDR_W'($urandom % DEPTH);
-        raddr = ADDR_W'($urandom % DEPTH);
+        draw_waddr = ADDR_W'($urandom % DEPTH);
+        draw_raddr = ADDR_W'($urandom % DEPTH);
       end
-      if (!DUAL && we) begin
-        re = 1'b0;
+      if (!DUAL && draw_we) begin
+        draw_re = 1'b0;
       end
+      advance(draw_we, draw_waddr, draw_re, draw_raddr, data_next);
+      data_next = random_word();
     end
-    @(negedge i_clk);
-    we = 1'b0;
-    re = 1'b0;
+    advance(1'b0, '0, 1'b0, '0, data_next);
+    advance(1'b0, '0, 1'b0, '0, data_next);
     repeat (3) @(negedge i_clk);
     check(reads > CYCLES / 4, "too few reads");
     check(!DUAL || collisions > 20, "too few same-address read and write cycles");
-    $display("%s DEPTH=%0d WIDTH=%0d: %0d reads, %0d same-address",
-             DUAL ? "nk_ram_1r1w" : "nk_ram_sp", DEPTH, WIDTH, reads, collisions);
+    $display("%s%s DEPTH=%0d WIDTH=%0d: %0d reads, %0d same-address",
+             DUAL ? "nk_ram_1r1w" : "nk_ram_sp", EARLY ? " early" : "", DEPTH, WIDTH, reads,
+             collisions);
     o_done = 1'b1;
   end
 

@@ -123,6 +123,9 @@ module tb_nk_buffer;
   bit             draining;
   bit             flood;
   bit             hold_reads;
+  bit             steady;
+  int             phase_class;
+  int             phase_cells;
   int             frames_sent;
 
   // Writers
@@ -176,6 +179,9 @@ module tb_nk_buffer;
   int                            seen_release;
   int                            seen_close_release;
   int                            seen_big;
+  int                            seen_starved;
+  int                            seen_empty_append;
+  int                            seen_alloc_margin;
   longint                        last_release       [int];
 
   // Class count bounds of the last edges
@@ -206,6 +212,8 @@ module tb_nk_buffer;
     int         choice = urand(100);
     if (flood) begin
       ncells = 1 + urand(2);
+    end else if (phase_cells > 0) begin
+      ncells = 1 + urand(phase_cells);
     end else if (choice < big_percent) begin
       ncells = 33 + urand(MAX_FRAME_CELLS - 32);
     end else if (choice < big_percent + 30) begin
@@ -243,6 +251,10 @@ module tb_nk_buffer;
       f.info.cls  = CLASS_BE;
       f.info.mask = '1 & ~(NUM_PORTS'(1) << port);
       f.err       = 1'b0;
+    end
+    if (phase_class >= 0) begin
+      f.info.cls = nk_class_e'(phase_class);
+      f.err      = 1'b0;
     end
     for (int i = 0; i < ncells; i++) begin
       f.data[i] = random_cell();
@@ -627,7 +639,7 @@ module tb_nk_buffer;
         link_hold[p]--;
       end else if (!link_next[p]) begin
         link_next[p] = 1'b1;
-      end else if (!draining && urand(3000) == 0) begin
+      end else if (!draining && !steady && urand(3000) == 0) begin
         link_next[p] = 1'b0;
         link_hold[p] = 20 + urand(400);
       end
@@ -636,7 +648,7 @@ module tb_nk_buffer;
       tt_hold--;
     end else if (tt_next != '1) begin
       tt_next = '1;
-    end else if (!draining && urand(4000) == 0) begin
+    end else if (!draining && !steady && urand(4000) == 0) begin
       tt_next = NUM_PORTS'($urandom);
       tt_hold = 20 + urand(400);
     end
@@ -652,9 +664,10 @@ module tb_nk_buffer;
     if (!init_done) begin
       model.check(cell_ready == '0 && rd_req_ready == '0 && rel_ready == '0,
                   "a port is ready before the buffer is initialized");
-      model.check(!fault_valid && !ecc_corrected && !ecc_double && !enq_valid
+      model.check(
+          !fault_valid && !ecc_corrected && !ecc_double && !enq_valid
                   && rd_rsp_valid == '0 && cnt_ev == '0,
-                  "an output event before the buffer is initialized");
+          "an output event before the buffer is initialized");
       return;
     end
     model.check($onehot0(rd_rsp_valid), "read responses to two ports at once");
@@ -705,6 +718,7 @@ module tb_nk_buffer;
       ev_left[p] = cnt_ev[p];
     end
     model.settle(edge_count);
+    if (init_done) probe_free_list();
     step_checks();
     step_cells();
     step_commit();
@@ -717,6 +731,132 @@ module tb_nk_buffer;
                   "unexpected counter event %h at port %0d", ev_left[p], p));
     end
   endfunction
+
+  // ==========================================================================
+  // Free list run dry
+  // ==========================================================================
+
+  // Cases that only an empty or nearly empty free list reaches, seen inside
+  // the buffer
+  function automatic void probe_free_list();
+    seen_empty_append += int'(u_dut.u_free.append && u_dut.u_free.fl_count_r == '0);
+    seen_alloc_margin += int'(u_dut.u_write.i_phase && u_dut.u_write.w1_valid_r
+                              && u_dut.u_write.i_alloc_count == 1
+                              && u_dut.u_free.fl_count_r == '0);
+  endfunction
+
+  function automatic bit writers_idle();
+    bit idle = (hs_edge.size() == 0) && (model.ends.size() == 0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      idle &= (wr_frame[p] == null) && !cell_valid[p];
+    end
+    return idle;
+  endfunction
+
+  function automatic void set_quotas(logic [CELL_CNT_W-1:0] tt, logic [CELL_CNT_W-1:0] rc,
+                                     logic [CELL_CNT_W-1:0] be);
+    cfg.quota[QCLASS_TT] = tt;
+    cfg.quota[QCLASS_RC] = rc;
+    cfg.quota[QCLASS_BE] = be;
+    for (int q = 0; q < NUM_QCLASSES; q++) begin
+      model.quota[q] = int'(cfg.quota[q]);
+    end
+  endfunction
+
+  // TT fills half the buffer with one-cell frames, and its quota is then
+  // lowered to 0 while BE is allowed the whole buffer, so the quotas still
+  // sum to NUM_CELLS. BE takes the other half and the free list runs dry
+  // with BE under its quota: writers must wait for cells, with no quota drop,
+  // until the reads free frames onto the empty list.
+  task automatic starve_phase();
+    localparam int HALF = NUM_CELLS / 2;
+    int     saved_quota  [NUM_QCLASSES];
+    int     saved_limit  [   NUM_PORTS] [NUM_QCLASSES];
+    int     drops_before;
+    longint start;
+    for (int q = 0; q < NUM_QCLASSES; q++) saved_quota[q] = model.quota[q];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < NUM_QCLASSES; q++) begin
+        saved_limit[p][q]      = model.limit[p][q];
+        model.limit[p][q]      = NUM_CELLS;
+        cfg.port[p].backlog[q] = CELL_CNT_W'(NUM_CELLS);
+      end
+    end
+    set_quotas(CELL_CNT_W'(HALF), '0, CELL_CNT_W'(HALF));
+    steady       = 1'b1;
+    hold_reads   = 1'b1;
+    frames_total = 1 << 30;
+    frames_sent  = 0;
+    start        = edge_count;
+    while ((link_up != '1 || tt_active != '1) && edge_count - start < WATCHDOG) cycle();
+    repeat (4) cycle();
+
+    phase_class = int'(CLASS_TT);
+    phase_cells = 1;
+    generating  = 1'b1;
+    start       = edge_count;
+    while (model.used_lo[QCLASS_TT] < HALF && edge_count - start < WATCHDOG) cycle();
+    generating = 1'b0;
+    while (!writers_idle() && edge_count - start < WATCHDOG) cycle();
+    repeat (int'(SETTLE_CYCLES) + 8) cycle();
+    model.check(
+        model.used_lo[QCLASS_TT] == HALF && model.used_hi[QCLASS_TT] == HALF, $sformatf(
+        "TT holds %0d..%0d cells, not %0d", model.used_lo[QCLASS_TT], model.used_hi[QCLASS_TT], HALF
+        ));
+
+    set_quotas('0, '0, CELL_CNT_W'(NUM_CELLS));
+    repeat (4) cycle();
+    drops_before = seen_quota;
+    phase_class  = int'(CLASS_BE);
+    phase_cells  = 4;
+    generating   = 1'b1;
+    while (model.used_lo[QCLASS_BE] < HALF && edge_count - start < WATCHDOG) cycle();
+    model.check(model.used_lo[QCLASS_BE] == HALF, $sformatf(
+                "BE took %0d cells of the %0d left", model.used_lo[QCLASS_BE], HALF));
+    for (int k = 0; k < 400; k++) begin
+      cycle();
+      seen_starved += int'(free_cells == '0 && cell_valid != '0);
+    end
+    model.check(
+        free_cells == '0 && used_cells[QCLASS_TT] == CELL_CNT_W'(HALF)
+                && used_cells[QCLASS_BE] == CELL_CNT_W'(HALF),
+        $sformatf(
+        "dry free list: free %0d, TT %0d, BE %0d",
+        free_cells,
+        used_cells[QCLASS_TT],
+        used_cells[QCLASS_BE]
+        ));
+    model.check(seen_starved >= 300, $sformatf(
+                "writers waited for cells in only %0d of 400 cycles", seen_starved));
+    model.check(seen_quota == drops_before, "quota drop while the class was under its quota");
+
+    // Reads resume, and the frees land on the empty list while writers wait
+    hold_reads = 1'b0;
+    while (frames_sent < 400 && edge_count - start < WATCHDOG) cycle();
+    generating = 1'b0;
+    draining   = 1'b1;
+    while (!quiet() && edge_count - start < WATCHDOG) cycle();
+    model.check(quiet(), "frames still held after the dry free list");
+    repeat (int'(SETTLE_CYCLES) + 8) cycle();
+    model.check(free_cells == CELL_CNT_W'(NUM_CELLS), $sformatf(
+                "%0d of %0d cells free after the dry free list", free_cells, NUM_CELLS));
+    $display("nk_buffer: dry free list for %0d cycles, %0d appends to the empty list",
+             seen_starved, seen_empty_append);
+
+    draining    = 1'b0;
+    steady      = 1'b0;
+    phase_class = -1;
+    phase_cells = 0;
+    set_quotas(CELL_CNT_W'(saved_quota[QCLASS_TT]), CELL_CNT_W'(saved_quota[QCLASS_RC]),
+               CELL_CNT_W'(saved_quota[QCLASS_BE]));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < NUM_QCLASSES; q++) begin
+        model.limit[p][q]      = saved_limit[p][q];
+        cfg.port[p].backlog[q] = CELL_CNT_W'(saved_limit[p][q]);
+      end
+    end
+    repeat (4) cycle();
+  endtask
 
   // ==========================================================================
   // Sequence
@@ -799,6 +939,9 @@ module tb_nk_buffer;
     draining           = 1'b0;
     flood              = 1'b0;
     hold_reads         = 1'b0;
+    steady             = 1'b0;
+    phase_class        = -1;
+    phase_cells        = 0;
     frames_sent        = 0;
     seen_commit        = 0;
     seen_no_dest       = 0;
@@ -813,6 +956,9 @@ module tb_nk_buffer;
     seen_release       = 0;
     seen_close_release = 0;
     seen_big           = 0;
+    seen_starved       = 0;
+    seen_empty_append  = 0;
+    seen_alloc_margin  = 0;
     link_up            = '1;
     tt_active          = '1;
     tt_hold            = 0;
@@ -857,8 +1003,11 @@ module tb_nk_buffer;
         "flooded frames released close together only %0d times", seen_close_release - flood_close));
     $display("nk_buffer: flood of %0d frames, %0d releases in adjacent slots", FLOOD_FRAMES,
              seen_close_release - flood_close);
-    flood        = 1'b0;
-    draining     = 1'b0;
+    flood    = 1'b0;
+    draining = 1'b0;
+    if (NUM_CELLS <= 1024) begin
+      starve_phase();
+    end
     frames_total = frames_total_run;
     frames_sent  = 0;
 
@@ -907,6 +1056,13 @@ module tb_nk_buffer;
                 "a link, backlog or TT stop prune or a long frame never happened");
     model.check(seen_single > 0 && seen_double > 0 && seen_close_release > 0,
                 "a corrected error, a double error or close releases never happened");
+    if (NUM_CELLS <= 1024) begin
+      model.check(seen_empty_append > 0 && seen_alloc_margin > 0, $sformatf(
+                  "appends to an empty free list %0d, allocations at the prefetch margin %0d",
+                  seen_empty_append,
+                  seen_alloc_margin
+                  ));
+    end
     $display("%0d passed, %0d failed", model.passed, model.failed);
     if (model.failed != 0) begin
       $fatal(1);

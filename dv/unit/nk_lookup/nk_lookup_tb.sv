@@ -85,6 +85,7 @@ module nk_lookup_tb #(
 
   class pending_c;
     nk_lkup_req_t req;
+    bit           strict;
     longint       accepted;
     bit           answered;
     longint       answered_at;
@@ -97,13 +98,28 @@ module nk_lookup_tb #(
     endfunction
   endclass
 
-  pending_c        pending             [$];
-  bit              traffic_on = 1'b0;
-  int              traffic_rate = 100;
-  bit              will_accept = 1'b0;
-  bit       [47:0] mac_pool            [$];
-  bit       [11:0] vid_pool            [$];
-  int              lookups_checked = 0;
+  pending_c            pending                 [$];
+  bit                  traffic_on = 1'b0;
+  int                  traffic_rate = 100;
+  bit                  accepted_at_edge = 1'b0;
+  nk_lkup_rsp_t        presented_expect;
+  bit           [47:0] mac_pool                [$];
+  bit           [11:0] vid_pool                [$];
+  int                  lookups_checked = 0;
+
+  // Scripted steps, one per cycle, for tests that need exact order. A step
+  // waits while the last scripted request has not been accepted.
+  typedef struct {
+    bit           learn_valid;
+    nk_learn_t    learn;
+    bit           model_learn;
+    bit           req_valid;
+    nk_lkup_req_t req;
+  } script_step_t;
+
+  script_step_t script                [$];
+  bit           scripted = 1'b0;
+  bit           script_learn_r = 1'b0;
 
   function automatic nk_lkup_req_t random_req();
     nk_lkup_req_t r;
@@ -152,8 +168,7 @@ module nk_lookup_tb #(
     cycle++;
     if (!rst_n) begin
       pending.delete();
-      req_valid   = 1'b0;
-      will_accept = 1'b0;
+      req_valid = 1'b0;
     end else begin
       // Response of the last edge
       if (rsp_valid) begin
@@ -172,8 +187,9 @@ module nk_lookup_tb #(
 
       // A lookup may see any table state between its request and a little
       // after its response, because host updates land a few cycles before
-      // the model learns of them
-      foreach (pending[i]) pending[i].add(model.lookup(pending[i].req));
+      // the model learns of them. A scripted lookup must see the table as the
+      // model holds it when the lookup is accepted.
+      foreach (pending[i]) if (!pending[i].strict) pending[i].add(model.lookup(pending[i].req));
       while (pending.size() > 0 && pending[0].answered
              && cycle > pending[0].answered_at + SLACK) begin
         finish_pending(pending.pop_front());
@@ -183,22 +199,48 @@ module nk_lookup_tb #(
         if (cycle - pending[0].accepted > LATENCY) void'(pending.pop_front());
       end
 
-      // Next request
-      if (!req_valid || will_accept) begin
-        req_valid = traffic_on && ($urandom_range(1, 100) <= traffic_rate);
-        req       = random_req();
-      end
-      will_accept = req_valid && req_ready;
-      if (will_accept) begin
+      // Request taken at the last edge. Ready can fall in the cycle that a
+      // learning request of the same port arrives, so acceptance is sampled
+      // at the edge itself.
+      if (accepted_at_edge) begin
         pending_c item;
         item          = new();
         item.req      = req;
-        item.accepted = cycle;
+        item.strict   = scripted;
+        item.accepted = cycle - 1;
+        if (!scripted) item.add(presented_expect);
         item.add(model.lookup(req));
         pending.push_back(item);
       end
+
+      // Next request, from the script or at random
+      if (scripted) begin
+        if (script_learn_r) begin
+          learn_valid    = 1'b0;
+          script_learn_r = 1'b0;
+        end
+        if (accepted_at_edge) req_valid = 1'b0;
+        if (script.size() > 0 && !req_valid) begin
+          script_step_t step;
+          step = script.pop_front();
+          if (step.learn_valid) begin
+            learn_valid    = 1'b1;
+            learn          = step.learn;
+            script_learn_r = 1'b1;
+            if (step.model_learn) model.learn(step.learn.port, step.learn.sa, step.learn.vid);
+          end
+          req_valid = step.req_valid;
+          if (step.req_valid) req = step.req;
+        end
+      end else if (!req_valid || accepted_at_edge) begin
+        req_valid = traffic_on && ($urandom_range(1, 100) <= traffic_rate);
+        req       = random_req();
+      end
+      if (req_valid) presented_expect = model.lookup(req);
     end
   end
+
+  always @(posedge clk) accepted_at_edge = rst_n && req_valid && req_ready;
 
   task automatic drain();
     traffic_on = 1'b0;
@@ -642,6 +684,181 @@ module nk_lookup_tb #(
   endtask
 
   // ==========================================================================
+  // Learning order and lost requests
+  // ==========================================================================
+
+  function automatic nk_lkup_req_t be_req(int port, bit [11:0] vid, bit [47:0] da);
+    nk_lkup_req_t r;
+    r         = '0;
+    r.port    = 4'(port);
+    r.vid     = vid;
+    r.da      = da;
+    r.sa      = 48'h0200_00FF_FF00;
+    r.has_tag = 1'b1;
+    return r;
+  endfunction
+
+  function automatic script_step_t learn_step(int port, bit [11:0] vid, bit [47:0] sa,
+                                              bit apply = 1'b1);
+    script_step_t step;
+    step             = '{default: 0};
+    step.learn_valid = 1'b1;
+    step.learn       = '{port: 4'(port), sa: sa, vid: vid};
+    step.model_learn = apply;
+    return step;
+  endfunction
+
+  task automatic run_script(input int limit);
+    int waited;
+    scripted = 1'b1;
+    waited   = 0;
+    while ((script.size() > 0 || req_valid) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(script.size() == 0 && !req_valid, $sformatf(
+          "script stuck with %0d steps left", script.size()));
+    repeat (LATENCY + SLACK + 8) @(negedge clk);
+    scripted = 1'b0;
+    check(pending.size() == 0, "scripted lookups left unanswered");
+  endtask
+
+  // A learning request must be applied before the next lookup of its port,
+  // also when other requests wait ahead of it and a host command takes slots
+  task automatic test_learn_order(input int rounds);
+    bit [47:0] macs[$];
+    bit [11:0] vid;
+    vid = 12'd77;
+    for (int n = 0; n < rounds; n++) begin
+      bit [47:0] station;
+      int        first_port;
+      int        move_port;
+      int        ahead;
+      macs.delete();
+      colliding_macs(vid, n % SETS, 1, macs);
+      station    = macs[0];
+      first_port = $urandom_range(0, NUM_PORTS - 1);
+      move_port  = (first_port + 1 + $urandom_range(0, NUM_PORTS - 2)) % NUM_PORTS;
+
+      // A new station, then a move, each followed at once by a lookup of
+      // the station from the port that learned it
+      ahead = $urandom_range(0, 12);
+      for (int k = 0; k < ahead; k++) begin
+        bit [47:0] other;
+        other = {16'h02AA, 32'(k % 8)};
+        script.push_back(learn_step((move_port + 1 + k % (NUM_PORTS - 1)) % NUM_PORTS, 12'd78, other
+                         ));
+      end
+      begin
+        script_step_t step;
+        step = learn_step(first_port, vid, station);
+        if ($urandom_range(0, 1) == 0) begin
+          script.push_back(step);
+          step = '{default: 0};
+        end
+        step.req_valid = 1'b1;
+        step.req       = be_req(first_port, vid, station);
+        script.push_back(step);
+        step = learn_step(move_port, vid, station);
+        if ($urandom_range(0, 1) == 0) begin
+          script.push_back(step);
+          step = '{default: 0};
+        end
+        step.req_valid = 1'b1;
+        step.req       = be_req(move_port, vid, station);
+        script.push_back(step);
+        step.learn_valid = 1'b0;
+        step.req         = be_req(first_port, vid, station);
+        script.push_back(step);
+      end
+      if (n % 4 == 1) begin
+        fork
+          run_script(400);
+          begin
+            bit [47:0] inserted[$];
+            colliding_macs(12'd79, (n + SETS / 2) % SETS, 1, inserted);
+            be_command(1, 12'd79, inserted[0], n % NUM_PORTS);
+          end
+        join
+      end else begin
+        run_script(400);
+      end
+    end
+  endtask
+
+  // A burst of learning requests in adjacent cycles overflows the queue
+  task automatic test_learn_lost();
+    localparam int BURST = 64;
+    localparam int DEPTH = 16;
+    bit [47:0] keys        [BURST];
+    bit        found       [BURST];
+    bit [31:0] word;
+    bit [31:0] lost;
+    bit [31:0] fail_before;
+    int        learned;
+    int        lost_min;
+    int        lost_max;
+    bit [11:0] vid;
+    vid = 12'd90;
+    csr_read(BLK_LOOKUP + 24'h14, fail_before);
+    csr_expect(BLK_LOOKUP + 24'h1C, 32'd0);
+
+    // One key per set, so that no request can fail for a full set
+    for (int i = 0; i < BURST; i++) begin
+      bit [47:0] macs[$];
+      colliding_macs(vid, i % SETS, 1, macs);
+      keys[i] = macs[0];
+    end
+    for (int i = 0; i < BURST; i++) script.push_back(learn_step(i % NUM_PORTS, vid, keys[i], 1'b0));
+    run_script(400);
+
+    learned = 0;
+    for (int i = 0; i < BURST; i++) begin
+      int set_index;
+      set_index = model.hash(vid, keys[i]);
+      found[i]  = 1'b0;
+      for (int way = 0; way < 4; way++) begin
+        csr_read(TBL_BE + 24'((set_index * 4 + way) * 16), word);
+        if (word == keys[i][31:0]) begin
+          csr_read(TBL_BE + 24'((set_index * 4 + way) * 16 + 8), word);
+          found[i] = word[8];
+        end
+      end
+      if (found[i]) begin
+        model.learn(i % NUM_PORTS, keys[i], vid);
+        learned++;
+      end
+      if (i < DEPTH) check(found[i] || !EN_LEARNING, $sformatf("learn %0d of the burst lost", i));
+      if (!EN_LEARNING) check(!found[i], $sformatf("learn %0d taken without learning", i));
+    end
+    csr_read(BLK_LOOKUP + 24'h1C, lost);
+    csr_expect(BLK_LOOKUP + 24'h14, fail_before);
+    if (EN_LEARNING) begin
+      // At most one request leaves the queue in every two cycles, and one
+      // does while the queue holds any and no host command waits
+      lost_min = BURST - DEPTH - (BURST + 1) / 2;
+      lost_max = BURST - DEPTH - (BURST - 3) / 2;
+      check(int'(lost) == BURST - learned, $sformatf(
+            "LEARN_LOST %0d with %0d of %0d learned", lost, learned, BURST));
+      check(int'(lost) >= lost_min && int'(lost) <= lost_max, $sformatf(
+            "LEARN_LOST %0d outside %0d..%0d", lost, lost_min, lost_max));
+    end else begin
+      check(lost == 0, "LEARN_LOST counts without learning");
+    end
+    for (int i = 0; i < SETS; i++) be_check_set(i);
+
+    // No port is left waiting for a request that was lost
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      script_step_t step;
+      step           = '{default: 0};
+      step.req_valid = 1'b1;
+      step.req       = be_req(port, vid, keys[port]);
+      script.push_back(step);
+    end
+    run_script(100);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -677,6 +894,9 @@ module nk_lookup_tb #(
     test_random(600);
     test_reset_in_traffic();
     test_aging();
+    do_reset(2);
+    test_learn_order(64);
+    test_learn_lost();
 
     $display("lookups checked: %0d", lookups_checked);
     $display("%0d passed, %0d failed", passed, failed);

@@ -630,19 +630,20 @@ package nk_sync_model_pkg;
           if (!joined) begin
             members    = count;
             membership = (own.size() > 0) ? own[0].membership : 0;
-            if (own.size() > 0) begin
+            if (count >= sync_thresh) fails = 0;
+            else fails++;
+
+            // The collection that returns the client to INTEGRATE corrects nothing
+            if (fails >= clique_cycles) begin
+              enter_integrate();
+              reintegrations++;
+            end else if (own.size() > 0) begin
               longint correction;
               correction               = expected_point(c, SYNC_TYPE_CP) - own[0].pp;
               expected.offset_expected = 1;
               expected.offset          = round_ns(correction);
               last_correction          = int'(expected.offset);
               add_rate(correction, expected);
-            end
-            if (count >= sync_thresh) fails = 0;
-            else fails++;
-            if (fails >= clique_cycles) begin
-              enter_integrate();
-              reintegrations++;
             end
           end
         end
