@@ -38,6 +38,11 @@ module nk_net_monitor
   // Columns are read at the falling edge, half a cycle after they were put on
   // the pins; the SFD instant counts from that rising edge
   always @(negedge i_tx_clk) begin
+    // Idle columns between frames are passed over
+    if (active || i_txc != 8'hFF || i_txd != {8{XG_IDLE}}) read_column();
+  end
+
+  function automatic void read_column();
     for (int lane = 0; lane < 8; lane++) begin
       automatic logic [7:0] value = i_txd[8*lane+:8];
       automatic logic       ctrl = i_txc[lane];
@@ -63,6 +68,6 @@ module nk_net_monitor
         end
       end
     end
-  end
+  endfunction
 
 endmodule

@@ -206,6 +206,10 @@ package nk_net_pkg;
   nk_arrival   arrivals[$];
   real         switch_ppm[NUM_SWITCHES];
 
+  // Local time of each chip, sampled with the instant of the sample
+  real         switch_local_ns[NUM_SWITCHES];
+  realtime     switch_local_at[NUM_SWITCHES];
+
   // Sync frames seen on the wires, by type, and residence checks made
   int unsigned sync_sent_by_switch[NUM_SWITCHES][5];
   int unsigned residence_checked;
@@ -213,12 +217,50 @@ package nk_net_pkg;
   real         residence_longest_ns;
   int unsigned frames_out[NUM_SWITCHES][USED_PORTS];
 
+  // SFD instants of the compression master's CA frames
+  bit          check_ca_instant;
+  int unsigned ca_instant_checked;
+  real         ca_instant_worst_ns;
+  real         ca_instant_last_ns;
+
   function automatic void net_init();
     for (int e = 0; e < NUM_ES; e++) if (es_rx_mbx[e] == null) es_rx_mbx[e] = new();
     arrivals.delete();
     residence_checked    = 0;
     residence_worst_ns   = 0.0;
     residence_longest_ns = 0.0;
+    check_ca_instant     = 0;
+    ca_instant_checked   = 0;
+    ca_instant_worst_ns  = 0.0;
+    ca_instant_last_ns   = 0.0;
+  endfunction
+
+  // A CA leaves with its SFD at E + COMP_DELAY of its cycle in the CM's
+  // local time, within the launch error of an XGMII port
+  localparam real CA_INSTANT_TOLERANCE_NS = 5.0;
+
+  function automatic void check_ca_sfd(int sw, int port, nk_sync_fields_t f, realtime t_sfd);
+    real    local_sfd;
+    longint cycle;
+    int     diff;
+    real    expected;
+    real    error;
+
+    local_sfd = switch_local_ns[sw] + (t_sfd - switch_local_at[sw]) / 1ns *
+                (1.0 + switch_ppm[sw] * 1.0e-6);
+    cycle     = longint'($floor(local_sfd / SYNC_PERIOD_NS));
+    diff      = (f.cycle - int'(cycle & 64'hFFFF)) & 16'hFFFF;
+    if (diff >= 32768) diff -= 65536;
+    cycle += diff;
+    expected = real'(cycle) * SYNC_PERIOD_NS + MAX_TX_DELAY + COMP_DELAY;
+    error    = local_sfd - expected;
+    ca_instant_checked++;
+    ca_instant_last_ns = error;
+    if (error < 0) error = -error;
+    if (error > ca_instant_worst_ns) ca_instant_worst_ns = error;
+    check(error <= CA_INSTANT_TOLERANCE_NS,
+          $sformatf("switch %0d port %0d: CA SFD at local %.3f ns, expected %.3f ns: %s", sw, port,
+                    local_sfd, expected, sync_text(f)));
   endfunction
 
   // A good sync frame whose SFD reached a switch port
@@ -253,6 +295,9 @@ package nk_net_pkg;
     end
 
     if (match == null) begin
+      if (check_ca_instant && sw == CM_SWITCH && f.ftype == TYPE_CA) begin
+        check_ca_sfd(sw, port, f, t_sfd);
+      end
       check(sw == CM_SWITCH && f.vl == CP_VL && (f.ftype == TYPE_CA || f.ftype == TYPE_CP) &&
             f.tc == 0, $sformatf("switch %0d port %0d sent a sync frame it never received: %s",
                                  sw, port, sync_text(f)));

@@ -75,8 +75,16 @@ module nk_net_switch
     end
   end
 
-  always @(posedge core_clk) begin
-    switch_ppm[SWITCH] = u_core_osc.ppm_at($realtime);
+  // The drift moves the rate by under 0.03 ppm per us, so a sample every
+  // 100 ns is as good as one per core cycle for the residence check. Local
+  // time is sampled with it for the SFD instants of generated frames.
+  initial begin
+    forever begin
+      switch_ppm[SWITCH]      = u_core_osc.ppm_at($realtime);
+      switch_local_ns[SWITCH] = local_now();
+      switch_local_at[SWITCH] = $realtime;
+      #100ns;
+    end
   end
 
   realtime core_rise;

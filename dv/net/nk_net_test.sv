@@ -51,6 +51,9 @@ module nk_net_test
 
   localparam int NUM_NODES = NUM_SWITCHES + NUM_ES;
 
+  // Nominal increment of local time per core cycle, 2^-32 ns
+  localparam longint NOMINAL_INCREMENT = 64'h1_AAAA_AAAB;
+
   string test_name;
   string out_folder;
   int    results_fd;
@@ -346,6 +349,34 @@ module nk_net_test
     end
   endtask
 
+  function automatic string node_list();
+    string names = "";
+    for (int n = 0; n < NUM_NODES; n++) names = {names, (n > 0) ? " " : "", node_name(n)};
+    return names;
+  endfunction
+
+  function automatic real es_rate(int es);
+    case (es)
+      0:       return nk_net_top.u_es0.rate_now();
+      1:       return nk_net_top.u_es1.rate_now();
+      2:       return nk_net_top.u_es2.rate_now();
+      3:       return nk_net_top.u_es3.rate_now();
+      default: return nk_net_top.u_es4.rate_now();
+    endcase
+  endfunction
+
+  // Rate of every node against true time in ppm. A chip's rate is its
+  // oscillator with RATE applied, and the slew is left out.
+  task automatic node_rates(output real rates[NUM_NODES]);
+    for (int sw = 0; sw < NUM_SWITCHES; sw++) begin
+      logic [31:0] rate;
+      rd(sw, REG_RATE, rate);
+      rates[sw] = ((1.0 + switch_ppm[sw] * 1.0e-6) *
+                   (1.0 + real'($signed(rate)) / real'(NOMINAL_INCREMENT)) - 1.0) * 1.0e6;
+    end
+    for (int e = 0; e < NUM_ES; e++) rates[NUM_SWITCHES+e] = (es_rate(e) - 1.0) * 1.0e6;
+  endtask
+
   // ==========================================================================
   // Precision target
   // ==========================================================================
@@ -359,7 +390,7 @@ module nk_net_test
     int  reint_before[NUM_SWITCHES];
     int  reint_after[NUM_SWITCHES];
     int  es_reint_before[NUM_ES];
-    real t_start_wall;
+    realtime sample_at;
 
     void'($value$plusargs("ROUNDS=%d", rounds));
     start_network(1);
@@ -384,18 +415,41 @@ module nk_net_test
     read_reintegrations(reint_before);
     for (int e = 0; e < NUM_ES; e++) es_reint_before[e] = es_reintegrations(e);
 
-    $fwrite(results_fd, "round  spread_ns  earliest  latest\n");
-    #(SYNC_PERIOD_NS * 1ns / 2 + 0.37ns);
+    // Each row also gives every node's offset from the mean of the eight
+    // local times and its rate against true time, RATE and oscillator
+    // together, so that a common-rate walk shows in the last column
+    $fwrite(results_fd,
+            "round  spread_ns  earliest  latest  offset_ns[%s]  rate_ppm[%s]  mean_rate_ppm\n",
+            node_list(), node_list());
+    sample_at = $realtime + SYNC_PERIOD_NS * 1ns / 2 + 0.37ns;
     for (int r = 0; r < rounds; r++) begin
       int  low;
       int  high;
-      real value = spread('1, low, high);
-      $fwrite(results_fd, "%5d  %9.3f  %-8s  %s\n", r, value, node_name(low), node_name(high));
+      real value;
+      real times[NUM_NODES];
+      real mean_time = 0.0;
+      real rates[NUM_NODES];
+      real mean_rate = 0.0;
+
+      #(sample_at - $realtime);
+      value = spread('1, low, high);
+      for (int n = 0; n < NUM_NODES; n++) begin
+        times[n] = node_time(n);
+        mean_time += times[n] / NUM_NODES;
+      end
       if (value > worst) begin
         worst       = value;
         worst_round = r;
       end
-      #(SYNC_PERIOD_NS * 1ns);
+
+      node_rates(rates);
+      foreach (rates[n]) mean_rate += rates[n] / NUM_NODES;
+      $fwrite(results_fd, "%5d  %9.3f  %-8s  %-6s", r, value, node_name(low), node_name(high));
+      foreach (times[n]) $fwrite(results_fd, " %8.3f", times[n] - mean_time);
+      foreach (rates[n]) $fwrite(results_fd, " %8.3f", rates[n]);
+      $fwrite(results_fd, " %8.3f\n", mean_rate);
+      $fflush(results_fd);
+      sample_at += SYNC_PERIOD_NS * 1ns;
     end
 
     read_reintegrations(reint_after);
@@ -848,6 +902,53 @@ module nk_net_test
   endtask
 
   // ==========================================================================
+  // Instant of a generated frame
+  // ==========================================================================
+
+  function automatic real es_last_offset(int es);
+    case (es)
+      0:       return nk_net_top.u_es0.last_offset;
+      1:       return nk_net_top.u_es1.last_offset;
+      2:       return nk_net_top.u_es2.last_offset;
+      3:       return nk_net_top.u_es3.last_offset;
+      default: return nk_net_top.u_es4.last_offset;
+    endcase
+  endfunction
+
+  // The CA of a cold start leaves the compression master with its SFD at
+  // E + COMP_DELAY, the instant at which the masters expect it. The offsets
+  // that the masters then take from the CPs are written to results.txt.
+  task automatic test_ca_instant();
+    bit ok;
+    int cycles;
+
+    check_ca_instant = 1;
+    start_network(1);
+    fork
+      begin
+        for (int e = 0; e < NUM_ES; e++) begin
+          #(e == 0 ? 2000ns : 23300ns);
+          es_power_up(e);
+        end
+      end
+    join_none
+
+    wait_synced('1, '1, 150, ok, cycles);
+    check(ok, $sformatf("network not synchronized after %0d cycles", cycles));
+    check(ca_instant_checked > 0, "the compression master sent no CA");
+    $fwrite(results_fd, "CA frames checked %0d, last SFD error %.3f ns, worst %.3f ns\n",
+            ca_instant_checked, ca_instant_last_ns, ca_instant_worst_ns);
+
+    $fwrite(results_fd, "cycle  master offsets from the CP, ns [ES0 ES1 ES2 ES3 ES4]\n");
+    for (int c = 0; c < 5; c++) begin
+      #(SYNC_PERIOD_NS * 1ns);
+      $fwrite(results_fd, "%5d", c);
+      for (int e = 0; e < NUM_ES; e++) $fwrite(results_fd, " %8.3f", es_last_offset(e));
+      $fwrite(results_fd, "\n");
+    end
+  endtask
+
+  // ==========================================================================
   // Run
   // ==========================================================================
 
@@ -872,6 +973,7 @@ module nk_net_test
       "cliques":       test_cliques();
       "master_loss":   test_master_loss();
       "residence_step": test_residence_step();
+      "ca_instant":     test_ca_instant();
       default:         check(0, $sformatf("unknown test %s", test_name));
     endcase
 
