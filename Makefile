@@ -22,11 +22,35 @@ UNIT_TESTS    :=
 TOP_TESTS     :=
 TEST_BINARIES :=
 
-include $(sort $(wildcard mk/*.mk))
+include $(sort $(filter-out mk/coverage.mk,$(wildcard mk/*.mk)))
 
 TEST_TARGETS = $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci test lint elab synth pnr model mutants mutants-top clean prebuild
+.PHONY: ci test lint elab synth pnr model mutants clean prebuild
+
+# ============================================================================
+# Compiler cache
+# ============================================================================
+
+# Verilator writes one C++ file per split instead of one per build job, so a
+# mutated copy of the tree recompiles only the files that its change touches.
+# The cache lives in the build folder, and a caller may point it elsewhere.
+TOP_VFLAGS += --output-groups 0
+
+# Each top-level run writes its own coverage data (coverage.mk)
+TOP_RUN_FLAGS += +verilator+coverage+file+$(COVERAGE_DAT)/$@.dat
+
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          ?= ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+# Coverage builds the unit benches again from their file lists and changes
+# the flags of the shared binaries, so it comes last
+include mk/coverage.mk
 
 # ============================================================================
 # Test and CI
@@ -39,9 +63,12 @@ prebuild: $(TEST_BINARIES)
 test:
 	@MAKE="$(MAKE)" scripts/run_targets.sh $(BUILD)/results/test $(TEST_TARGETS)
 
-# The count covers lint, each test target, elab and mutants
+# The count covers lint, each test target, the unit coverage runs, elab,
+# formal, coverage and mutants. Coverage and mutants read the results of the
+# others, so they run last.
 ci:
-	@MAKE="$(MAKE)" scripts/run_targets.sh $(BUILD)/results/ci lint $(TEST_TARGETS) elab mutants
+	@MAKE="$(MAKE)" NK_LAST="coverage mutants" scripts/run_targets.sh $(BUILD)/results/ci \
+	  lint $(TEST_TARGETS) $(COVERAGE_UNITS) elab formal coverage mutants
 
 # ============================================================================
 # Lint
@@ -110,11 +137,9 @@ model:
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 
+# Every row, each on its own copy of the tree with its own build
 mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --work $(BUILD)/mutants
-
-mutants-top:
-	$(PYTHON) scripts/mutants.py run --top --table $(MUTANT_TABLE) --work $(BUILD)/mutants
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)

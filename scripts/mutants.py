@@ -9,8 +9,10 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -263,6 +265,18 @@ def draw(args):
 # Running
 # ============================================================================
 
+# Simulation output that decides a verdict. A line of a check or of the
+# watchdog starts with FAIL, after an optional time stamp; the queue bench
+# prints a bare "timeout". Build logs are never read for these.
+CHECK_LINE = re.compile(r"^(\[[^\]]*\]\s*)?FAIL\b.*|^timeout$")
+ASSERTION_LINE = re.compile(r"%(Error|Fatal):.*(Assertion failed|\.svh?:\d+:)")
+WATCHDOG_TEXT = re.compile(r"time limit|timed out|\btimeout\b|did not finish|watchdog|not done",
+                           re.IGNORECASE)
+SIMULATOR_ERROR = re.compile(r"did not converge|Segmentation|core dumped", re.IGNORECASE)
+BUILD_LOG = re.compile(r"(^|\.)build\.log$")
+VERILATOR_ERROR = re.compile(r"^%Error(-[A-Z0-9_]+)?: (?!.*Exiting due to).*", re.MULTILINE)
+POLL_SECONDS = 2
+
 
 def copy_tree(destination):
     if destination.exists():
@@ -277,54 +291,171 @@ def copy_tree(destination):
             shutil.copy2(source, target)
 
 
-def run_target(tree, target, timeout):
-    log = tree / "mutant.log"
+def read_known(path):
+    known = {}
+    if path.exists():
+        for text in path.read_text().splitlines():
+            if text.strip() and not text.startswith("#"):
+                target, _, reason = text.partition("\t")
+                known[target] = reason
+    return known
+
+
+class Watcher:
+    """Reads the simulation logs of one copy as they grow, for the first failure."""
+
+    def __init__(self, tree, make_log):
+        self.tree = tree
+        self.make_log = make_log
+        self.offsets = {}
+        self.simulated = False
+
+    def logs(self):
+        found = [path for path in (self.tree / "build").rglob("*.log")
+                 if not BUILD_LOG.search(path.name)] if (self.tree / "build").exists() else []
+        return found + [self.make_log]
+
+    def scan(self):
+        for path in self.logs():
+            try:
+                with open(path, errors="replace") as stream:
+                    stream.seek(self.offsets.get(path, 0))
+                    text = stream.read()
+            except OSError:
+                continue
+            # Only whole lines are read, the rest waits for the next poll
+            whole = text[:text.rfind("\n") + 1]
+            self.offsets[path] = self.offsets.get(path, 0) + len(whole.encode(errors="replace"))
+            if path != self.make_log and whole:
+                self.simulated = True
+            for line in whole.splitlines():
+                line = line.strip()
+                if CHECK_LINE.match(line):
+                    kind = "watchdog" if WATCHDOG_TEXT.search(line) else "check"
+                    return kind, f"{path.relative_to(self.tree)}: {line}"
+                if path != self.make_log and ASSERTION_LINE.search(line) \
+                        and not SIMULATOR_ERROR.search(line):
+                    return "assertion", f"{path.relative_to(self.tree)}: {line}"
+        return None
+
+
+def stop(process):
     try:
-        result = subprocess.run(["make", "--no-print-directory", target], cwd=tree,
-                                stdout=open(log, "w"), stderr=subprocess.STDOUT,
-                                timeout=timeout)
-        return ("pass" if result.returncode == 0 else "fail"), log.read_text(errors="replace")
-    except subprocess.TimeoutExpired:
-        return "timeout", log.read_text(errors="replace")
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+    process.wait()
 
 
-def builds(tree, unit):
-    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                             "--top-module", unit, "-f", "rtl/nk_rtl.f"], cwd=tree,
-                            capture_output=True, text=True)
-    return result.returncode == 0, result.stderr.strip().splitlines()[:1]
+def run_target(tree, target, timeout, environment):
+    """Run one make target in a copy until its first failure.
+
+    Returns (outcome, detail), where outcome is pass, check, assertion,
+    watchdog, timeout, no build or no verdict.
+    """
+    make_log = tree / "mutant.log"
+    watcher = Watcher(tree, make_log)
+    with open(make_log, "w") as log:
+        process = subprocess.Popen(["make", "--no-print-directory", target], cwd=tree,
+                                   stdout=log, stderr=subprocess.STDOUT, env=environment,
+                                   start_new_session=True)
+        deadline = time.monotonic() + timeout
+        while process.poll() is None:
+            time.sleep(POLL_SECONDS)
+            found = watcher.scan()
+            if found:
+                stop(process)
+                return found
+            if time.monotonic() > deadline:
+                stop(process)
+                return "timeout", f"no result in {timeout} s"
+    found = watcher.scan()
+    if found:
+        return found
+    if process.returncode == 0:
+        return "pass", ""
+    output = make_log.read_text(errors="replace")
+    error = VERILATOR_ERROR.search(output)
+    if not watcher.simulated:
+        if error:
+            return "no build", error.group(0).replace("\t", " ")[:160]
+        return "no verdict", "the build failed without a Verilator error"
+    return "no verdict", "the test failed without a check, assertion or watchdog"
 
 
-def run_mutant(row, work, timeout):
-    tree = work / row["id"]
-    copy_tree(tree)
+def locate(row, tree):
+    """Line number of the row's text in the tree, or None, with a note."""
+    path = tree / row["file"]
+    if not path.exists():
+        return None, "file gone"
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].split("//")[0].strip() == row["old"]:
+        return number, ""
+    # A line that moved is the same line; only a changed or doubled text is gone
+    matches = [index + 1 for index, text in enumerate(lines)
+               if text.split("//")[0].strip() == row["old"]]
+    if len(matches) != 1:
+        return None, "line changed since the draw"
+    return matches[0], f"now at line {matches[0]}"
+
+
+def apply_row(row, tree):
+    number, note = locate(row, tree)
+    if number is None:
+        return None, note
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    note = ""
-    if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
-        # A line that moved is the same line; only a changed or doubled text is gone
-        matches = [index + 1 for index, text in enumerate(lines)
-                   if text.split("//")[0].strip() == row["old"]]
-        if len(matches) != 1:
-            return "gone", "line changed since the draw"
-        number = matches[0]
-        note = f"now at line {number}"
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
-    built, message = builds(tree, row["unit"])
-    if not built:
-        return "no build", " ".join(message)
-    outcome, log = run_target(tree, row["target"], timeout)
-    if outcome == "timeout":
-        return "timeout", f"no result in {timeout} s"
+    return number, note
+
+
+def run_mutant(row, work, timeout, environment):
+    tree = work / row["id"]
+    started = time.monotonic()
+    copy_tree(tree)
+    number, note = apply_row(row, tree)
+    if number is None:
+        shutil.rmtree(tree, ignore_errors=True)
+        return "gone", note, 0
+    outcome, detail = run_target(tree, row["target"], timeout, environment)
+    seconds = time.monotonic() - started
+    # The logs stay for a look at the rows that were not killed
+    for objects in list((tree / "build").rglob("obj")):
+        shutil.rmtree(objects, ignore_errors=True)
     if outcome == "pass":
-        return "survived", note
-    if COMPILE_ERROR.search(log) or not SIMULATION_EVIDENCE.search(log):
-        first = re.search(r"^%(Error|Warning)[^\n]*", log, re.MULTILINE)
-        return "no build", first.group(0).replace("\t", " ") if first else "test did not build"
-    shutil.rmtree(tree / "build", ignore_errors=True)
-    return "killed", note
+        return "survived", note, seconds
+    if outcome in ("check", "assertion", "watchdog"):
+        # A killed row leaves nothing worth keeping
+        shutil.rmtree(tree / "build", ignore_errors=True)
+        return "killed", f"by {outcome}: {detail[:150]}", seconds
+    return outcome, " ".join(part for part in (note, detail) if part), seconds
+
+
+def cache_counts(environment):
+    if not environment.get("OBJCACHE"):
+        return None
+    result = subprocess.run(["ccache", "--print-stats"], env=environment, capture_output=True,
+                            text=True)
+    counts = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    hits = sum(int(counts.get(key, 0)) for key in ("direct_cache_hit", "preprocessed_cache_hit"))
+    return hits, int(counts.get("cache_miss", 0))
+
+
+def mutant_environment(work):
+    environment = dict(os.environ)
+    # Make runs for the copies start afresh, outside any make that started this script
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKE"):
+        environment.pop(name, None)
+    if shutil.which("ccache"):
+        environment.setdefault("OBJCACHE", "ccache")
+        environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        environment["CCACHE_BASEDIR"] = str(ROOT)
+        environment["CCACHE_NOHASHDIR"] = "1"
+        environment["CCACHE_SLOPPINESS"] = \
+            "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    return environment
 
 
 def run(args):
@@ -339,67 +470,95 @@ def run(args):
             if text.strip() and not text.startswith("#"):
                 mutant, reason = text.split("\t", 1)
                 waivers[mutant] = reason
+    known = read_known(ROOT / args.known)
     work = ROOT / args.work
     work.mkdir(parents=True, exist_ok=True)
+    environment = mutant_environment(work)
+    started = time.monotonic()
+    cpu_before = os.times()
+    cache_before = cache_counts(environment)
 
-    # A unit joins once its own tests pass on the unmodified tree. Inside make ci
-    # the test results of the same run are used instead of a second run.
+    selected = [row for row in rows if not args.only or row["id"] in args.only]
+
+    # Rows whose text is gone need no test, so they are settled first
+    results = {}
+    for row in selected:
+        number, note = locate(row, ROOT)
+        if number is None:
+            results[row["id"]] = ("gone", note, 0)
+            print(f"{row['id']}: gone {note}", flush=True)
+    selected_live = [row for row in selected if row["id"] not in results]
+
+    # A row can be judged only against a test that passes on the unmodified
+    # tree. Inside make ci the results of the same run are used; otherwise the
+    # tests run first on a copy of their own, which also fills the compiler cache.
     status = {}
+    seconds = {}
+
+    def read_status(path):
+        for text in path.read_text().splitlines():
+            fields = text.split("\t")
+            status[fields[0]] = "pass" if fields[1] == "PASS" else "fail"
+            seconds[fields[0]] = int(fields[2]) if len(fields) > 2 else 0
+
     if os.environ.get("NK_TEST_STATUS") and Path(os.environ["NK_TEST_STATUS"]).exists():
-        for text in Path(os.environ["NK_TEST_STATUS"]).read_text().splitlines():
-            target, result = text.split("\t")
-            status[target] = "pass" if result == "PASS" else "fail"
-    # A unit with its own testbench is gated by it. A unit tested only at the
-    # top level is gated, row by row, by the top-level test that must catch it.
-    def gate(row):
-        return UNIT_TESTS.get(row["unit"], row["target"])
+        read_status(Path(os.environ["NK_TEST_STATUS"]))
+    needed = sorted({row["target"] for row in selected_live
+                     if row["target"] not in known and row["target"] not in status})
+    if needed:
+        base = work / "base"
+        copy_tree(base)
+        subprocess.run(["scripts/run_targets.sh", "build/results/base"] + needed, cwd=base,
+                       env=dict(environment, NK_LAST="", NK_JOBS=str(args.jobs)),
+                       stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        read_status(base / "build" / "results" / "base" / "status.tsv")
+        for target in needed:
+            status.setdefault(target, "fail")
+            print(f"baseline {target}: {status[target]}")
 
-    enabled = {}
-    for target in sorted({gate(row) for row in rows
-                          if (not args.only or row["id"] in args.only)
-                          and (args.top or args.only or row["unit"] in UNIT_TESTS)}):
-        if target in status:
-            outcome = status[target]
-        else:
-            base = work / f"base-{target}"
-            copy_tree(base)
-            outcome, _ = run_target(base, target, args.timeout)
-        enabled[target] = "yes" if outcome == "pass" else f"{target} does not pass"
-        print(f"baseline {target}: {outcome}")
+    def blocker(row):
+        if row["target"] in known:
+            return "known issue", known[row["target"]]
+        if status.get(row["target"]) != "pass":
+            return "not judged", f"{row['target']} fails on the unmodified tree"
+        return None
 
-    # Rows of units tested only at the top level need a top-level build each,
-    # so they run only when asked for
-    for row in rows:
-        if row["unit"] not in UNIT_TESTS and not args.top and not args.only:
-            enabled[gate(row)] = "top-level row, run by make mutants-top"
-    active = [row for row in rows if (not args.only or row["id"] in args.only)
-              and enabled[gate(row)] == "yes"]
+    active = [row for row in selected_live if blocker(row) is None]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(zip([row["id"] for row in active],
-                           pool.map(lambda row: run_mutant(row, work, args.timeout), active)))
+        futures = {row["id"]: pool.submit(run_mutant, row, work,
+                                          args.timeout + 4 * seconds.get(row["target"], 0),
+                                          environment)
+                   for row in active}
+        names = {future: mutant for mutant, future in futures.items()}
+        for future in concurrent.futures.as_completed(names):
+            results[names[future]] = future.result()
+            outcome, note, seconds = results[names[future]]
+            print(f"{names[future]}: {outcome} ({seconds:.0f} s) {note}", flush=True)
 
     report = [["id", "unit", "target", "result", "note"]]
-    killed = survived = waived = 0
+    counts = dict.fromkeys(["killed", "survived", "waived", "known issue", "not judged",
+                            "no build", "gone", "timeout", "no verdict"], 0)
     kept = []
     removed = []
     for row in rows:
         if row["id"] in results:
-            outcome, note = results[row["id"]]
+            outcome, note, _ = results[row["id"]]
+        elif row in selected:
+            outcome, note = blocker(row)
         else:
-            outcome, note = "not run", enabled.get(gate(row), "top-level row, run by make mutants-top")
+            kept.append(row)
+            continue
         if outcome in ("gone", "no build"):
             removed.append(dict(row, reason=f"{outcome}: {note}"))
-            report.append([row["id"], row["unit"], row["target"], outcome, note])
-            continue
-        kept.append(row)
-        if outcome in ("survived", "timeout") and row["id"] in waivers:
+        else:
+            kept.append(row)
+        if outcome == "survived" and row["id"] in waivers:
             outcome, note = "waived", waivers[row["id"]]
-            waived += 1
-        elif outcome == "killed":
-            killed += 1
-        elif outcome in ("survived", "timeout"):
-            survived += 1
+        counts[outcome] += 1
         report.append([row["id"], row["unit"], row["target"], outcome, note])
+        if outcome == "survived":
+            report.append(["", "", "", "", f"{row['file']}:{row['line']} "
+                           f"'{row['old']}' -> '{row['new']}'"])
 
     if removed:
         write_table(table, kept)
@@ -411,16 +570,31 @@ def run(args):
             for row in removed))
         print(f"{len(removed)} rows left {args.table}, see removed.tsv")
 
-    widths = [max(len(str(line[column])) for line in report) for column in range(5)]
+    widths = [max(len(str(line[column])) for line in report) for column in range(4)]
+    print()
     for line in report:
-        print("  ".join(str(value).ljust(width) for value, width in zip(line, widths)))
-    ran = killed + survived + waived
-    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, "
-          f"{len(rows) - len(removed) - ran} not run")
-    if ran == 0:
-        print("no mutant could run")
+        print("  ".join(str(value).ljust(width) for value, width in zip(line, widths))
+              + "  " + line[4])
+
+    cpu_after = os.times()
+    cpu = (cpu_after.children_user + cpu_after.children_system
+           - cpu_before.children_user - cpu_before.children_system)
+    print(f"mutants: wall {(time.monotonic() - started) / 60:.1f} min, "
+          f"CPU {cpu / 60:.1f} min, {args.jobs} rows at a time")
+    cache_after = cache_counts(environment)
+    if cache_before and cache_after:
+        hits = cache_after[0] - cache_before[0]
+        misses = cache_after[1] - cache_before[1]
+        if hits + misses:
+            print(f"mutants: compiler cache {hits} hits, {misses} misses "
+                  f"({100 * hits / (hits + misses):.0f}%)")
+    print("mutants: " + ", ".join(f"{count} {name}" for name, count in counts.items()))
+
+    judged = counts["killed"] + counts["survived"] + counts["waived"]
+    if judged == 0:
+        print("no mutant could be judged")
         return 1
-    return 1 if survived else 0
+    return 1 if counts["survived"] or counts["timeout"] or counts["no verdict"] else 0
 
 
 def main():
@@ -434,12 +608,14 @@ def main():
     draw_parser.add_argument("--units", nargs="*", help="draw only from these units")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    run_parser.add_argument("--known", default="dv/known_issues.tsv")
     run_parser.add_argument("--work", default="build/mutants")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int,
+                            default=int(os.environ.get("NK_JOBS", os.cpu_count() or 2)))
+    run_parser.add_argument("--timeout", type=int, default=900,
+                            help="seconds for the build, to which four times the test's own "
+                                 "run time is added")
     run_parser.add_argument("--only", nargs="*", help="run these ids alone")
-    run_parser.add_argument("--top", action="store_true",
-                            help="also run the rows of units tested only at the top level")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -90,7 +90,7 @@ fi
 run_group "${first[@]}"
 for target in "${first[@]}"; do
   if [ -f "$result_dir/$target.result" ]; then
-    cut -f1,2 "$result_dir/$target.result" >> "$NK_TEST_STATUS"
+    cat "$result_dir/$target.result" >> "$NK_TEST_STATUS"
   fi
 done
 if [ ${#second[@]} -ne 0 ]; then
