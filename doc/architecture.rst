@@ -47,7 +47,7 @@ The units and their instance counts are listed in the table below.
 Unit        Instances Function
 =========== ========= =========================================================
 nk_mac      8         XGMII or GMII framing and FCS, SFD timestamps, crossing
-                      into the core, timed launch.
+                      into the core, timed launch, XGMII link fault signalling.
 nk_ingress  1         Header parse for all nine ports, acceptance windows, RC
                       policing, per-VL statistics, cell packing.
 nk_lookup   1         VL table, VLAN table, BE table with learning and aging,
@@ -104,6 +104,9 @@ nk_ingress         nk_sync          Records of received sync frames with both SF
                                     timestamps and the payload fields.
 nk_sync            nk_time          Rate, offset and step commands.
 nk_time            every unit       Local time and monotonic count, one registered value.
+nk_time            nk_mac           Deviation of the local time and monotonic increments
+                                    from nominal, which scales the receive timestamp
+                                    compensation.
 nk_csr             every unit       Register and table requests, one outstanding per
                                     unit, and the configuration held in nk_csr.
 every unit         nk_csr           Counter events per port, fault records, init done.
@@ -122,10 +125,9 @@ is taken at most once. Windows of cycles skipped after a step are never
 offered. A window whose start has already passed when it is taken is not
 sent, and its queue is left as it is. Each window carries its absolute start
 in local time, the cycle length of its bank, its length, its VL and its
-SYNC bit. The scheduler also gives
-the longest gap of its active bank (o_max_gap, 0 until it is known, which
-drops nothing), o_running and o_tt_active (running and either synchronized
-or CTRL.FREE_RUN).
+SYNC bit. The scheduler also gives the longest gap of its active bank
+(o_max_gap, all ones for a bank without a usable entry), o_running and
+o_tt_active (running and either synchronized or CTRL.FREE_RUN).
 
 A head window that has not been taken can be withdrawn, or replaced by one
 with a later start, without a take. This happens in the cycle that shows a
@@ -136,19 +138,29 @@ T_LOOKAHEAD + W_max after the request, so no frame admitted against it can
 reach the window that replaces it. After a step the reached cycle is walked
 from its first entry, so a window whose start has passed can be offered.
 
-Each scheduler reads its own 1R1W RAM of both banks one entry at a time,
-with the output register and one stage behind it holding the next two
-windows, and walks at most one cycle ahead of the current one. Register
-reads of the table take the RAM read port for one cycle. The cycle start is
-tracked with split 32-bit adds and compares, and a catch-up walks whole
-cycles on shadow copies of the start and count, one per core cycle, before
-it measures the distance to the new time again.
+Each scheduler holds each bank in a 1R1W RAM of its own. The walk
+(nk_sched_walk) reads one entry per core cycle into a four-entry queue, skips
+the entries out of order as it takes them from the queue, and keeps the next
+two windows in the output register and one stage behind it. It walks at most
+one cycle ahead of the current one. Register reads of the table take the
+RAM read port for one cycle. The gap scanner (nk_sched_gap) reads a bank
+again after every write to it, one entry per cycle, and holds the longest gap
+of each bank. Writes reach only a bank that the walk does not read, and a
+start or swap waits for the scans, so the walk and the scanner never share a
+RAM. The cycle start is tracked with split 32-bit adds and compares, and a
+catch-up walks whole cycles on shadow copies of the start and count, one per
+core cycle, before it measures the distance to the new time again.
 
 The egress keeps every taken window until its end. A TT window stages the
 head of its VL queue at once and launches it at the window start. The wire
 is reserved from the window start to its end whether or not a frame was
 staged, so the wire-free instant F is moved to the window end when the
-window starts. A port holding a staged timed frame raises o_staged, and the
+window starts. A staged timed frame holds untimed frames off only through
+its launch instant, which is T_next while it waits, and moves F when it is
+launched. The TT queue sweep (nk_egress_sweep) drains the TT queues while
+dispatch is inactive and serves the host port's TT queue, and the timed
+gate (nk_egress_gate) drops stale TT frames and patches the transparent
+clock of forwarded sync frames. A port holding a staged timed frame raises o_staged, and the
 OR over all ports holds clock steps in nk_time.
 
 3.2 Acceptance windows
@@ -243,6 +255,18 @@ flight and forwards the newest value. Host accesses and background sweeps
 enter the same pipeline. This holds for the reference counts, the free list,
 the queue tables, the BE table, the RC policing state and the per-VL
 statistics, so two updates of one entry in adjacent cycles both take effect.
+
+Learning requests wait in a queue of 16 in front of the BE pipeline. nk_lookup
+counts per port the requests not yet written, and holds a classification
+request of a port with a count above 0. The lookup of a port's next frame
+therefore reads the table after the write of its previous frame's request.
+The shared request stream waits behind the held request, which happens only
+when a port's next frame is classified within a few cycles of its previous
+frame's end.
+
+nk_csr ends a unit access that is not answered within 65,536 core cycles with
+SLVERR and a fault record, and keeps the unit from further requests until the
+answer it owes has come and been dropped.
 
 The frame descriptor holds one timestamp. For a sync frame it is the
 monotonic SFD timestamp, from which the egress computes the residence time,

@@ -76,9 +76,9 @@ R12  A 9,216-byte BE frame on GMII admitted with no medium The guard band adds a
      slack runs 7 to 37 ns long in synchronized            (refined by S4).                         load) and test-top-
      time because of the port oscillator, and                                                       guard_long_be (fail, see the
      pushes the TT launch past its 8 ns target.                                                     README)
-R13  An SFD timestamp error of up to one core cycle low    The compensation is centred, so the      make test-top-window_edge
-     on one side lets a TT frame 1 ns after its            error is within +/-0.84 ns.              (fails, see the README)
-     window be stamped inside it.
+R13  An SFD timestamp error of up to one core cycle low    The compensation is centred and follows  make test-top-window_edge and
+     on one side lets a TT frame 1 ns after its            the rate of local time, so the error is  test-top-host_throughput
+     window be stamped inside it.                          within +/-0.84 ns.
 R14  A BE request reads the 1R1W BE table twice, so low    One request every two cycles, against a  make test-nk_lookup
      the lookup cannot take a request every cycle.         worst sustained demand of 0.23 per       (test_random at full request
                                                            cycle.                                   rate)
@@ -109,9 +109,9 @@ S5   A swap moves a VL's window. With one window    high   Each VL holds one win
      instant.
 S6   An RC frame that ends with an FCS error has    medium Policing and learning updates wait for   make test-top-policing (frame
      already advanced its policing instant, so the         the frame's good end status, are applied with a bad FCS between two
-     next conforming frame is dropped. A frame with        before that port's next classification   good ones); planned: make
-     a corrupt SA is learned before its bad end is         request, and are discarded for a bad     test-top-learn_bad_frame
-     known.                                                frame.
+     next conforming frame is dropped. A frame with        before that port's next classification   good ones) and make test-top-
+     a corrupt SA is learned before its bad end is         request, and are discarded for a bad     learn (a station whose only
+     known.                                                frame.                                   frame has a bad FCS floods)
 ==== ============================================== ====== ======================================== ==============================
 
 2 Open budget

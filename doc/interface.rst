@@ -115,8 +115,8 @@ given in the table below.
 Switch at 0    Effect
 ============== ==============================================================
 EN_LEARNING    No source address is learned and no entry is aged. The BE table
-               holds only the static entries written by the host. LEARN_CTRL
-               and LEARN_FAIL read as zero.
+               holds only the static entries written by the host. LEARN_CTRL,
+               LEARN_FAIL and LEARN_LOST read as zero.
 EN_HOSTPORT    Port 8 is permanently link down. It is removed from every
                egress mask at commit and counted CNT_DROP_LINK there. The
                AXI4 master issues nothing and holds BREADY and RREADY high.
@@ -128,7 +128,8 @@ EN_RESIDENCE   Forwarded sync frames leave with their transparent clock as
                received. The receiving node still adds its own ingress cable
                delay for its own use (section 9.2).
 EN_STATISTICS  The per-port counters and byte counters and TBL_VL_STATS read
-               as zero. The fault log, ECC counters and LEARN_FAIL remain.
+               as zero. The fault log, ECC counters, LEARN_FAIL and
+               LEARN_LOST remain.
 ============== ==============================================================
 
 3 Pins
@@ -177,16 +178,14 @@ o_gmii_tx_er   8        GMII transmit error.
 i_phy_link_up  8        PHY link status, asynchronous, high when up.
 ============== ======== ====================================================
 
-A port is up to the core when i_phy_link_up is high, no XGMII local fault has
-been received in the last 128 columns, neither of the port's clock domains is
-in reset, and the port's CTRL.ENABLE bit is set. A port with CTRL.ENABLE clear
-is link down to the core. Its MAC still receives and counts frames, and the
-ingress drops them as CNT_DROP_NOT_READY. LINK_STATUS shows this state for
-every port, and bit 8 is the host port (up while EN_HOSTPORT is set,
-HOST_CTRL.ENABLE is set and the core is out of reset). The link is up about 3
-port cycles plus 3 core cycles after i_phy_link_up rises. While a local fault
-is received, the transmitter sends remote fault ordered sets in lanes 0 and 4.
-A received remote fault is ignored.
+A port is up to the core when i_phy_link_up is high, no XGMII link fault is
+received (section 3.6), neither of the port's clock domains is in reset, and
+the port's CTRL.ENABLE bit is set. A port with CTRL.ENABLE clear is link down
+to the core. Its MAC still receives and counts frames, and the ingress drops
+them as CNT_DROP_NOT_READY. LINK_STATUS shows this state for every port, and
+bit 8 is the host port (up while EN_HOSTPORT is set, HOST_CTRL.ENABLE is set
+and the core is out of reset). The link is up about 3 port cycles plus 3 core
+cycles after i_phy_link_up rises.
 
 3.3 Register slave
 ------------------
@@ -212,6 +211,15 @@ every access are these:
   the write first waits for BVALID.
 * An access to a unit register or table can wait, and its response is
   given when the owning unit has served it.
+* An access to a unit register or table that the unit has not answered by
+  the 65,536th core cycle of its request, counting the first cycle in which
+  nk_csr presents it as the first, is ended with SLVERR and read data 0, and
+  FAULT_CSR_TIMEOUT is logged (section 7). A write ended this way may still
+  take effect when the unit serves it. An answer that the unit gives later is
+  discarded, and the unit is presented no further access until that answer
+  has come. The limit is about twice the INIT_DONE bound of section 12.1, so
+  an access held by an initial sweep is answered before it, and no unit of a
+  working chip reaches it.
 
 3.4 DMA master
 --------------
@@ -251,6 +259,41 @@ written back only after every write of its frame has been answered.
 o_irq is an active-high level in the core clock domain. It is the OR of the
 bits of IRQ_CAUSE that are also set in IRQ_MASK.
 
+3.6 XGMII link faults
+---------------------
+
+An XGMII port takes the link fault signalling of the 10 Gb/s reconciliation
+sublayer. A fault ordered set is a half column (lanes 0 to 3 or lanes 4 to 7)
+whose first lane holds the control character 0x9C and whose next three lanes
+hold the data bytes 0x00, 0x00 and the fault code, 0x01 for local fault and
+0x02 for remote fault. Received sets are taken in lane order, lane 0 before
+lane 4.
+
+Sets of one type that follow each other form a run. A set of the other type
+starts a new run, and 128 columns without a fault ordered set end the run. A
+fault begins at the fourth set of a run and takes the run's type, and a fault
+of the other type that was in force ends then. A fault ends when 128 columns
+pass without a fault ordered set. Three sets, or sets of both types mixed,
+therefore start no fault.
+
+While a fault is in force the port is link down to the core (section 6.6),
+no frame is sent, and LINK_STATUS and IRQ_CAUSE.LINK follow. The transmit
+pins carry the columns given in the table below from a few port cycles after
+the fault begins, and a frame on the wire is cut at that column. The counter
+in the table counts once at the port each time a fault of its type begins.
+
+============ ================================================ ====================
+Fault        Transmit columns                                 Counter
+============ ================================================ ====================
+Local fault  Remote fault ordered sets in lanes 0 and 4       CNT_LOCAL_FAULT
+Remote fault Idle                                             CNT_REMOTE_FAULT
+============ ================================================ ====================
+
+The link is up again about 3 port cycles plus 3 core cycles after the fault
+ends, when the other conditions of section 3.2 hold. A GMII port has no fault
+ordered sets. Its link follows i_phy_link_up, and its two fault counters stay
+at 0.
+
 4 Frame reception
 =================
 
@@ -283,6 +326,8 @@ XGMII control character other than  CNT_RX_CODE_ERR
 /T/ inside a frame, GMII RX_ER
 Crossing FIFO overflow              CNT_RX_OVERFLOW   Truncated and ended with
                                                       an error.
+SFD while the receive crossing      CNT_RX_OVERFLOW   Dropped whole in the MAC.
+holds more than half its words
 Cut by link down or port RX reset   CNT_RX_CODE_ERR   Section 12.
 =================================== ================= ==========================
 
@@ -420,7 +465,12 @@ is set and LEARN_CTRL[0] is set. The request is handled as follows:
 
 A learning request is held until the frame's good end status and is applied
 before the next classification request of the same ingress port. A frame
-that ends with an error makes no request.
+that ends with an error makes no request. Learning requests wait for the
+table in a queue of 16, which passes one request to the table in every second
+core cycle unless a host BE command or BE table read takes that cycle. A
+request that arrives while 16 wait is lost and counted in LEARN_LOST. Each
+port has at most one request waiting, so the queue does not overflow in
+normal operation, and LEARN_LOST stays 0.
 
 When the aging period in LEARN_CTRL is not 0, every set is swept once per
 period. The sweep removes each dynamic entry whose age is 3 and increments the
@@ -545,9 +595,12 @@ Each egress port chooses its next frame in the order below.
    The weighted queues then share the rest by deficit round robin [DRR],
    starting at queue 0 after reset. The quantum BE_QUANTUM is added when the
    round visits a queue that holds a frame, and a frame costs its stored
-   length (L - 4 bytes). A frame longer than the quantum waits as many rounds
-   as it needs. A weighted queue found empty loses its deficit, and a head
-   passed over by the guard band keeps it.
+   length (L - 4 bytes). A visit serves head frames while the deficit covers
+   them. A frame longer than the quantum waits as many rounds as it needs. A
+   weighted queue found empty loses its deficit, and a head passed over by the
+   guard band keeps it and gets no quantum on that visit. The round moves on
+   only while at least one weighted head fits the guard band, so a TT window
+   that holds the wire leaves the round at its queue.
 
 Every frame chosen under 2 to 4 must also pass the guard band of section 6.4.
 An RC head that has been skipped by the guard band through a whole schedule
@@ -583,12 +636,12 @@ a staged timed frame.
 Sync frames are timed frames. Each is staged in the timed transmit FIFO and
 launched at an instant chosen by the egress, and its transparent clock is
 patched for that instant (section 9.2). A sync frame generated by the node
-itself carries its own launch instant, which the configuration places inside
-a sync window. A forwarded sync frame is launched no earlier than L_TT after
-it reaches the head of the sync queue, at the first instant at which the
-wire is free. Once the node is synchronized, the whole frame must also fit in
-a sync window, and otherwise it waits for the next one. Before
-synchronization it needs only to pass the guard band.
+itself carries the instant at which its SFD must leave the pins, which the
+configuration places inside a sync window. A forwarded sync frame is launched
+no earlier than L_TT after it reaches the head of the sync queue, at the first
+instant at which the wire is free. Once the node is synchronized, the whole
+frame must also fit in a sync window, and otherwise it waits for the next one.
+Before synchronization it needs only to pass the guard band.
 
 The rules below settle how the egress applies this. Port 8 has no timed
 stream and sends sync frames untimed, in the order of section 6.1.
@@ -600,10 +653,13 @@ stream and sends sync frames untimed, in the order of section 6.1.
   must not pass the next TT window, and a sync window at the head of the
   window stream stands for the TT window behind it. Without a running
   schedule only the wire-free condition applies.
-* A generated frame is taken from nk_sync when local time reaches its launch
-  instant minus L_TT, and one whose instant has already passed is taken and
-  launched at once. While the port is link down, generated frames are taken
-  and discarded.
+* A generated frame is launched at its SFD instant minus T_FIX minus 7 byte
+  times of the port, rounded to the nearest ns, which is 42 ns earlier on
+  XGMII and 100 ns earlier on GMII. Receivers then find it permanent where
+  section 9.3 expects it, as they find the masters' frames. It is taken from
+  nk_sync when local time reaches that launch instant minus L_TT, and one
+  whose launch instant has already passed is taken and launched at once. While
+  the port is link down, generated frames are taken and discarded.
 * Every timed frame of a port is staged at its launch instant minus L_TT,
   so timed frames leave in the order of their launch instants.
 
@@ -656,11 +712,16 @@ instant in its place in the new time.
 ---------------------------------
 
 Every timestamp of the chip, received or sent, refers to the SFD on the wire.
-Receive timestamps are within +/-0.84 ns of the true SFD instant. The
-receive SFD instant is the rising receive clock edge that samples the column
-holding the SFD, plus 0.8 ns times the SFD lane (lane 7, or lane 3 of the next
-column for a lane-4 start), and on GMII the rising edge that samples the SFD
-byte. Local time and the monotonic count are stamped at the same instant.
+Receive timestamps are within +/-0.84 ns of the true SFD instant in local
+time, for any RATE and slew within their limits and port and core clocks within
++/-100 ppm of nominal. The receive SFD instant is the rising receive clock
+edge that samples the column holding the SFD, plus 0.8 ns times the SFD lane
+(lane 7, or lane 3 of the next column for a lane-4 start), and on GMII the
+rising edge that samples the SFD byte. Local time at an instant between two
+core clock edges is interpolated between the values that the time base shows
+after those edges. Local time and the monotonic count are stamped at the same
+instant, and the monotonic timestamp has the same bound against the
+monotonic count.
 
 A timed frame launched at local time T has its first XGMII word (or first GMII
 preamble byte) on the pins at T + T_FIX, within the dispatch target of section
@@ -838,7 +899,8 @@ E2  Runt, or frame over 9,216  Frame dropped, cells freed.     RX_LEN_ERR 2, in 
 E3  XGMII error character,     Frame dropped, cells freed.     RX_CODE_ERR 3, in  none
     GMII RX_ER, or frame cut
     by link down or RX reset
-E4  Crossing FIFO overflow     Frame truncated and dropped.    RX_OVERFLOW 4, in  none
+E4  Crossing FIFO overflow     Frame truncated and dropped,    RX_OVERFLOW 4, in  none
+                               or dropped whole at its SFD.
 E5  DA[15:12] not zero on a    Dropped.                        DROP_VL 5, in      FAULT_VL_DA 0x03
     critical frame
 E6  Unknown or invalid VL      Dropped.                        DROP_VL 5, in      FAULT_VL_UNKNOWN 0x01
@@ -894,14 +956,31 @@ E29 Quota write would sum      Write refused with SLVERR,      none             
 E30 Host transmit descriptor   Descriptor skipped, interrupt.  RX_LEN_ERR 2, in   FAULT_HOST_LEN 0x10
     length outside 60 to
     9,212
+E31 Unit register access not   Access ended with SLVERR        none               FAULT_CSR_TIMEOUT
+    answered in time           (section 3.3).                                     0x11
 === ========================== =============================== ================== ======================
 
 The port of a fault record is the port at which the case is counted (the
 schedule's port for E26, the ingress port for E27, port 8 for E28 and E30,
 port 0 for E29). Its VL is the frame's VL, or 0 for a BE frame, for E23, or for a
-case without a VL (the entry's VL for E26).
+case without a VL (the entry's VL for E26). For E31 the port field holds the
+number of the unit that did not answer, as listed in the table below, and the
+VL is 0.
 
-Counter numbers not listed are CNT_RX_FRAMES (0) and CNT_TX_FRAMES (18). A
+====== ===========
+Number Unit
+====== ===========
+0      nk_time
+1      nk_sync
+2      nk_lookup
+3      nk_ingress
+4      nk_hostport
+5      nk_sched
+====== ===========
+
+Counter numbers not listed are CNT_RX_FRAMES (0), CNT_TX_FRAMES (18) and the
+link fault counters CNT_LOCAL_FAULT (22) and CNT_REMOTE_FAULT (23) of
+section 3.6. A
 frame dropped at the ingress (E1 to E13 at verdict, E25, E30) is counted
 once, at the ingress port. A committed frame is counted once at every port that
 pruned, refused, dropped, drained or sent it. A sync frame outside its
@@ -955,10 +1034,13 @@ residence time of sync frames use the monotonic count.
 
 The protocol is the project's own and claims no compliance with any
 time-triggered Ethernet standard. Sync masters are end systems that send
-integration frames at the start of every integration cycle. One switch is the
-compression master (CM), which forms a fault-tolerant midpoint from the
-masters' frames and sends a compressed frame. Every other switch is a sync
-client (SC). Every node corrects its local time from the compressed frame.
+integration frames at the start of every integration cycle. Throughout this
+section a sync frame is sent at the instant its SFD leaves the sender's pins,
+and a node's own frames are launched earlier by the latency of section 6.3.
+One switch is the compression master (CM), which forms a fault-tolerant
+midpoint from the masters' frames and sends a compressed frame. Every other
+switch is a sync client (SC). Every node corrects its local time from the
+compressed frame.
 
 9.1 Sync frame format
 ---------------------
@@ -1071,10 +1153,10 @@ The CM takes every IN permanence point inside the window, and sorts the
 deviations d_i. With n values and k from SYNC_K, the midpoint is the mean
 of the (k+1)-th smallest and the (k+1)-th largest deviation. The midpoint is
 formed only when n is at least 2k + 1, and otherwise it is taken as 0 and no
-correction is made. The CM launches its CP at local time E + midpoint +
+correction is made. The CM sends its CP at local time E + midpoint +
 COMP_DELAY, rounded to the nearest ns, with the membership vector naming
-every master inside the window. When local time reaches the launch instant
-it slews its own clock by minus the midpoint, rounded to the nearest ns. A
+every master inside the window. When local time reaches that instant it
+slews its own clock by minus the midpoint, rounded to the nearest ns. A
 slew that started before the launch would move the CP with it.
 
 A client slews its clock by E_cp minus the permanence point of the CP that
@@ -1176,7 +1258,7 @@ TENTATIVE          At least SYNC_THRESH IN frames inside the window make the
 SYNC               Section 9.5.
 ================== ===========================================================
 
-The CA is launched at E + COMP_DELAY of the collection that reached the
+The CA is sent at E + COMP_DELAY of the collection that reached the
 threshold, carries its cycle number and names the CS masters seen, and the
 CM keeps its own time base. When the CM steps (from INTEGRATE, COLDSTART or
 by the clique rule), it sends the CP of the group's cycle once the step has
@@ -1302,11 +1384,16 @@ FAULT_SCHED_ORDER is logged once per swap or start. Windows must not overlap.
 The first entry is checked against the cycle length only. ORDER_ERRORS counts
 every skip, so an entry out of order counts once in every cycle.
 
-The longest gap of a bank, which the guard band uses for E20 (section 6.4),
-is measured while the scheduler walks one whole cycle of that bank. Until
-then, and again after any write to the bank, its CYCLE_LEN or its ENTRIES,
-no head is dropped by that rule. A bank without a usable entry has no gap
-limit.
+The longest gap of a bank, which the guard band uses (section 6.4), is found
+by a scan of the bank that starts after every accepted write to its entries,
+its CYCLE_LEN or its ENTRIES. The scan reads one entry per core cycle, skips
+entries by the order rule above and includes the gap across the cycle
+boundary. It ends at most ENTRIES + 8 core cycles after the last write to the
+bank, plus one cycle for each table read of the bank meanwhile. A write of
+SCHED_CTRL or SCHED_SWAP waits until the scans of both banks of its port have
+ended, so the longest gap of a bank is known whenever the bank is active. A
+bank without a usable entry has no gap limit, and overlapping windows give a
+gap of 0.
 
 10.2 Cycles and dispatch
 ------------------------
@@ -1384,7 +1471,7 @@ are answered when the owning unit has served the access. Addresses inside the
 blocks of nk_csr that hold no register are unmapped.
 
 =================== ================ ===========================
-Range               Block            Owner
+Range               Block            Unit
 =================== ================ ===========================
 0x000000-0x00003F   Global           nk_csr
 0x000100-0x00011F   Quotas           nk_csr
@@ -1490,7 +1577,7 @@ Offset      Name           Access Reset      Description
                                              weighted.
 0x1C        CABLE_DELAY    RW     0          Ingress cable delay in ns, [15:0].
 0x20 + 4q   BE_QUANTUM q   RW     2048       DWRR quantum of BE queue q in bytes, [15:0].
-0x80 + 4c   Counter c      RO     0          Counter number c of nk_cnt_e (0 to 21), 32
+0x80 + 4c   Counter c      RO     0          Counter number c of nk_cnt_e (0 to 23), 32
                                              bits, wraps.
 0xE0        RX_BYTES_LO    RO     0          Received bytes [31:0]. Reading latches
                                              RX_BYTES_HI.
@@ -1501,27 +1588,28 @@ Offset      Name           Access Reset      Description
                                              read of TX_BYTES_LO.
 =========== ============== ====== ========== ===============================================
 
-Offsets 0x40 to 0x7C, 0xD8, 0xDC and 0xF0 to 0xFC are unmapped, and so are
+Offsets 0x40 to 0x7C and 0xF0 to 0xFC are unmapped, and so are
 the blocks of ports 9 to 15 (0x1900 to 0x1FFF). STATS_CLEAR also clears the
 latched high words. The counters of nk_cnt_e are listed below with their
 numbers. Byte counts
 include the FCS and exclude the preamble.
 
-== ================== == ==================
-c  Counter            c  Counter
-== ================== == ==================
-0  CNT_RX_FRAMES      11 CNT_DROP_BACKLOG
-1  CNT_RX_FCS_ERR     12 CNT_DROP_LINK
-2  CNT_RX_LEN_ERR     13 CNT_DROP_TT_STOP
-3  CNT_RX_CODE_ERR    14 CNT_DROP_TT_LIMIT
-4  CNT_RX_OVERFLOW    15 CNT_DROP_TT_LATE
-5  CNT_DROP_VL        16 CNT_DROP_GUARD
-6  CNT_DROP_VLAN      17 CNT_DROP_DRAIN
-7  CNT_DROP_WINDOW    18 CNT_TX_FRAMES
-8  CNT_DROP_POLICE    19 CNT_TX_ECC_ABORT
-9  CNT_DROP_QUOTA     20 CNT_DROP_HOST_RING
-10 CNT_DROP_NO_DEST   21 CNT_DROP_NOT_READY
-== ================== == ==================
+== =================== == ===================
+c  Counter             c  Counter
+== =================== == ===================
+0  CNT_RX_FRAMES       12 CNT_DROP_LINK
+1  CNT_RX_FCS_ERR      13 CNT_DROP_TT_STOP
+2  CNT_RX_LEN_ERR      14 CNT_DROP_TT_LIMIT
+3  CNT_RX_CODE_ERR     15 CNT_DROP_TT_LATE
+4  CNT_RX_OVERFLOW     16 CNT_DROP_GUARD
+5  CNT_DROP_VL         17 CNT_DROP_DRAIN
+6  CNT_DROP_VLAN       18 CNT_TX_FRAMES
+7  CNT_DROP_WINDOW     19 CNT_TX_ECC_ABORT
+8  CNT_DROP_POLICE     20 CNT_DROP_HOST_RING
+9  CNT_DROP_QUOTA      21 CNT_DROP_NOT_READY
+10 CNT_DROP_NO_DEST    22 CNT_LOCAL_FAULT
+11 CNT_DROP_BACKLOG    23 CNT_REMOTE_FAULT
+== =================== == ===================
 
 11.5 Lookup registers
 ---------------------
@@ -1540,6 +1628,7 @@ Offset Name        Access Reset      Description
 0x414  LEARN_FAIL  RO     0          Learning requests refused by a full set, wraps.
 0x418  LEARN_CTRL  RW     0x00000001 [0] learning enable, [31:8] aging period in units
                                      of 2^16 core cycles (0 disables aging).
+0x41C  LEARN_LOST  RO     0          Learning requests lost to a full queue, wraps.
 ====== =========== ====== ========== ===================================================
 
 An insert writes the key with BE_PORT as a static entry. It overwrites the
@@ -1923,8 +2012,23 @@ Host BE insert and a learning    Applied in either order. The result is the stat
 request of the same key          with the host's port in both orders.
 Host BE delete and a learning    Order free. The key is absent, or present as learned.
 request of the same key
+Host BE insert and a learning    Order free. Either the insert takes the way and the
+request of another key, into a   request counts in LEARN_FAIL, or the request takes it and
+set with one free way            the insert fails (BE_STATUS[1]).
+Host BE delete and an aging      The key is absent. BE_STATUS[1] is set when the sweep
+sweep that removes the key       removed it first.
+Host BE insert and an aging      The key is present as a static entry with the host's port,
+sweep that removes the key       in its old way or in the lowest free way of its set.
 Host BE command and a lookup of  The lookup sees the set before or after the command,
-the same key                     not a partial entry.
+the same key                     never a partial entry. A frame whose SFD is received after
+                                 a read of BE_STATUS that returns busy clear is looked up
+                                 in the set as the command left it.
+Learning request of one port     The lookup sees the entry before or after the request.
+and a lookup of the same key
+from another port
+LEARN_CTRL write that clears     A request made before the write response is applied or
+learning and a learning request  dropped. The request of a frame that ends after the write
+                                 response is dropped.
 Aging sweep and a learning       Applied in either order. A learned entry has age 0 or 1
 request of the same set          afterwards.
 Enqueue and dequeue of one       Exact in any cycle offset. A frame enqueued to an empty
@@ -1957,6 +2061,9 @@ PROD write and a descriptor      The fetch uses the old or the new PROD.
 fetch of the same ring
 W1C of RING_CTRL.STOPPED and an  The ring stays stopped.
 AXI error of the same ring
+Register time-out and a late     The answer is discarded, and the next access to
+answer of the unit               that unit waits for it (section 3.3). An answer in
+                                 the last cycle completes the access.
 ================================ =========================================================
 
 14 References

@@ -72,14 +72,23 @@ test-common-ram-tiled     RAM wrappers, tiled macro view with macro models
 test-nk_buffer            cell data and SECDED (injected single and double errors), free
                           list, commit and pruning, quotas and backlog limits, reference
                           counts with releases in adjacent cycles, reset in mid-traffic,
-                          conservation of cells, no output before initialization;
-                          256 and 16,384 cells
+                          conservation of cells, no output before initialization, a free
+                          list run dry under a quota lowered below its use, with writers
+                          held and frees appended to the empty list; 256 and 16,384 cells
 test-nk_queue             every queue type, enqueue and dequeue meeting on one queue, TT
                           limits, egress class order (sync, RC round robin, BE strict and
                           deficit round robin), release exactly once, link flaps, double
                           errors, reset in mid-traffic
 test-nk_lookup            VL, VLAN and BE tables, host writes racing lookups, BE insert and
-                          delete with full sets, learning and aging, reset in mid-traffic
+                          delete with full sets, learning and aging, reset in mid-traffic,
+                          each learning request seen by the next lookup of its port behind
+                          up to 12 queued requests and host commands, a burst of 64
+                          requests overflowing the queue and counted in LEARN_LOST
+test-nk_csr               stand-in units answering at random delays, a unit answering in
+                          the last cycle before the time-out and one cycle later, a unit
+                          that takes a request and never answers, one that never takes it,
+                          SLVERR, FAULT_CSR_TIMEOUT records and interrupt, the late answer
+                          dropped, the next access to each unit
 test-nk_sync              register rules and refusals (SYNC_K of 3, thresholds of 1, a
                           cold-start window not above the listen time), CS or IN frames of
                           one master alone, masters with out-of-phase listen timers meeting
@@ -90,7 +99,7 @@ test-nk_sync              register rules and refusals (SYNC_K of 3, thresholds o
                           a frame held by backpressure and a register access in the first
                           cycle after reset, SYNC_CTRL writes that disable the unit or
                           change its role, a TENTATIVE CM with one IN frame per collection,
-                          a host step at the CM and at a client, and a random mix; 24 runs
+                          a host step at the CM and at a client, and a random mix; 33 runs
                           on fixed seeds
 test-regs                 register header against the RTL package
 test-top-loop             link-partner models and scoreboard in loopback, without the chip
@@ -106,6 +115,11 @@ test-top-regmap           reset values, access types, SLVERR, quota refusal, tab
 test-top-policing         RC policing across backward and forward clock steps, and a frame
                           with a bad FCS between two good ones
 test-top-port_enable      a disabled port neither sends nor forwards
+test-top-link_fault       XGMII local and remote fault on one port: link down and up in
+                          LINK_STATUS and IRQ_CAUSE.LINK, remote fault or idles sent, frames
+                          to the port pruned, link up 128 columns after the last set, runs
+                          of three sets or of both types starting no fault, four sets
+                          starting one, and the two fault counters
 test-top-axi_loop         host memory against a behavioral AXI4 master without the chip,
                           with data, strobes, error responses, responses reordered across
                           IDs and beats of different IDs interleaved
@@ -172,6 +186,62 @@ test-top-be_overload                BE at three times line rate into one port wi
                                     BE at half line rate into another with no loss
 =================================== ==========================================================
 
+The service order tests below hold a GMII egress port with an empty TT
+window (FREE_RUN set) while its queues fill, because the specification does
+not say how far ahead of the wire the egress chooses its next frame, and no
+untimed frame is chosen inside an opened window. A service order model in the
+reference model (``dv/model/nk_model_order.svh``) then gives the exact order of
+every frame after the window: RC round robin, strict BE queues from the
+highest, and deficit round robin over the weighted queues, each from its state
+after reset. The learning tests attach a model of the learning rules, the
+static flag and the age of every BE entry, and read the BE table window back
+against it. Tests marked min also run on the build with all five features
+left out, where every frame to a station that would be learned floods.
+
+=================================== ==========================================================
+Target                              Covers
+=================================== ==========================================================
+test-top-order_dwrr                 five weighted BE queues with quanta of 60 to 800 bytes and
+                                    frames of 60 to 300 stored bytes: exact order, and the
+                                    bytes of every pair of queues within 1 + M_j / Q_j quanta
+                                    of each other after every choice while all queues hold
+                                    frames; shares in ``results.txt``
+test-top-order_strict (min)         RC, strict BE queues 4 to 7 and weighted queues 0 to 3
+                                    waiting together, a 9,216-byte frame in the queue with the
+                                    smallest quantum, and a second burst of RC and strict frames
+test-top-order_rc                   RC round robin over seven queues with one to four frames
+                                    each and strict BE frames among them, and a second burst
+                                    that finds the search where the first left it
+test-top-sustained (min)            every network port at line rate and the host port as fast
+                                    as its rings go, alternating 65- and 69-byte frames, over
+                                    20,000 frames checked against the model, no loss, every
+                                    port fed by a network port sending at line rate; rates in
+                                    ``results.txt``
+test-top-random_mix, -s2            random sizes and classes at line rate, 2,000 frames on each
+                                    10G port drawn from seeds 1 and 2, multicast RC and flooded
+                                    BE oversubscribing some ports by a few percent, no loss
+test-top-learn (min)                learning from flooded frames, unicast to the learned port,
+                                    a station move, static entries that learning leaves alone,
+                                    a key learned and then made static, a full set and
+                                    LEARN_FAIL, no learning from a bad FCS, a group SA, a VLAN
+                                    drop, a critical frame or with learning off
+test-top-learn_age                  aging period of 2^16 core cycles: a silent station present
+                                    with age 2 or 3 just before three periods and gone just after
+                                    four, a refreshed one with age 0 or 1, a static one kept
+test-top-learn_host (min)           host moves of a static entry under line-rate traffic to it,
+                                    each frame reaching the old or the new port exactly once; a
+                                    host insert and a host delete meeting the learning of the
+                                    same key; LEARN_LOST 0 here, under the sustained load and
+                                    in the random mix, which learn from every frame
+test-top-link_fault_load            local fault on a port in the middle of a frame it sends,
+                                    while it sends, receives and takes multicast RC at line
+                                    rate: the frame cut, remote fault sent, no loss elsewhere,
+                                    held frames delivered after the fault
+test-top-csr_sweep (min)            reads of every unit and of tables under their sweep from
+                                    the first cycle after a core reset, answered OKAY with reset
+                                    values inside half the register time-out, no fault record
+=================================== ==========================================================
+
 ``scripts/pcap_check.py`` decodes the capture of every port with tshark after
 each top-level test and fails if a frame cannot be decoded or if the count
 differs from the scoreboard.
@@ -194,10 +264,11 @@ the cycle to its rate. In every test, every sync frame on a cable between or
 out of the switches is checked against its VL's types and master index, and
 every forwarded sync frame's transparent clock is checked against the cable
 delay and the residence measured on the pins, within 6 ns. The tests are
-listed in the table below. They run through ``make test-net`` and are not
-part of ``make test`` or CI, because the three chips simulate too slowly for
-either: ``test-net-sync_regs`` has passed, and no other network run has
-finished.
+listed in the table below. They run one at a time through ``make test-net``
+and are not part of ``make test``. ``NET_CI_TESTS`` lists the runs short
+enough for CI, and ``make test-net-ci`` runs them. The network binary takes
+about 30 minutes to build at -O1 on a loaded machine, which CI must allow
+for.
 
 ========================= ==================================================================
 Target                    Covers
@@ -205,7 +276,9 @@ Target                    Covers
 test-precision            cold start with the masters powered up across five cycles, then
                           local time of all eight nodes sampled once per cycle for 200
                           cycles; worst pairwise difference at most 100 ns, no
-                          reintegration; figures in results.txt of the run folder
+                          reintegration; results.txt of the run folder gives per round
+                          the spread, every node's offset from the mean and its rate
+                          against true time (RATE and oscillator), and their mean
 test-net-sync_regs        SYNC_THRESH with a cold-start or integration threshold below 2,
                           SYNC_TIMERS with CS_WINDOW not above LISTEN_TIMEOUT and a k of 3
                           refused with SLVERR and the register kept; legal values taken
@@ -229,19 +302,307 @@ test-net-master_loss      every master silent: every switch leaves SYNC and coun
 test-net-residence_step   a CS frame held behind a 9,216-byte BE frame on SW0 while the
                           host steps SW0 by +2,500, -3,700 and +1,200 ns leaves with its
                           residence time correct
+test-net-ca_instant       cold start as in test-precision: the CA leaves the compression
+                          master with its SFD at E + COMP_DELAY of its cycle, within 5 ns;
+                          the masters' offsets from the CPs that follow go to results.txt
 ========================= ==================================================================
+
+The results of the network runs are listed in the table below. Each ran once,
+on seed 1, with the RTL of this release before its latest time base and MAC
+changes, on a machine shared with other work (load 15 to 24 on 8 cores). The
+-O1 build simulates the network at 1.4 us per CPU second, and took 0.5 to 1.1
+us per wall second under that load, against 0.3 us per wall second for the
+earlier -O0 build. The precision run took 48 CPU minutes.
+
+========================= ============================================= ========= =========
+Target                    Result                                        Simulated Wall time
+========================= ============================================= ========= =========
+test-precision            misses: synchronized after 7 cycles, spread   4,140 us  6,576 s
+                          78.2 ns in round 0, over 100 ns from round 6,
+                          worst 419.4 ns in round 199; no node left
+                          SYNC; every rate at its 500 ppm limit; 1,615
+                          forwarded sync frames within 5.2 ns; 5,448
+                          checks pass and the precision check fails
+test-net-sync_regs        passes, 149 checks                            8.9 us    12 s
+test-net-residence_step   passes, 394 checks                            232 us    328 s
+test-net-listen_phase     passes, 421 checks                            156 us    177 s
+test-net-faulty_alone     passes, 708 checks                            911 us    2,356 s
+test-net-sync_frames      fails: every drop, counter and fault log      348 us    1,123 s
+                          check passes (681), and the closing spread
+                          is 108.4 ns (limit 100 ns)
+test-net-cliques          not run to the end                            -         -
+test-net-master_loss      not run                                       -         -
+test-net-k_short          not run                                       -         -
+test-net-ca_instant       not run; its code compiles                    -         -
+========================= ============================================= ========= =========
+
+The precision run misses because every generated CA and CP leaves the
+compression master T_FIX plus 7 byte times (42 ns on XGMII) later than the
+masters' frames of the same instant would. Every node then slews back in
+every cycle, and every rate correction runs to the 500 ppm limit within
+seven cycles, after which the nodes drift apart at their oscillator
+differences. The specification now places the SFD of a generated frame at
+its instant (section 6.3), and test-net-ca_instant checks it.
+
+With generated frames launched T_FIX plus 7 byte times ahead, the runs below
+were made once more, on seed 1, on the RTL of this release before its last
+two changes (the register time-out and the timed frame count), on a machine
+shared with a CI run.
+
+========================= ============================================= ========= =========
+Target                    Result                                        Simulated Wall time
+========================= ============================================= ========= =========
+test-precision            meets the target: synchronized after 7        4,140 us  4,541 s
+                          cycles, worst spread 13.6 ns in round 112 of
+                          200; 1,615 forwarded sync frames within 4.6
+                          ns; 5,449 checks, 0 failed. The mean rate of
+                          the nodes against true time wandered between
+                          -50 and +457 ppm
+test-net-ca_instant       passes, 555 checks                            -         860 s
+test-net-sync_frames      passes, 682 checks                            -         275 s
+test-net-master_loss      passes, 698 checks                            590 us    1,227 s
+test-net-cliques          passes, 1,284 checks                          -         755 s
+test-net-k_short          fails: with k = 1 and two masters the         -         1,698 s
+                          compression master reports itself
+                          synchronized from cycle 6 (1,746 checks
+                          pass, 48 fail)
+========================= ============================================= ========= =========
 
 3 Mutants
 =========
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults drawn once
-across the unit RTL files, half in control logic, each with the test that must
-catch it. ``make mutants`` applies each row to a copy of the tree and runs its
-test. A build error is not a kill. The rows of units that have their own
-testbench run in CI. The rows of units tested only at the top level need a
-full top-level build each and do not run yet.
+``dv/mutants/mutants.tsv`` holds the deliberate one-line faults drawn across
+the unit RTL files, half in control logic, each with the test that must catch
+it. Rows leave it only for ``dv/mutants/removed.tsv``, with the reason. ``make mutants`` runs every row, and ``make ci`` runs it after the
+tests. Each row is applied to its own copy of the tree, which builds its own
+binary and runs the row's test target. A row whose line has moved since the
+draw is found by its text. The copies share only the compiler cache
+(ccache, in ``build/ccache``). Verilator writes one C++ file per split of
+the model, so a copy recompiles only the files that its changed module
+touches, unless the change removes a signal from the model's header, which
+every file includes.
 
-4 Protocol model
+The script reads the logs of the run as they grow and stops the test at its
+first failure. The outcomes of a row are listed in the table below.
+
+=============== ===============================================================
+Outcome         Meaning
+=============== ===============================================================
+killed          the test failed by a check (a ``FAIL`` line), an assertion or
+                the testbench's watchdog, which the report names
+survived        the test passed; the report gives the row's line and change
+known issue     the row's test is listed in ``dv/known_issues.tsv``, so the
+                row cannot be judged
+not judged      the row's test fails on the unmodified tree
+no build        Verilator rejected the mutated source; the row moves to
+                ``dv/mutants/removed.tsv`` with the error
+gone            the row's text is no longer in its file, or is there twice;
+                the row moves to ``dv/mutants/removed.tsv``
+timeout         no verdict within 900 s plus four times the test's own run
+                time; not a kill
+no verdict      the build or the test failed without a Verilator error, check,
+                assertion or watchdog (for example a crash); not a kill
+=============== ===============================================================
+
+The target fails on a survivor, a timeout or a row without a verdict. Inside
+``make ci`` the baseline is the result of the same run. Alone, the target
+first runs the needed tests on a copy of their own. The last lines of its
+output give the wall and CPU time, the compiler cache hits and the count of
+each outcome.
+
+A trial on four rows of different units (M04 of nk_mac, M10 of nk_csr, M17
+of nk_queue and M36 of nk_time, two at a time) took 3.7 minutes and 4.0
+CPU-minutes on 8 shared cores, with 94% of the compiler calls served from the
+cache. M04 and M10 were killed by assertions, M17 and M36 by checks, and M32
+was reported as a known issue. A mutated line that lets Verilator drop a
+signal changes the model's header, and then the whole model is compiled
+again (about 8 CPU-minutes with the coverage counters). The stuck-at and
+constant-flip rows are likely to do so, which is about 18 of the 31
+top-level rows. The whole table has not yet been run to the end. A run of 38
+rows, four at a time on the same shared machine, was stopped after 24.5
+minutes, with 50 CPU-minutes spent on the rows that had finished: 12 rows
+were killed (3 by assertions, 9 by checks), 4 survived (M09, M15, M20 and
+M21) and 4 were gone. After the later RTL changes ten rows were gone and
+left the table, M15 among them. M20 names ``test-top-drops``, which sends a
+GMII code error, because ``test-top-full_load`` sends none.
+
+The whole table of 32 rows then ran to the end in ``make ci`` on a fresh
+clone, 8 rows at a time on 8 cores shared with other work, in 21.3 minutes
+and 104.8 CPU-minutes, with 67% of the compiler calls served from the cache.
+22 rows were killed (M20 among them), 2 survivors are waived with their
+reasons in ``dv/mutants/waivers.tsv`` (M09 and M21), and 7 survived (M23,
+M25, M26, M28, M29, M35 and M40), which still need a test or a proof. The
+copy of M13 no longer builds, because the buffer's unit build treats the
+unused signal it leaves as an error, so M13 moved to the removed list. M28,
+the deficit compare, now names ``test-top-order_dwrr``, because
+``test-top-full_load`` serves no weighted BE queue, and a run of that row
+alone was killed by the deficit assertion of nk_egress_select.
+
+4 Coverage
+==========
+
+``make coverage`` measures line and branch coverage of the RTL and the cover
+points of section 4.1. The shared top-level binaries are built with
+Verilator's ``--coverage-line`` and ``--coverage-user``, so every top-level
+test run writes its own data file (``build/coverage/dat``). The testbench
+ends a run through the C library ``exit``, which the coverage build wraps so
+that the data is written first. The unit testbenches are built again with
+counters and run with the seeds of their tests by the ``coverage-<unit>``
+targets, which collect data and give no verdict.
+
+Coverage comes from the test runs themselves because the counters cost
+little. On the full-load test the coverage binary ran 1.29 times as long as
+the plain one (40.4 s against 31.3 s of CPU) with the same checks passed,
+while separate coverage runs would repeat every top-level test. The coverage
+build took 484 s of CPU against 322 s. Its cold files, which hold the set-up
+of the 40,000 coverage points, are compiled unoptimized, because gcc spent
+over twenty minutes on one of them at ``-O1``.
+
+``scripts/coverage.py`` merges the data with ``verilator_coverage``, writes
+annotated sources and an lcov file to ``build/coverage``, and prints a table
+of lines and branches hit per unit. A line is hit when any coverage point on
+it is hit in any instance. A branch is one outcome of an ``if``, ``else``,
+``case`` item or conditional operator. The target fails when lines or
+branches of the whole RTL are below 90%, when a cover point is never hit or
+when a test run left no data. Code is left out only through
+``dv/coverage/exclusions.tsv``, in which each file or line range carries its
+reason. It is empty.
+
+A partial measurement, merged from the unit coverage runs and five top-level
+tests (``drops``, ``full_load``, ``regmap``, ``sched_swap`` and
+``host_rings-min``), gave 91.2% of lines and 86.3% of branches, with
+nk_time, nk_sched and nk_hostport lowest. The whole top-level set has not yet
+been run with coverage.
+
+4.1 Cover points
+----------------
+
+The cover points below are SVA cover properties in ``dv/coverage/nk_cover.sv``,
+bound to every instance of the module named. They watch module ports only.
+
+===================== ================ =============================================
+Cover point           Module           Case
+===================== ================ =============================================
+c_swap                nk_sched_port    a swap takes effect
+c_swap_offset_zero    nk_sched_port    a window starts in the first nanosecond of
+                                       the cycle that a swap begins
+c_step_held           nk_time          a step is requested while a timed frame is
+                                       staged
+c_slew_staged         nk_time          a slew starts while a timed frame is staged
+c_step                nk_time          a step is applied
+c_hold                nk_egress_guard  a waiting head is held back by a window
+c_hold_long           nk_egress_guard  a head of 9,000 bytes or more is held back
+c_drop                nk_egress_guard  a head longer than the longest gap is dropped
+c_link_down_in_frame  nk_egress        the link goes down in the middle of a frame
+c_link_down_staged    nk_egress        the link goes down with a timed frame staged
+c_step_staged         nk_egress        a step arrives with a timed frame staged
+c_window_drop         nk_ingress       a TT frame falls outside its window
+c_police_drop         nk_ingress       an RC frame is policed
+c_enq_deq             nk_queue         an enqueue and a dequeue in one cycle
+c_refuse              nk_queue         a TT frame is refused by its queue limit
+c_all_nonempty        nk_queue         every regular queue of a port holds a frame
+c_release_contention  nk_buf_refcnt    two or more ports offer a release at once
+c_release_adjacent    nk_buf_refcnt    releases are taken in adjacent cycles
+c_ecc_corrected       nk_buf_read      a single-bit error is corrected
+c_ecc_double          nk_buf_read      a double-bit error is found
+c_integrate           nk_sync_fsm      INTEGRATE
+c_coldstart           nk_sync_fsm      COLDSTART
+c_tentative           nk_sync_fsm      TENTATIVE
+c_sync                nk_sync_fsm      SYNC
+c_reintegration       nk_sync_fsm      a node leaves SYNC and reintegrates
+c_step_in_sync        nk_sync_fsm      a step while synchronized
+c_reads_full          nk_hostport      eight DMA reads outstanding
+c_read_error          nk_hostport      a read answered SLVERR or DECERR
+c_write_error         nk_hostport      a write answered SLVERR or DECERR
+===================== ================ =============================================
+
+5 Formal proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs of ``formal/`` at reduced sizes,
+prints one line per proof with its kind, depth and time, and ends with a
+count. A proof that fails, errors or ends undecided counts as failed. Yosys
+reads the RTL with its assertion blocks (``FORMAL`` defined), so most
+properties are the concurrent assertions at the end of the unit, which the
+unit and top-level tests also run in Verilator with ``--assert``. Each
+harness in ``formal/`` drives the unit, states the environment as
+assumptions, and adds the invariants that an induction needs. The nk_buffer
+properties live in its harness only. Verilator runs the buffer's own
+ownership and conservation checks (section 5 of the Interface Specification)
+in ``nk_buf_free`` and ``nk_buf_refcnt`` instead.
+
+A property that follows one element picks it through a free input in a
+proof and through a local LFSR in simulation, and counts the elements ahead
+of it. It is then checked at the output exactly when every element ahead of
+it has left, which shows order and that nothing is lost or duplicated. The
+proofs are listed in the table below. Unbounded proofs are by k-induction
+(smtbmc with yices). Bounded proofs use abc bmc3 from reset and hold for
+every input sequence up to the depth given, in core cycles.
+
+============= =============================================== ========= ===== ====== =======================
+Unit          Property                                        Kind      Depth Result make formal line
+============= =============================================== ========= ===== ====== =======================
+nk_async_fifo tracked word leaves in order, none lost or      unbounded       pass   nk_async_fifo
+              duplicated; no push when full, no pop when
+              empty; pointers and Gray codes; read data
+              stable while stalled; both clocks free, either
+              reset at any time (4 x 4 bits)
+nk_sync_pulse every pulse delivered once within three         unbounded       pass   nk_sync_pulse
+              destination edges, no pulse from nothing,
+              either reset at any time
+nk_queue      register-held queues: tracked frame in order,   bounded   14    pass   nk_queue_register
+              count equals the reference and never wraps
+nk_queue      TT queues: tracked frame in order at peek and   bounded   14    pass   nk_queue_tt
+              pop, count in every response, refusal exactly
+              as the VL limit gives
+nk_queue      both kinds together                             bounded   13    pass   nk_queue_mixed
+nk_queue      port 8, one TT queue without limit              bounded   14    pass   nk_queue_host
+nk_buffer     each cell in exactly one place (free list,      bounded   24    pass   nk_buffer
+              prefetch, held), counts agree, a freed chain
+              holds only cells in use and ends at its tail,
+              FREE_CELLS plus USED equals NUM_CELLS, a frame
+              is freed once and within 8 cycles of its last
+              release
+nk_sync_mid   midpoint and its validity against a counting    bounded   18    pass   nk_sync_mid_close
+              reference, from any sorted collection of up to
+              five frames, k from 0 to 2
+nk_sync_mid   entries sorted, a valid prefix and never over- bounded   14    pass   nk_sync_mid_insert
+              filled, inserting from reset
+============= =============================================== ========= ===== ====== =======================
+
+The sizes are NUM_VLS 2 and NUM_CELLS 4 for nk_queue (port 0 and port 8),
+with traffic in one RC, one BE and the sync queue because the register-held
+queues are alike. nk_buffer has NUM_CELLS 8, two writing ports with frames of
+one or two cells, and two ports that take and release frames. Cell data is
+zero and nothing is read, so the proof covers the cell bookkeeping only.
+The nk_sync_mid close task starts from a state that the inserts can reach,
+not from reset, and its steps are sign-extended from 8 bits, which keeps
+every order and sign. The unit forms the mean at 2^-16 ns and rounds down,
+which the later rounding to the ns cannot tell from the exact mean.
+
+The bounds are short. An nk_queue run holds at most four frames at once,
+and an nk_buffer run frees its first frame after about 21 cycles, so the
+free list never runs empty. The deliberate fault of an append to an empty
+free list survives this proof as it survives the buffer testbench. The
+environment rules each harness assumes are listed below.
+
+============= ==================================================================
+Harness       Assumptions
+============= ==================================================================
+nk_async_fifo both resets low in the first step
+nk_sync_pulse a pulse only after the last one was delivered and while the
+              destination runs (a pulse in the two destination cycles after a
+              reset is absorbed, and a_pulse_running flags it in simulation)
+nk_queue      a head cell not enqueued again before this port dequeued, popped
+              or refused it; a dequeue only of a ready queue; one TT request
+              open at a time; a pop names the head of the last response
+nk_buffer     cells held until taken, sof and eof in order, class and mask
+              fixed within a frame; quotas fixed and within NUM_CELLS; a
+              release only of a frame committed to the port, held until taken
+nk_sync_mid   SYNC_K fixed; no flush between a close and its result
+============= ==================================================================
+
+6 Protocol model
 ================
 
 ``make model`` checks the synchronization startup and clique protocol
@@ -250,7 +611,7 @@ limits it found is needed by running a variant of the model that breaks the
 limit and must fail. The rules and limits are in the specification's
 synchronization section.
 
-5 Planned tests
+7 Planned tests
 ===============
 
 The tests below wait for units or benches that are not built yet.
@@ -261,3 +622,57 @@ Test                        Case
 test-top-sync_payload       a CA or CP on a master's VL, or a payload whose master index
                             disagrees with its VL, is dropped and logged
 =========================== ================================================================
+
+8 Synthesis
+===========
+
+``make synth`` synthesizes the full-size default build for ASAP7 through the
+OpenROAD flow (``syn/config.mk``, Yosys with the slang front end) and times
+the netlist before placement at the slow corner (``syn/sta.tcl``). Arrays
+over 4,096 bits are tiles of the platform's fakeram and fakeregfile macros.
+Technology mapping runs one kept module at a time (``SYNTH_HIERARCHICAL``,
+with modules under 20,000 gate equivalents flattened into their parent),
+because ABC on the flat core did not finish in 84 minutes.
+
+Before placement no net is buffered, so the RAM wrappers drive their tiles
+from register copies. Each copy of an address, write enable or write data
+bit serves at most 32 tile pins, each row has its own enable flop, and the
+one-hot read select has one copy per 32 output bits. The cell banks, the
+descriptor, next-pointer and reference count RAMs take their controls a cycle
+early (``EARLY_CTRL`` and ``EARLY_READ``), so the copies add no latency.
+The copies carry the keep attribute, which ``syn/keep_copies.tcl`` moves onto
+their flops so that Yosys does not merge them. Reset ports are left out of
+the pre-placement report, because their fan-out is buffered only at
+placement.
+
+The report (``build/synth/summary.txt``) gives the cell and flop counts, the
+worst setup and hold slack of each clock, the ten worst core clock endpoints
+and the worst path through the time base adder (``u_time`` low and high
+halves and the carry between them).
+
+The runs so far are listed below.
+
+======================== ============================================================
+Run                      Result
+======================== ============================================================
+``make synth``, flat     Design before the schedules, synchronization and host port.
+mapping                  Finished in 49.5 minutes with 1,002,561 cells and 145,000
+                         flops. Worst setup slack -17.5 ns on the core clock (bank
+                         phase to every cell-data tile), +3.7 to +4.8 ns on the port
+                         clocks. Worst hold slack -1.9 ps.
+``make synth``, flat     Design with every unit. Stopped after 84 minutes, still in
+mapping                  ABC.
+``make synth``, mapped   Design with every unit, before the register copies. The
+by module                first coarse pass took 42 minutes and the second, with the
+                         fine passes, 74 more. ABC started on the first of the 100
+                         kept modules after 117 minutes. After 134 minutes, in the
+                         fourth module, Yosys (5.4 GB) was ended by the kernel's
+                         out-of-memory handler on a machine whose 23 GB and 8 cores
+                         were shared (load 23). No report was written.
+======================== ============================================================
+
+The front-end passes, not only ABC, set the run time. A read of the full
+design with ``stat`` per module gives 336,000 flop bits before mapping, of
+which 138,000 are FIFO arrays of ``nk_fifo`` and 52,000 the crossing FIFOs of
+``nk_async_fifo``, all under the 4,096-bit macro threshold. The slack of the
+time base adder has not yet been measured at full size.
