@@ -26,7 +26,7 @@ include $(sort $(filter-out mk/coverage.mk,$(wildcard mk/*.mk)))
 
 TEST_TARGETS = $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci test lint elab synth pnr model mutants clean prebuild
+.PHONY: ci test lint elab synth synth-unit pnr model mutants clean prebuild
 
 # ============================================================================
 # Compiler cache
@@ -48,8 +48,7 @@ export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-# Coverage builds the unit benches again from their file lists and changes
-# the flags of the shared binaries, so it comes last
+# Coverage changes the flags of the shared binaries, so it comes last
 include mk/coverage.mk
 
 # ============================================================================
@@ -63,12 +62,17 @@ prebuild: $(TEST_BINARIES)
 test:
 	@MAKE="$(MAKE)" scripts/run_targets.sh $(BUILD)/results/test $(TEST_TARGETS)
 
-# The count covers lint, each test target, the unit coverage runs, elab,
-# formal, coverage and mutants. Coverage and mutants read the results of the
-# others, so they run last.
+# The count covers lint, each test target, elab, formal, coverage and mutants.
+# Coverage and mutants read the results of the others, so they run last. The
+# longest targets start first, so that none of them is left running alone.
+CI_FIRST := formal elab test-dispatch test-top-sustained test-top-sustained-min \
+            test-top-random_mix test-top-random_mix-s2 test-top-host_rings test-nk_sync \
+            test-nk_queue test-nk_buffer test-nk_lookup
+
 ci:
 	@MAKE="$(MAKE)" NK_LAST="coverage mutants" scripts/run_targets.sh $(BUILD)/results/ci \
-	  lint $(TEST_TARGETS) $(COVERAGE_UNITS) elab formal coverage mutants
+	  $(filter formal elab $(TEST_TARGETS),$(CI_FIRST)) lint $(filter-out $(CI_FIRST),$(TEST_TARGETS)) \
+	  coverage mutants
 
 # ============================================================================
 # Lint
@@ -120,6 +124,16 @@ synth:
 	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/synth NK_REPORT_DIR=$(CURDIR)/$(BUILD)/synth \
 	  RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=nk_sta run
 	@cat $(BUILD)/synth/summary.txt
+
+# One unit alone with its own clock, for example make synth-unit UNIT=nk_buffer
+UNIT ?= nk_buffer
+
+synth-unit:
+	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/synth_$(UNIT) NK_UNIT=$(UNIT) synth
+	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/synth_$(UNIT) NK_UNIT=$(UNIT) \
+	  NK_REPORT_DIR=$(CURDIR)/$(BUILD)/synth_$(UNIT) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	  RUN_LOG_NAME_STEM=nk_sta run
+	@cat $(BUILD)/synth_$(UNIT)/summary.txt
 
 pnr:
 	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr NK_REDUCED=1

@@ -3,6 +3,7 @@ rtl/common/nk_ram_sp_macro.sv
 rtl/common/nk_ram_rf_macro.sv
 rtl/common/nk_ram_sp.sv
 rtl/common/nk_ram_1r1w.sv
+rtl/common/nk_ram_2clk.sv
 rtl/common/nk_fifo.sv
 rtl/common/nk_sync_level.sv
 rtl/common/nk_reset_sync.sv
@@ -53,10 +54,12 @@ rtl/nk_mac_rx_core.sv
 rtl/nk_mac_tx_frame.sv
 rtl/nk_mac_tx_xgmii.sv
 rtl/nk_mac_tx_gmii.sv
+rtl/nk_mac_tx_count.sv
 rtl/nk_mac.sv
 rtl/nk_time.sv
 rtl/nk_sched_gap.sv
 rtl/nk_sched_walk.sv
+rtl/nk_sched_banks.sv
 rtl/nk_sched_port.sv
 rtl/nk_sched.sv
 rtl/nk_sync_pkg.sv

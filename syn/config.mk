@@ -33,6 +33,14 @@ export SYNTH_MINIMUM_KEEP_SIZE = 20000
 # Register copies made to bound fan-out must survive opt_merge
 export SYNTH_CANONICALIZE_TCL = $(NK_HOME)/syn/keep_copies.tcl
 
+# A unit alone (NK_UNIT, from make synth-unit) is small enough to map flat
+ifneq ($(NK_UNIT),)
+export DESIGN_NAME        = $(NK_UNIT)
+export DESIGN_NICKNAME    = $(NK_UNIT)
+export SDC_FILE           = $(NK_HOME)/syn/unit.sdc
+export SYNTH_HIERARCHICAL = 0
+endif
+
 # ============================================================================
 # Memory macros
 # ============================================================================

@@ -10,7 +10,7 @@ file mkdir $report_dir
 
 # Resets are buffered by the flow at placement. Until then their fan-out
 # delay means nothing, so reset ports are left out of this report only.
-set_false_path -from [get_ports {i_core_rst_n i_rx_rst_n* i_tx_rst_n*}]
+set_false_path -from [get_ports -quiet {i_core_rst_n i_rx_rst_n* i_tx_rst_n* i_rst_n}]
 
 # ============================================================================
 # Detailed paths
@@ -31,13 +31,15 @@ report_checks -path_delay min -group_path_count 1 -format slack_only \
 # ============================================================================
 
 # Both halves of the two-stage adder, with the registered carry between them
-set time_cells [get_cells -hierarchical {*time_low_r* *time_carry_r* *time_high_r*}]
-if {[llength $time_cells] == 0} {
+set time_cells [get_cells -quiet -hierarchical {*time_low_r* *time_carry_r* *time_high_r*}]
+if {[llength $time_cells] == 0 && $::env(DESIGN_NAME) eq "nk_top"} {
   puts "sta: no time base adder registers found"
   exit 1
 }
-report_checks -path_delay max -from $time_cells -to $time_cells -fields {slew cap fanout} \
-  > $report_dir/time_adder_path.txt
+if {[llength $time_cells] > 0} {
+  report_checks -path_delay max -from $time_cells -to $time_cells -fields {slew cap fanout} \
+    > $report_dir/time_adder_path.txt
+}
 
 # ============================================================================
 # Summary
@@ -45,9 +47,13 @@ report_checks -path_delay max -from $time_cells -to $time_cells -fields {slew ca
 
 set cells 0
 set flops 0
+set macros 0
 foreach inst [[ord::get_db_block] getInsts] {
   incr cells
-  if {[[$inst getMaster] isSequential]} {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master isSequential]} {
     incr flops
   }
 }
@@ -55,6 +61,7 @@ foreach inst [[ord::get_db_block] getInsts] {
 set summary [open $report_dir/summary.txt w]
 puts $summary "Cells                 $cells"
 puts $summary "Sequential cells      $flops"
+puts $summary "Memory macros         $macros"
 close $summary
 
 report_design_area >> $report_dir/summary.txt
@@ -75,10 +82,17 @@ close $summary
 report_checks -path_delay max -path_group core_clk -group_path_count 10 -format summary \
   >> $report_dir/summary.txt
 
-set summary [open $report_dir/summary.txt a]
-puts $summary "\nTime base adder, worst setup path"
-close $summary
-report_checks -path_delay max -from $time_cells -to $time_cells -format summary \
-  >> $report_dir/summary.txt
+if {[llength $time_cells] > 0} {
+  set summary [open $report_dir/summary.txt a]
+  puts $summary "\nTime base adder, worst setup path"
+  close $summary
+  report_checks -path_delay max -from $time_cells -to $time_cells -format summary \
+    >> $report_dir/summary.txt
+
+  set adder_path [lindex [find_timing_paths -path_delay max -from $time_cells -to $time_cells] 0]
+  set summary [open $report_dir/summary.txt a]
+  puts $summary [format "Time base adder setup slack (ps) %.1f" [get_property $adder_path slack]]
+  close $summary
+}
 
 report_tns -digits 1 >> $report_dir/summary.txt

@@ -2,7 +2,9 @@
 // nk_async_fifo.sv : dual-clock FIFO with Gray-coded pointers
 // ============================================================================
 
-module nk_async_fifo #(
+module nk_async_fifo
+  import nk_ram_pkg::*;
+#(
     parameter  int WIDTH  = 32,
     parameter  int ADDR_W = 4,
     localparam int PTR_W  = ADDR_W + 1
@@ -25,6 +27,7 @@ module nk_async_fifo #(
 );
 
   localparam int DEPTH = 1 << ADDR_W;
+  localparam bit IN_FLOP = (DEPTH * WIDTH < FIFO_RAM_MIN_BITS) || (DEPTH < FIFO_RAM_MIN_DEPTH);
 
   function automatic logic [PTR_W-1:0] bin_to_gray(input logic [PTR_W-1:0] bin);
     return bin ^ (bin >> 1);
@@ -69,19 +72,44 @@ module nk_async_fifo #(
   // Storage
   // ==========================================================================
 
-  logic [DEPTH-1:0][WIDTH-1:0] mem_r;
-  logic [PTR_W-1:0]            wr_bin_r;
-  logic [PTR_W-1:0]            rd_bin_r;
-  logic                        push;
-  logic                        pop;
+  logic [PTR_W-1:0] wr_bin_r;
+  logic [PTR_W-1:0] rd_bin_r;
+  logic [PTR_W-1:0] rd_bin_nxt;
+  logic             push;
+  logic             pop;
 
-  always_ff @(posedge i_wr_clk) begin
-    if (push) begin
-      mem_r[wr_bin_r[ADDR_W-1:0]] <= i_wr_data;
+  if (IN_FLOP) begin : g_flop
+
+    logic [DEPTH-1:0][WIDTH-1:0] mem_r;
+
+    always_ff @(posedge i_wr_clk) begin
+      if (push) begin
+        mem_r[wr_bin_r[ADDR_W-1:0]] <= i_wr_data;
+      end
     end
-  end
 
-  assign o_rd_data = mem_r[rd_bin_r[ADDR_W-1:0]];
+    assign o_rd_data = mem_r[rd_bin_r[ADDR_W-1:0]];
+
+  end else begin : g_ram
+
+    // The macro is read on every read edge at the pointer after this cycle's
+    // pop. A word is written on the write edge that moves the write pointer,
+    // at least one read period before the synchronized pointer shows it, so
+    // the head is valid from the first cycle in which the read side sees it.
+    nk_ram_2clk #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .i_wr_clk(i_wr_clk),
+        .i_we    (push),
+        .i_waddr (wr_bin_r[ADDR_W-1:0]),
+        .i_wdata (i_wr_data),
+        .i_rd_clk(i_rd_clk),
+        .i_raddr (rd_bin_nxt[ADDR_W-1:0]),
+        .o_rdata (o_rd_data)
+    );
+
+  end
 
   // ==========================================================================
   // Write side
@@ -132,7 +160,6 @@ module nk_async_fifo #(
   // Read side
   // ==========================================================================
 
-  logic [PTR_W-1:0] rd_bin_nxt;
   (* async_reg = "true" *)logic [PTR_W-1:0] wr_gray_meta_r;
   (* async_reg = "true" *)logic [PTR_W-1:0] wr_gray_sync_r;
   logic [PTR_W-1:0] wr_bin_in_rd;
@@ -278,10 +305,12 @@ module nk_async_fifo #(
                    !track_held || ((track_index_r - popped_r) < held))
   else $error("nk_async_fifo: tracked word lost");
 
-  a_track_stored :
-  assert property (@(posedge i_wr_clk) disable iff (!wr_active)
-                   !track_held || (mem_r[track_index_r[ADDR_W-1:0]] == track_data_r))
-  else $error("nk_async_fifo: tracked word overwritten");
+  if (IN_FLOP) begin : g_stored
+    a_track_stored :
+    assert property (@(posedge i_wr_clk) disable iff (!wr_active)
+                     !track_held || (g_flop.mem_r[track_index_r[ADDR_W-1:0]] == track_data_r))
+    else $error("nk_async_fifo: tracked word overwritten");
+  end
 
   // Full and empty are never wrong
   a_held_bounded :

@@ -21,7 +21,8 @@ module nk_fifo
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam bit IN_FLOP = (DEPTH * WIDTH <= FLOP_RAM_MAX_BITS);
+  localparam bit IN_FLOP = (DEPTH * WIDTH <= FLOP_RAM_MAX_BITS)
+                           && ((DEPTH * WIDTH < FIFO_RAM_MIN_BITS) || (DEPTH < FIFO_RAM_MIN_DEPTH));
 
   logic               push;
   logic               pop;
@@ -82,78 +83,57 @@ module nk_fifo
   end else begin : g_ram
 
     // ========================================================================
-    // RAM storage with a two-entry output stage
+    // Register-file storage
     // ========================================================================
 
-    // The RAM read takes a cycle, so the head of the FIFO is prefetched into
-    // a two-entry stage that keeps a read in flight while the user pops.
-    localparam int STAGE = 2;
+    logic [PTR_W-1:0] wr_ptr_r;
+    logic [PTR_W-1:0] rd_ptr_r;
+    logic [PTR_W-1:0] rd_ptr_nxt;
+    logic [WIDTH-1:0] ram_rdata;
+    logic             bypass_r;
+    logic [WIDTH-1:0] bypass_data_r;
 
-    logic [  PTR_W-1:0]            wr_ptr_r;
-    logic [  PTR_W-1:0]            rd_ptr_r;
-    logic [COUNT_W-1:0]            ram_count_r;
-    logic                          fetch;
-    logic                          fetch_r;
-    logic [  WIDTH-1:0]            ram_rdata;
-    logic [  STAGE-1:0][WIDTH-1:0] stage_r;
-    logic [        1:0]            stage_count_r;
-    logic                          stage_head_r;
-    logic                          stage_tail;
-    logic [        1:0]            stage_after_pop;
-
-    assign stage_after_pop = stage_count_r - 2'(pop);
-    assign fetch = (ram_count_r != '0) && ((32'(stage_after_pop) + 32'(fetch_r)) < STAGE);
+    assign rd_ptr_nxt = !pop ? rd_ptr_r : (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        wr_ptr_r      <= '0;
-        rd_ptr_r      <= '0;
-        ram_count_r   <= '0;
-        fetch_r       <= 1'b0;
-        stage_count_r <= '0;
-        stage_head_r  <= 1'b0;
+        wr_ptr_r <= '0;
+        rd_ptr_r <= '0;
+        bypass_r <= 1'b0;
       end else begin
         if (push) begin
           wr_ptr_r <= (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
         end
-        if (fetch) begin
-          rd_ptr_r <= (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
-        end
-        if (push != fetch) begin
-          ram_count_r <= push ? ram_count_r + 1'b1 : ram_count_r - 1'b1;
-        end
-        fetch_r       <= fetch;
-        stage_count_r <= stage_after_pop + 2'(fetch_r);
-        if (pop) begin
-          stage_head_r <= !stage_head_r;
-        end
+        rd_ptr_r <= rd_ptr_nxt;
+        bypass_r <= push && (count_r == COUNT_W'(pop));
       end
     end
 
-    // Stage fill
-    assign stage_tail = stage_head_r ^ (stage_count_r == 2'd1);
-
+    // A word pushed into a FIFO that is empty after this cycle's pop is read
+    // from the RAM on the edge that writes it, so for its first cycle at the
+    // head it is shown from the bypass register.
     always_ff @(posedge i_clk) begin
-      if (fetch_r) begin
-        stage_r[stage_tail] <= ram_rdata;
+      if (push) begin
+        bypass_data_r <= i_wr_data;
       end
     end
 
-    nk_ram_1r1w #(
+    // The head is read on every edge, at the pointer after this cycle's pop
+    nk_ram_2clk #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
     ) u_ram (
-        .i_clk  (i_clk),
-        .i_we   (push),
-        .i_waddr(wr_ptr_r),
-        .i_wdata(i_wr_data),
-        .i_re   (fetch),
-        .i_raddr(rd_ptr_r),
-        .o_rdata(ram_rdata)
+        .i_wr_clk(i_clk),
+        .i_we    (push),
+        .i_waddr (wr_ptr_r),
+        .i_wdata (i_wr_data),
+        .i_rd_clk(i_clk),
+        .i_raddr (rd_ptr_nxt),
+        .o_rdata (ram_rdata)
     );
 
-    assign o_rd_valid = i_rst_n && (stage_count_r != '0);
-    assign o_rd_data  = stage_r[stage_head_r];
+    assign o_rd_valid = i_rst_n && (count_r != '0);
+    assign o_rd_data  = bypass_r ? bypass_data_r : ram_rdata;
 
   end
 

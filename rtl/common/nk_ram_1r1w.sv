@@ -192,13 +192,14 @@ module nk_ram_1r1w
         nk_ram_rf_macro #(
             .MACRO(MACRO)
         ) u_tile (
-            .i_clk  (i_clk),
-            .i_we   (we_r[row]),
-            .i_waddr(waddr_r[row/GROUP_ROWS]),
-            .i_wdata(wdata_r[row/TILE_FANOUT][column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .i_re   (tile_re[row]),
-            .i_raddr(group_raddr[row/GROUP_ROWS]),
-            .o_rdata(row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            .i_wr_clk(i_clk),
+            .i_we    (we_r[row]),
+            .i_waddr (waddr_r[row/GROUP_ROWS]),
+            .i_wdata (wdata_r[row/TILE_FANOUT][column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .i_rd_clk(i_clk),
+            .i_re    (tile_re[row]),
+            .i_raddr (group_raddr[row/GROUP_ROWS]),
+            .o_rdata (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
@@ -211,16 +212,12 @@ module nk_ram_1r1w
     // output, so no select net drives more than a slice of AND-OR gates. A
     // forwarded read takes the held write data, and no read holds the output.
     (* keep *) logic [SLICES-1:0][ROWS-1:0] select_r;
-    (* keep *) logic [SLICES-1:0] forward_sel_r;
-    (* keep *) logic [SLICES-1:0] hold_sel_r;
     logic [WIDTH-1:0] forward_r;
     logic [WIDTH-1:0] hold_r;
 
     always_ff @(posedge i_clk) begin
       for (int slice = 0; slice < SLICES; slice++) begin
-        select_r[slice]      <= tile_re;
-        forward_sel_r[slice] <= read_now && hit_now;
-        hold_sel_r[slice]    <= !read_now;
+        select_r[slice] <= tile_re;
       end
       forward_r <= wdata_r[0][WIDTH-1:0];
       hold_r    <= o_rdata;
@@ -231,7 +228,16 @@ module nk_ram_1r1w
       localparam int LOW = slice * SELECT_FANOUT;
       localparam int SIZE = (WIDTH - LOW < SELECT_FANOUT) ? WIDTH - LOW : SELECT_FANOUT;
 
+      // One flop per slice for each one-bit select. A vector of identical
+      // bits would be cut to one bit by wreduce, whatever its keep attribute.
+      (* keep *) logic forward_sel_r;
+      (* keep *) logic hold_sel_r;
       logic [SIZE-1:0] picked;
+
+      always_ff @(posedge i_clk) begin
+        forward_sel_r <= read_now && hit_now;
+        hold_sel_r    <= !read_now;
+      end
 
       always_comb begin
         picked = '0;
@@ -240,8 +246,8 @@ module nk_ram_1r1w
         end
       end
 
-      assign o_rdata[LOW+:SIZE] = forward_sel_r[slice] ? forward_r[LOW+:SIZE]
-                                : hold_sel_r[slice] ? hold_r[LOW+:SIZE] : picked;
+      assign o_rdata[LOW+:SIZE] = forward_sel_r ? forward_r[LOW+:SIZE]
+                                : hold_sel_r ? hold_r[LOW+:SIZE] : picked;
     end
 
   end

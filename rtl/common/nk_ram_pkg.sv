@@ -7,6 +7,10 @@ package nk_ram_pkg;
   // Arrays up to this size stay in flops
   localparam int FLOP_RAM_MAX_BITS = 4096;
 
+  // FIFOs from this size keep their words in register-file macros
+  localparam int FIFO_RAM_MIN_BITS = 1024;
+  localparam int FIFO_RAM_MIN_DEPTH = 4;
+
   // Tile pins driven by one replicated control flop, and read data bits
   // selected by one copy of the row select
   localparam int TILE_FANOUT = 32;

@@ -10,10 +10,11 @@ module nk_ram_rf_macro
     localparam int WIDTH = RF_WIDTH[MACRO],
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic              i_clk,
+    input  logic              i_wr_clk,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
     input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_rd_clk,
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
     output logic [ WIDTH-1:0] o_rdata
@@ -22,12 +23,12 @@ module nk_ram_rf_macro
   case (MACRO)
     0: begin : g_m0
       fakeregfile_32x46 u_macro (
-          .wclk     (i_clk),
+          .wclk     (i_wr_clk),
           .wen_in   (i_we),
           .waddr_in (i_waddr),
           .wdata_in (i_wdata),
           .wmask_in ({WIDTH{1'b1}}),
-          .rclk     (i_clk),
+          .rclk     (i_rd_clk),
           .ren_in   (i_re),
           .raddr_in (i_raddr),
           .rdata_out(o_rdata)
@@ -35,12 +36,12 @@ module nk_ram_rf_macro
     end
     1: begin : g_m1
       fakeregfile_64x64 u_macro (
-          .wclk     (i_clk),
+          .wclk     (i_wr_clk),
           .wen_in   (i_we),
           .waddr_in (i_waddr),
           .wdata_in (i_wdata),
           .wmask_in ({WIDTH{1'b1}}),
-          .rclk     (i_clk),
+          .rclk     (i_rd_clk),
           .ren_in   (i_re),
           .raddr_in (i_raddr),
           .rdata_out(o_rdata)
@@ -48,12 +49,12 @@ module nk_ram_rf_macro
     end
     2: begin : g_m2
       fakeregfile_128x64 u_macro (
-          .wclk     (i_clk),
+          .wclk     (i_wr_clk),
           .wen_in   (i_we),
           .waddr_in (i_waddr),
           .wdata_in (i_wdata),
           .wmask_in ({WIDTH{1'b1}}),
-          .rclk     (i_clk),
+          .rclk     (i_rd_clk),
           .ren_in   (i_re),
           .raddr_in (i_raddr),
           .rdata_out(o_rdata)

@@ -120,7 +120,6 @@ module nk_ram_sp
       // Copies that synthesis must not merge, one per group of tiles
       (* keep *) logic [ROWS-1:0] ce_r;
       (* keep *) logic [ROWS-1:0] read_r;
-      (* keep *) logic [GROUPS-1:0] we_r;
       (* keep *) logic [GROUPS-1:0][MACRO_ADDR_W-1:0] addr_r;
 
       always_ff @(posedge i_clk) begin
@@ -129,14 +128,24 @@ module nk_ram_sp
         end
         read_r <= row_read;
         for (int group = 0; group < GROUPS; group++) begin
-          we_r[group]   <= i_we;
           addr_r[group] <= addr[MACRO_ADDR_W-1:0];
         end
       end
 
+      // One flop per write enable copy. A vector of identical bits would be
+      // cut to one bit by wreduce, whatever its keep attribute.
+      for (genvar group = 0; group < GROUPS; group++) begin : g_we
+        (* keep *) logic we_r;
+
+        always_ff @(posedge i_clk) begin
+          we_r <= i_we;
+        end
+
+        assign group_we[group] = we_r;
+      end
+
       assign tile_ce    = ce_r;
       assign tile_read  = read_r;
-      assign group_we   = we_r;
       assign group_addr = addr_r;
 
     end else begin : g_direct
@@ -175,13 +184,11 @@ module nk_ram_sp
 
     // The select is one-hot by row, with one copy for each slice of the
     // output, so no select net drives more than a slice of AND-OR gates
-    (* keep *)logic [SLICES-1:0][ROWS-1:0] select_r;
-    (* keep *)logic [SLICES-1:0]           hold_sel_r;
+    (* keep *) logic [SLICES-1:0][ROWS-1:0] select_r;
 
     always_ff @(posedge i_clk) begin
       for (int slice = 0; slice < SLICES; slice++) begin
-        select_r[slice]   <= tile_read;
-        hold_sel_r[slice] <= (tile_read == '0);
+        select_r[slice] <= tile_read;
       end
       hold_r <= o_rdata;
     end
@@ -191,7 +198,12 @@ module nk_ram_sp
       localparam int LOW = slice * SELECT_FANOUT;
       localparam int SIZE = (WIDTH - LOW < SELECT_FANOUT) ? WIDTH - LOW : SELECT_FANOUT;
 
+      (* keep *) logic hold_sel_r;
       logic [SIZE-1:0] picked;
+
+      always_ff @(posedge i_clk) begin
+        hold_sel_r <= (tile_read == '0);
+      end
 
       always_comb begin
         picked = '0;
@@ -200,7 +212,7 @@ module nk_ram_sp
         end
       end
 
-      assign o_rdata[LOW+:SIZE] = hold_sel_r[slice] ? hold_r[LOW+:SIZE] : picked;
+      assign o_rdata[LOW+:SIZE] = hold_sel_r ? hold_r[LOW+:SIZE] : picked;
     end
 
   end

@@ -16,8 +16,8 @@ module tb_fifo_agent #(
 
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
-  // Flop storage shows a write on the next cycle, RAM storage two cycles later
-  localparam int MAX_LATENCY = 3;
+  // Flop and RAM storage alike show a write on the next cycle
+  localparam int MAX_LATENCY = 0;
 
   logic               rst_n;
   logic               wr_valid;

@@ -9,10 +9,10 @@ module tb_nk_common;
   localparam realtime CORE_PERIOD = 1.667;
   localparam int WATCHDOG_STEPS = 200_000;
 
-  logic       core_clk;
-  logic [8:0] done;
-  int         passed;
-  int         failed;
+  logic        core_clk;
+  logic [11:0] done;
+  int          passed;
+  int          failed;
 
   initial begin
     core_clk = 1'b0;
@@ -33,7 +33,7 @@ module tb_nk_common;
       .o_done(done[0])
   );
 
-  // Over 4,096 bits, so RAM storage with the prefetch stage
+  // Register-file storage with the bypass register, over and under 4,096 bits
   tb_fifo_agent #(
       .WIDTH(80),
       .DEPTH(64),
@@ -41,6 +41,15 @@ module tb_nk_common;
   ) u_fifo_ram (
       .i_clk (core_clk),
       .o_done(done[1])
+  );
+
+  tb_fifo_agent #(
+      .WIDTH(300),
+      .DEPTH(8),
+      .SEED (14)
+  ) u_fifo_rf (
+      .i_clk (core_clk),
+      .o_done(done[9])
   );
 
   tb_fifo_agent #(
@@ -89,6 +98,27 @@ module tb_nk_common;
       .o_done(done[5])
   );
 
+  // Register-file storage, into the core and out of it
+  tb_async_fifo_agent #(
+      .WIDTH    (267),
+      .ADDR_W   (3),
+      .WR_PERIOD(6.4),
+      .RD_PERIOD(1.667),
+      .SEED     (24)
+  ) u_async_rf_up (
+      .o_done(done[10])
+  );
+
+  tb_async_fifo_agent #(
+      .WIDTH    (267),
+      .ADDR_W   (3),
+      .WR_PERIOD(1.667),
+      .RD_PERIOD(8.0),
+      .SEED     (25)
+  ) u_async_rf_down (
+      .o_done(done[11])
+  );
+
   // ==========================================================================
   // Pulse synchronizers
   // ==========================================================================
@@ -126,11 +156,13 @@ module tb_nk_common;
       wait (&done);
       repeat (WATCHDOG_STEPS) @(posedge core_clk);
     join_any
-    passed = u_fifo_flop.passed + u_fifo_ram.passed + u_fifo_one.passed
+    passed = u_fifo_flop.passed + u_fifo_ram.passed + u_fifo_rf.passed + u_fifo_one.passed
            + u_async_up.passed + u_async_down.passed + u_async_near.passed
+           + u_async_rf_up.passed + u_async_rf_down.passed
            + u_pulse_down.passed + u_pulse_up.passed + u_pulse_near.passed;
-    failed = u_fifo_flop.failed + u_fifo_ram.failed + u_fifo_one.failed
+    failed = u_fifo_flop.failed + u_fifo_ram.failed + u_fifo_rf.failed + u_fifo_one.failed
            + u_async_up.failed + u_async_down.failed + u_async_near.failed
+           + u_async_rf_up.failed + u_async_rf_down.failed
            + u_pulse_down.failed + u_pulse_up.failed + u_pulse_near.failed;
     if (!(&done)) begin
       $display("FAIL watchdog: agents not done %b", done);

@@ -89,7 +89,10 @@ module tb_sync_pulse_agent #(
     src_rst_n = 1'b1;
     @(negedge dst_clk);
     dst_rst_n = 1'b1;
-    #(DST_PERIOD * 4);
+
+    // The first pulse waits at the source until the destination is seen
+    // running, so the spacing of the traffic below starts after that
+    #(DST_PERIOD * 4 + SRC_PERIOD * 3);
 
     // Plain traffic, ending with the toggle set
     send(PULSES + 1);
@@ -104,13 +107,33 @@ module tb_sync_pulse_agent #(
     #(DST_PERIOD * 8);
     check(received == 0, "pulse from a source reset");
 
-    // Destination reset alone, then traffic again
+    // A pulse in the first source cycle after a source reset arrives
+    @(negedge src_clk);
+    src_rst_n = 1'b0;
+    repeat (3) @(negedge src_clk);
+    src_rst_n = 1'b1;
+    pulse_in  = 1'b1;
+    @(negedge src_clk);
+    pulse_in = 1'b0;
+    #(DST_PERIOD * 8 + SRC_PERIOD * 4);
+    check(received == 1, $sformatf("%0d pulses from one sent right after a source reset", received
+          ));
+
+    // Destination reset alone, then a pulse once the source has seen the
+    // release, while the destination may still hold
+    received = 0;
     @(negedge dst_clk);
     dst_rst_n = 1'b0;
     repeat (2) @(negedge dst_clk);
     dst_rst_n = 1'b1;
-    #(DST_PERIOD * 6);
-    check(received == 0, "pulse from a destination reset");
+    repeat (3) @(negedge src_clk);
+    pulse_in = 1'b1;
+    @(negedge src_clk);
+    pulse_in = 1'b0;
+    #(DST_PERIOD * 8 + SRC_PERIOD * 4);
+    check(received == 1, $sformatf(
+          "%0d pulses from one sent right after a destination reset", received));
+    received = 0;
     send(PULSES / 4);
     check(received == PULSES / 4, $sformatf("after resets received %0d of %0d", received, PULSES / 4
           ));
