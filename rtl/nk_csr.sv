@@ -55,6 +55,7 @@ module nk_csr
 
     // Statistics and faults
     input nk_cnt_ev_t [   NUM_PORTS-1:0]                 i_cnt_ev,
+    input nk_cnt_ev_t [   NUM_PORTS-1:0]                 i_port_cnt_ev,
     input nk_len_ev_t [   NUM_PORTS-1:0]                 i_rx_len_ev,
     input nk_len_ev_t [   NUM_PORTS-1:0]                 i_tx_len_ev,
     input logic       [    NUM_FSRC-1:0]                 i_fault_valid,
@@ -163,6 +164,7 @@ module nk_csr
       .i_access      (access),
       .o_access_rsp  (stats_rsp),
       .i_cnt_ev      (i_cnt_ev),
+      .i_port_cnt_ev (i_port_cnt_ev),
       .i_rx_len_ev   (i_rx_len_ev),
       .i_tx_len_ev   (i_tx_len_ev)
   );

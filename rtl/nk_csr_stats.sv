@@ -16,8 +16,10 @@ module nk_csr_stats
     input  nk_csr_access_t     i_access,
     output nk_csr_access_rsp_t o_access_rsp,
 
-    // Events
+    // Events of the core units and of the port's own MAC or host port,
+    // which can meet on one counter
     input nk_cnt_ev_t [NUM_PORTS-1:0] i_cnt_ev,
+    input nk_cnt_ev_t [NUM_PORTS-1:0] i_port_cnt_ev,
     input nk_len_ev_t [NUM_PORTS-1:0] i_rx_len_ev,
     input nk_len_ev_t [NUM_PORTS-1:0] i_tx_len_ev
 );
@@ -87,6 +89,7 @@ module nk_csr_stats
   if (EN_STATISTICS) begin : g_counters
     logic                                          read_d1;
     nk_cnt_ev_t [NUM_PORTS-1:0]                    cnt_ev_r;
+    nk_cnt_ev_t [NUM_PORTS-1:0]                    port_cnt_ev_r;
     logic       [NUM_PORTS-1:0][NUM_CNT-1:0][31:0] count_r;
 
     assign read_d1 = access_d1 && stats_hit_d1 && !write_d1;
@@ -109,25 +112,31 @@ module nk_csr_stats
       // Event inputs
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          cnt_ev_r[p] <= '0;
-          rx_len_r    <= '0;
-          tx_len_r    <= '0;
+          cnt_ev_r[p]      <= '0;
+          port_cnt_ev_r[p] <= '0;
+          rx_len_r         <= '0;
+          tx_len_r         <= '0;
         end else begin
-          cnt_ev_r[p] <= i_cnt_ev[p];
-          rx_len_r    <= i_rx_len_ev[p];
-          tx_len_r    <= i_tx_len_ev[p];
+          cnt_ev_r[p]      <= i_cnt_ev[p];
+          port_cnt_ev_r[p] <= i_port_cnt_ev[p];
+          rx_len_r         <= i_rx_len_ev[p];
+          tx_len_r         <= i_tx_len_ev[p];
         end
       end
 
       // Event counters
       for (genvar c = 0; c < NUM_CNT; c++) begin : g_cnt
+        logic [1:0] events;
+
+        assign events = 2'(cnt_ev_r[p][c]) + 2'(port_cnt_ev_r[p][c]);
+
         always_ff @(posedge i_clk) begin
           if (!i_rst_n) begin
             count_r[p][c] <= '0;
           end else if (clear_d1) begin
-            count_r[p][c] <= 32'(cnt_ev_r[p][c]);
+            count_r[p][c] <= 32'(events);
           end else begin
-            count_r[p][c] <= count_r[p][c] + 32'(cnt_ev_r[p][c]);
+            count_r[p][c] <= count_r[p][c] + 32'(events);
           end
         end
       end
@@ -198,7 +207,7 @@ module nk_csr_stats
     logic unused_access;
 
     assign port_word_d2  = '0;
-    assign unused_events = ^{i_cnt_ev, i_rx_len_ev, i_tx_len_ev};
+    assign unused_events = ^{i_cnt_ev, i_port_cnt_ev, i_rx_len_ev, i_tx_len_ev};
     assign unused_access = ^{write_d1, clear_d1, idx_d1};
   end
 

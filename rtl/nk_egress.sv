@@ -29,6 +29,7 @@ module nk_egress
     input  logic                               i_sched_running,
     input  logic                               i_win_valid,
     input  nk_win_t                            i_win,
+    input  logic                               i_win_known,
     input  logic          [              31:0] i_max_gap,
     input  logic                               i_gen_valid,
     input  nk_sync_gen_t                       i_gen,
@@ -70,7 +71,6 @@ module nk_egress
     output logic     o_ttx_launch,
 
     output nk_cnt_ev_t o_cnt_ev,
-    output nk_len_ev_t o_tx_len_ev,
     output logic       o_fault_valid,
     output nk_fault_t  o_fault
 );
@@ -127,7 +127,7 @@ module nk_egress
     // verilator lint_off UNUSEDSIGNAL
     logic unused_sched;
     assign unused_sched = ^{i_step_valid, i_step_delta, i_synced, i_sched_running, i_win_valid,
-                            i_win, i_max_gap, job_room, placed_valid, placed_launch, placed_len,
+                            i_win, i_win_known, i_max_gap, job_room, placed_valid, placed_launch, placed_len,
                             pick_drop, next_valid, next_launch, launched_valid, launched_end};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_guard
@@ -146,6 +146,7 @@ module nk_egress
         .i_win_valid     (i_win_valid),
         .i_win           (i_win),
         .o_win_take      (o_win_take),
+        .i_win_known     (i_win_known),
         .i_max_gap       (i_max_gap),
         .i_job_room      (job_room),
         .o_tt_win_valid  (tt_win_valid),
@@ -257,8 +258,6 @@ module nk_egress
   logic          [CELL_IDX_W-1:0] fetch_rel_head;
   logic                           fetch_rel_drain;
   logic                           rel_take_fetch;
-  logic                           sent;
-  logic          [     LEN_W-1:0] sent_len;
   logic                           ecc_abort;
   logic                           abort_eof;
   logic                           u_rd_valid;
@@ -292,8 +291,6 @@ module nk_egress
       .o_tx_word     (o_tx_word),
       .o_tx_meta     (tx_meta),
       .i_tx_ready    (i_tx_ready),
-      .o_sent        (sent),
-      .o_sent_len    (sent_len),
       .o_ecc_abort   (ecc_abort),
       .o_abort_eof   (abort_eof)
   );
@@ -316,8 +313,6 @@ module nk_egress
   logic                        t_rel_drain;
   logic                        t_rel_long;
   logic                        rel_take_timed;
-  logic                        t_sent;
-  logic       [     LEN_W-1:0] t_sent_len;
   logic                        t_ecc_abort;
   logic                        t_abort_eof;
   logic                        t_stale;
@@ -348,8 +343,6 @@ module nk_egress
     assign next_launch     = '0;
     assign launched_valid  = 1'b0;
     assign launched_end    = '0;
-    assign t_sent          = 1'b0;
-    assign t_sent_len      = '0;
     assign t_ecc_abort     = 1'b0;
     assign t_abort_eof     = 1'b0;
     assign t_stale         = 1'b0;
@@ -413,8 +406,6 @@ module nk_egress
         .o_next_launch   (next_launch),
         .o_launched_valid(launched_valid),
         .o_launched_end  (launched_end),
-        .o_sent          (t_sent),
-        .o_sent_len      (t_sent_len),
         .o_ecc_abort     (t_ecc_abort),
         .o_abort_eof     (t_abort_eof),
         .o_stale         (t_stale),
@@ -593,10 +584,7 @@ module nk_egress
   // ==========================================================================
 
   logic      [DRAIN_PEND_W-1:0] drain_pend_r;
-  logic      [       LEN_W-1:0] sent_len_r;
-  logic                         t_sent_pend_r;
   logic                         t_ecc_pend_r;
-  logic      [       LEN_W-1:0] t_sent_len_r;
   logic                         t_emit;
   logic                         tt_fault_pend_r;
   nk_fault_t                    tt_fault_r;
@@ -617,24 +605,17 @@ module nk_egress
     end
   end
 
-  // Timed frame ends wait a cycle when they meet an untimed one
-  assign t_emit = t_sent_pend_r && !sent && !ecc_abort;
+  // A poisoned timed frame waits a cycle when it meets an untimed one. Sent
+  // frames are counted by the MAC as they leave the pins.
+  assign t_emit = t_ecc_pend_r && !ecc_abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      t_sent_pend_r <= 1'b0;
-      t_ecc_pend_r  <= 1'b0;
-    end else if (t_sent || t_ecc_abort) begin
-      t_sent_pend_r <= 1'b1;
-      t_ecc_pend_r  <= t_ecc_abort;
+      t_ecc_pend_r <= 1'b0;
+    end else if (t_ecc_abort) begin
+      t_ecc_pend_r <= 1'b1;
     end else if (t_emit) begin
-      t_sent_pend_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (t_sent || t_ecc_abort) begin
-      t_sent_len_r <= t_sent_len;
+      t_ecc_pend_r <= 1'b0;
     end
   end
 
@@ -644,21 +625,13 @@ module nk_egress
     end else begin
       o_cnt_ev                     <= '0;
       o_cnt_ev[CNT_DROP_TT_LIMIT]  <= i_refuse_valid;
-      o_cnt_ev[CNT_TX_FRAMES]      <= !IS_HOST && (sent || (t_emit && !t_ecc_pend_r));
-      o_cnt_ev[CNT_TX_ECC_ABORT]   <= ecc_abort || (t_emit && t_ecc_pend_r);
+      o_cnt_ev[CNT_TX_ECC_ABORT]   <= ecc_abort || t_emit;
       o_cnt_ev[CNT_DROP_DRAIN]     <= (drain_pend_r != '0);
       o_cnt_ev[CNT_DROP_GUARD]     <= rel_guard;
       o_cnt_ev[CNT_DROP_HOST_RING] <= rel_ring;
       o_cnt_ev[CNT_DROP_TT_LATE]   <= rel_long || t_stale;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    sent_len_r <= (sent || ecc_abort) ? sent_len : t_sent_len_r;
-  end
-
-  assign o_tx_len_ev.valid = o_cnt_ev[CNT_TX_FRAMES];
-  assign o_tx_len_ev.len   = sent_len_r;
 
   // Refusals go straight in, a TT drop waits for a free cycle
   always_ff @(posedge i_clk) begin

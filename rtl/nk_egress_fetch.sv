@@ -39,10 +39,8 @@ module nk_egress_fetch
     output nk_host_meta_t o_tx_meta,
     input  logic          i_tx_ready,
 
-    output logic             o_sent,
-    output logic [LEN_W-1:0] o_sent_len,
-    output logic             o_ecc_abort,
-    output logic             o_abort_eof
+    output logic o_ecc_abort,
+    output logic o_abort_eof
 );
 
   localparam int TXC_W = $clog2(TX_DEPTH + 1);
@@ -58,10 +56,9 @@ module nk_egress_fetch
   } tag_t;
 
   typedef struct packed {
-    nk_word_t         word;
-    nk_host_meta_t    meta;
-    logic             ecc;
-    logic [LEN_W-1:0] tx_bytes;
+    nk_word_t      word;
+    nk_host_meta_t meta;
+    logic          ecc;
   } tx_entry_t;
 
   typedef struct packed {
@@ -309,7 +306,6 @@ module nk_egress_fetch
       };
       push_r.meta <= '0;
       push_r.ecc <= ecc_r;
-      push_r.tx_bytes <= cur_len_r + LEN_W'(FCS_BYTES);
     end else begin
       push_r.word <= '{
           data: i_rd_rsp.data,
@@ -328,7 +324,6 @@ module nk_egress_fetch
       }
       : '0;
       push_r.ecc <= ecc_r || i_rd_rsp.dbl_err;
-      push_r.tx_bytes <= tag.len + LEN_W'(FCS_BYTES);
     end
   end
 
@@ -378,18 +373,12 @@ module nk_egress_fetch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_sent      <= 1'b0;
       o_ecc_abort <= 1'b0;
       o_abort_eof <= 1'b0;
     end else begin
-      o_sent      <= tx_pop && tx_head.word.eof && !abort_r && !tx_head.ecc;
       o_ecc_abort <= tx_pop && tx_head.word.eof && !abort_r && tx_head.ecc;
       o_abort_eof <= tx_pop && tx_head.word.eof && abort_r;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_sent_len <= tx_head.tx_bytes;
   end
 
   // ==========================================================================

@@ -82,12 +82,10 @@ module nk_egress_tt
     output logic [     31:0] o_launched_end,
 
     // Events
-    output logic             o_sent,
-    output logic [LEN_W-1:0] o_sent_len,
-    output logic             o_ecc_abort,
-    output logic             o_abort_eof,
-    output logic             o_stale,
-    output logic [ VL_W-1:0] o_stale_vl
+    output logic            o_ecc_abort,
+    output logic            o_abort_eof,
+    output logic            o_stale,
+    output logic [VL_W-1:0] o_stale_vl
 );
 
   localparam int JOB_DEPTH = 4;
@@ -488,9 +486,7 @@ module nk_egress_tt
   logic          [CELL_IDX_W-1:0] fetch_rel_head;
   logic                           fetch_rel_drain;
   // verilator lint_off UNUSEDSIGNAL
-  // Sent frames are counted as they leave the gate
-  logic                           fetch_sent;
-  logic          [     LEN_W-1:0] fetch_sent_len;
+  // Poisoned frames are counted as they leave the gate
   logic                           fetch_ecc;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -519,8 +515,6 @@ module nk_egress_tt
       .o_tx_word     (fetch_word),
       .o_tx_meta     (fetch_meta),
       .i_tx_ready    (fetch_ready),
-      .o_sent        (fetch_sent),
-      .o_sent_len    (fetch_sent_len),
       .o_ecc_abort   (fetch_ecc),
       .o_abort_eof   (o_abort_eof)
   );
@@ -585,19 +579,14 @@ module nk_egress_tt
     end
   end
 
-  // Frames leave the egress counted as sent once their last word is handed over
+  // A poisoned frame is counted as its last word is handed over, and the MAC
+  // counts the others as they leave the pins
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_sent      <= 1'b0;
       o_ecc_abort <= 1'b0;
     end else begin
-      o_sent      <= o_ttx_valid && i_ttx_ready && link_up_r && o_ttx_word.eof && !o_ttx_word.err;
       o_ecc_abort <= o_ttx_valid && i_ttx_ready && link_up_r && o_ttx_word.eof && o_ttx_word.err;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_sent_len <= len_r + LEN_W'(FCS_BYTES);
   end
 
 
@@ -649,7 +638,8 @@ module nk_egress_tt
 
   assign launch_pop = launch_valid && launch_due_r && !launch_block_r;
   assign launch_room_job = 32'(launch_count) < LAUNCH_DEPTH - 1;
-  assign o_staged = (launch_count != '0) || o_busy;
+  // A taken window holds steps from the cycle it is taken
+  assign o_staged = (launch_count != '0) || o_busy || job_push;
 
   // Launches are in staging order, so the first pending one is the next
   always_comb begin

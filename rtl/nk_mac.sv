@@ -61,7 +61,8 @@ module nk_mac
 
     output logic       o_link_up,
     output nk_cnt_ev_t o_cnt_ev,
-    output nk_len_ev_t o_rx_len_ev
+    output nk_len_ev_t o_rx_len_ev,
+    output nk_len_ev_t o_tx_len_ev
 );
 
   localparam int WORD_BITS = $bits(nk_word_t);
@@ -275,6 +276,8 @@ module nk_mac
   logic refused_core;
   logic refused_pending;
   logic refused_hold_r;
+  logic tx_sent;
+  logic tx_drain;
 
   nk_sync_pulse u_local_start_sync (
       .i_src_clk  (i_rx_clk),
@@ -320,6 +323,8 @@ module nk_mac
     o_cnt_ev[CNT_RX_OVERFLOW]  = rx_cnt_ev[CNT_RX_OVERFLOW] || refused_pending;
     o_cnt_ev[CNT_LOCAL_FAULT]  = local_start_core;
     o_cnt_ev[CNT_REMOTE_FAULT] = remote_start_core;
+    o_cnt_ev[CNT_TX_FRAMES]    = tx_sent;
+    o_cnt_ev[CNT_DROP_DRAIN]   = tx_drain;
   end
 
   // ==========================================================================
@@ -366,14 +371,6 @@ module nk_mac
       .o_q    (link_core)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_link_up <= 1'b0;
-    end else begin
-      o_link_up <= link_core && rx_alive_core && tx_alive_core;
-    end
-  end
-
   // ==========================================================================
   // Transmit crossings
   // ==========================================================================
@@ -396,8 +393,15 @@ module nk_mac
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    launch_tx;
 
-  assign o_tx_ready  = !o_link_up || untimed_wr_ready;
-  assign o_ttx_ready = !o_link_up || timed_wr_ready;
+  logic                    untimed_room;
+  logic                    timed_room;
+  logic                    untimed_take;
+  logic                    timed_take;
+
+  assign o_tx_ready   = !o_link_up || (untimed_wr_ready && untimed_room);
+  assign o_ttx_ready  = !o_link_up || (timed_wr_ready && timed_room);
+  assign untimed_take = i_tx_valid && o_link_up && untimed_wr_ready && untimed_room;
+  assign timed_take   = i_ttx_valid && o_link_up && timed_wr_ready && timed_room;
 
   nk_async_fifo #(
       .WIDTH (WORD_BITS),
@@ -405,7 +409,7 @@ module nk_mac
   ) u_untimed_fifo (
       .i_wr_clk  (i_clk),
       .i_wr_rst_n(i_rst_n),
-      .i_wr_valid(i_tx_valid && o_link_up),
+      .i_wr_valid(untimed_take),
       .i_wr_data (i_tx_word),
       .o_wr_ready(untimed_wr_ready),
       .o_wr_count(untimed_wr_count),
@@ -423,7 +427,7 @@ module nk_mac
   ) u_timed_fifo (
       .i_wr_clk  (i_clk),
       .i_wr_rst_n(i_rst_n),
-      .i_wr_valid(i_ttx_valid && o_link_up),
+      .i_wr_valid(timed_take),
       .i_wr_data (i_ttx_word),
       .o_wr_ready(timed_wr_ready),
       .o_wr_count(timed_wr_count),
@@ -457,6 +461,10 @@ module nk_mac
   logic        col_shift;
   logic        col_start;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        col_timed;
+  logic        end_tx;
+  logic        end_good_tx;
+  logic        end_timed_tx;
 
   nk_mac_tx_frame #(
       .GMII(GMII)
@@ -475,7 +483,8 @@ module nk_mac
       .o_col_data     (col_data),
       .o_col_ctrl     (col_ctrl),
       .o_col_shift    (col_shift),
-      .o_col_start    (col_start)
+      .o_col_start    (col_start),
+      .o_col_timed    (col_timed)
   );
 
   if (GMII) begin : g_tx_gmii
@@ -485,10 +494,14 @@ module nk_mac
         .i_col_data (col_data),
         .i_col_ctrl (col_ctrl),
         .i_col_start(col_start),
+        .i_col_timed(col_timed),
         .o_adv      (col_adv),
         .o_txd      (o_gmii_txd),
         .o_tx_en    (o_gmii_tx_en),
-        .o_tx_er    (o_gmii_tx_er)
+        .o_tx_er    (o_gmii_tx_er),
+        .o_end      (end_tx),
+        .o_end_good (end_good_tx),
+        .o_end_timed(end_timed_tx)
     );
 
     assign o_xgmii_txd = XGMII_IDLE_COL;
@@ -502,16 +515,52 @@ module nk_mac
         .i_col_data (col_data),
         .i_col_ctrl (col_ctrl),
         .i_col_shift(col_shift),
+        .i_col_timed(col_timed),
         .i_send_rf  (local_fault_tx),
         .i_send_idle(remote_fault_tx),
         .o_txd      (o_xgmii_txd),
-        .o_txc      (o_xgmii_txc)
+        .o_txc      (o_xgmii_txc),
+        .o_end      (end_tx),
+        .o_end_good (end_good_tx),
+        .o_end_timed(end_timed_tx)
     );
 
     assign o_gmii_txd   = '0;
     assign o_gmii_tx_en = 1'b0;
     assign o_gmii_tx_er = 1'b0;
   end
+
+  // ==========================================================================
+  // Sent and lost frames
+  // ==========================================================================
+
+  logic lost_eof;
+
+  // A good last word that meets the link going down is lost here
+  assign lost_eof = !o_link_up && ((i_tx_valid && i_tx_word.eof && !i_tx_word.err)
+                                || (i_ttx_valid && i_ttx_word.eof && !i_ttx_word.err));
+
+  nk_mac_tx_count u_tx_count (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tx_clk      (i_tx_clk),
+      .i_tx_rst_n    (i_tx_rst_n),
+      .i_end         (end_tx),
+      .i_end_good    (end_good_tx),
+      .i_end_timed   (end_timed_tx),
+      .i_untimed_take(untimed_take),
+      .i_timed_take  (timed_take),
+      .i_untimed_word(i_tx_word),
+      .i_timed_word  (i_ttx_word),
+      .i_lost_eof    (lost_eof),
+      .i_link        (link_core && rx_alive_core && tx_alive_core),
+      .o_link_up     (o_link_up),
+      .o_untimed_room(untimed_room),
+      .o_timed_room  (timed_room),
+      .o_sent        (tx_sent),
+      .o_drain       (tx_drain),
+      .o_tx_len_ev   (o_tx_len_ev)
+  );
 
   // ==========================================================================
   // Assertions

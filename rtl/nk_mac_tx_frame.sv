@@ -29,7 +29,8 @@ module nk_mac_tx_frame
     output logic [63:0] o_col_data,
     output logic [ 7:0] o_col_ctrl,
     output logic        o_col_shift,
-    output logic        o_col_start
+    output logic        o_col_start,
+    output logic        o_col_timed
 );
 
   typedef enum logic [1:0] {
@@ -311,6 +312,7 @@ module nk_mac_tx_frame
       o_col_ctrl     <= 8'hFF;
       o_col_shift    <= 1'b0;
       o_col_start    <= 1'b0;
+      o_col_timed    <= 1'b0;
     end else begin
       // Each launch starts one staged frame, late if its words are not here
       // yet, and link down forgets every launch with the flushed frames
@@ -333,6 +335,7 @@ module nk_mac_tx_frame
               o_col_ctrl  <= PREAMBLE_CTRL;
               o_col_shift <= go_shift;
               o_col_start <= 1'b1;
+              o_col_timed <= go_timed;
               if (go_shift ? (rem_r != 4) : (rem_r != 0)) begin
                 dic_r <= '0;
               end

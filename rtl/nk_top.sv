@@ -132,6 +132,7 @@ module nk_top
   nk_win_t        [ NUM_NET_PORTS-1:0]                 win;
   logic           [ NUM_NET_PORTS-1:0]                 win_take;
   logic           [ NUM_NET_PORTS-1:0][          31:0] max_gap;
+  logic           [ NUM_NET_PORTS-1:0]                 win_known;
   logic           [ NUM_NET_PORTS-1:0]                 sched_running;
   logic           [ NUM_NET_PORTS-1:0]                 sched_tt_active;
   nk_sched_cyc_t  [ NUM_NET_PORTS-1:0]                 sched_cyc;
@@ -149,7 +150,7 @@ module nk_top
   logic           [NUM_HOST_RINGS-1:0]                 ring_ok;
   logic                                                host_irq;
   nk_len_ev_t                                          host_tx_len_ev;
-  nk_len_ev_t     [     NUM_PORTS-1:0]                 egress_tx_len_ev;
+  nk_len_ev_t     [ NUM_NET_PORTS-1:0]                 mac_tx_len_ev;
 
   logic           [ NUM_NET_PORTS-1:0]                 mac_link_up;
   logic           [     NUM_PORTS-1:0]                 link_up;
@@ -252,7 +253,8 @@ module nk_top
         .i_ttx_launch (ttx_launch[p]),
         .o_link_up    (mac_link_up[p]),
         .o_cnt_ev     (cnt_ev_mac[p]),
-        .o_rx_len_ev  (rx_len_ev[p])
+        .o_rx_len_ev  (rx_len_ev[p]),
+        .o_tx_len_ev  (mac_tx_len_ev[p])
     );
 
     // A disabled port is link down to the core
@@ -518,6 +520,7 @@ module nk_top
       .o_win_valid  (win_valid),
       .o_win        (win),
       .i_win_take   (win_take),
+      .o_win_known  (win_known),
       .o_max_gap    (max_gap),
       .o_running    (sched_running),
       .o_tt_active  (sched_tt_active),
@@ -616,6 +619,7 @@ module nk_top
     logic           port_win_valid;
     nk_win_t        port_win;
     logic    [31:0] port_max_gap;
+    logic           port_win_known;
     logic           port_running;
     logic           port_gen_valid;
     logic           port_win_take;
@@ -625,15 +629,17 @@ module nk_top
       assign port_win_valid             = win_valid[p%NUM_NET_PORTS];
       assign port_win                   = win[p%NUM_NET_PORTS];
       assign port_max_gap               = max_gap[p%NUM_NET_PORTS];
+      assign port_win_known             = win_known[p%NUM_NET_PORTS];
       assign port_running               = sched_running[p%NUM_NET_PORTS];
       assign port_gen_valid             = gen_valid[p%NUM_NET_PORTS];
       assign win_take[p%NUM_NET_PORTS]  = port_win_take;
       assign gen_ready[p%NUM_NET_PORTS] = port_gen_ready;
-      assign tx_len_ev[p]               = egress_tx_len_ev[p];
+      assign tx_len_ev[p]               = mac_tx_len_ev[p%NUM_NET_PORTS];
     end else begin : g_host_port
       assign port_win_valid = 1'b0;
       assign port_win       = '0;
       assign port_max_gap   = '0;
+      assign port_win_known = 1'b1;
       assign port_running   = 1'b0;
       assign port_gen_valid = 1'b0;
       assign tx_len_ev[p]   = host_tx_len_ev;
@@ -641,7 +647,7 @@ module nk_top
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_port;
       assign unused_port = ^{
-          port_win_take, port_gen_ready, egress_tx_len_ev[p], ttx_valid[p], ttx_word[p], ttx_launch[p]
+          port_win_take, port_gen_ready, ttx_valid[p], ttx_word[p], ttx_launch[p]
       };
       /* verilator lint_on UNUSEDSIGNAL */
     end
@@ -665,6 +671,7 @@ module nk_top
         .i_sched_running(port_running),
         .i_win_valid    (port_win_valid),
         .i_win          (port_win),
+        .i_win_known    (port_win_known),
         .i_max_gap      (port_max_gap),
         .i_gen_valid    (port_gen_valid),
         .i_gen          (gen),
@@ -702,7 +709,6 @@ module nk_top
         .i_ttx_ready    (ttx_ready[p]),
         .o_ttx_launch   (ttx_launch[p]),
         .o_cnt_ev       (cnt_ev_egress[p]),
-        .o_tx_len_ev    (egress_tx_len_ev[p]),
         .o_fault_valid  (fault_valid[FSRC_EGRESS0+p]),
         .o_fault        (fault[FSRC_EGRESS0+p])
     );
@@ -732,8 +738,7 @@ module nk_top
     assign no_dest_other[p] = cnt_ev_ingress[p][CNT_DROP_NO_DEST]
                             | cnt_ev_buffer[p][CNT_DROP_NO_DEST];
     assign refused_ev = no_dest_refused[p] ? (NUM_CNT'(1) << CNT_DROP_NO_DEST) : '0;
-    assign cnt_ev[p] = cnt_ev_mac[p] | cnt_ev_ingress[p] | cnt_ev_buffer[p] | cnt_ev_egress[p]
-                     | refused_ev;
+    assign cnt_ev[p] = cnt_ev_ingress[p] | cnt_ev_buffer[p] | cnt_ev_egress[p] | refused_ev;
   end
 
   nk_csr #(
@@ -776,6 +781,7 @@ module nk_top
       .i_link_up       (link_up),
       .i_init_done     (init_done),
       .i_cnt_ev        (cnt_ev),
+      .i_port_cnt_ev   (cnt_ev_mac),
       .i_rx_len_ev     (rx_len_ev),
       .i_tx_len_ev     (tx_len_ev),
       .i_fault_valid   (fault_valid),

@@ -57,6 +57,8 @@ module tb_nk_csr;
   nk_csr_rsp_t                  unit_rsp      [NUM_UNITS];
   nk_time_t                     now;
   logic                         irq;
+  nk_cnt_ev_t  [ NUM_PORTS-1:0] cnt_ev;
+  nk_cnt_ev_t  [ NUM_PORTS-1:0] port_cnt_ev;
 
   nk_csr u_dut (
       .i_clk           (clk),
@@ -89,7 +91,8 @@ module tb_nk_csr;
       .i_now           (now),
       .i_link_up       ('1),
       .i_init_done     (1'b1),
-      .i_cnt_ev        ('0),
+      .i_cnt_ev        (cnt_ev),
+      .i_port_cnt_ev   (port_cnt_ev),
       .i_rx_len_ev     ('0),
       .i_tx_len_ev     ('0),
       .i_fault_valid   ('0),
@@ -483,6 +486,39 @@ module tb_nk_csr;
   endtask
 
   // ==========================================================================
+  // Counter events
+  // ==========================================================================
+
+  function automatic logic [CSR_ADDR_W-1:0] counter_addr(int port, nk_cnt_e counter);
+    return BLK_PORT + CSR_ADDR_W'(port * 'h100 + PORT_STATS_OFFSET + 4 * int'(counter));
+  endfunction
+
+  // A core unit and the port's MAC or host port can count one counter in
+  // the same cycle (the host port and the port 8 egress on
+  // CNT_DROP_HOST_RING, the MAC and the egress on CNT_DROP_DRAIN), and the
+  // specification counts both
+  task automatic test_counter_events();
+    expect_write(REG_STATS_CLEAR, 32'd1, 2'b00, "clear the counters");
+    @(negedge clk);
+    cnt_ev[HOST_PORT][CNT_DROP_HOST_RING]      = 1'b1;
+    port_cnt_ev[HOST_PORT][CNT_DROP_HOST_RING] = 1'b1;
+    cnt_ev[2][CNT_DROP_DRAIN]                  = 1'b1;
+    port_cnt_ev[2][CNT_DROP_DRAIN]             = 1'b1;
+    @(negedge clk);
+    cnt_ev[2][CNT_DROP_DRAIN] = 1'b0;
+    @(negedge clk);
+    cnt_ev[HOST_PORT][CNT_DROP_HOST_RING]      = 1'b0;
+    port_cnt_ev[HOST_PORT][CNT_DROP_HOST_RING] = 1'b0;
+    port_cnt_ev[2][CNT_DROP_DRAIN]             = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_read(counter_addr(HOST_PORT, CNT_DROP_HOST_RING), 32'd4, 2'b00,
+                "two host ring drops in each of two cycles");
+    expect_read(counter_addr(2, CNT_DROP_DRAIN), 32'd3, 2'b00,
+                "two drains in one cycle and one in the next");
+    expect_read(counter_addr(2, CNT_TX_FRAMES), 32'd0, 2'b00, "no other counter moved");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -490,16 +526,18 @@ module tb_nk_csr;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n   = 1'b0;
+    rst_n = 1'b0;
     awvalid = 1'b0;
-    awaddr  = '0;
-    wvalid  = 1'b0;
-    wdata   = '0;
-    wstrb   = '0;
-    bready  = 1'b0;
+    awaddr = '0;
+    wvalid = 1'b0;
+    wdata = '0;
+    wstrb = '0;
+    bready = 1'b0;
     arvalid = 1'b0;
-    araddr  = '0;
-    rready  = 1'b0;
+    araddr = '0;
+    rready = 1'b0;
+    cnt_ev = '0;
+    port_cnt_ev = '0;
     for (int u = 0; u < NUM_UNITS; u++) begin
       requests[u]     = 0;
       last_wdata[u]   = '0;
@@ -518,6 +556,7 @@ module tb_nk_csr;
     test_pipelined_unit();
     all_answer();
     test_two_timeouts();
+    test_counter_events();
     check(stray_responses == 0, "no response without an access");
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -82,7 +82,6 @@ module tb_egress_env
   logic                            staged;
   nk_host_meta_t                   tx_meta;
   nk_cnt_ev_t                      cnt_ev;
-  nk_len_ev_t                      tx_len_ev;
   logic                            fault_valid;
   nk_fault_t                       fault;
 
@@ -133,6 +132,7 @@ module tb_egress_env
       .i_sched_running(1'b0),
       .i_win_valid    (1'b0),
       .i_win          ('0),
+      .i_win_known    (1'b1),
       .i_max_gap      ('0),
       .i_gen_valid    (1'b0),
       .i_gen          ('0),
@@ -170,7 +170,6 @@ module tb_egress_env
       .i_ttx_ready    (1'b1),
       .o_ttx_launch   (ttx_launch),
       .o_cnt_ev       (cnt_ev),
-      .o_tx_len_ev    (tx_len_ev),
       .o_fault_valid  (fault_valid),
       .o_fault        (fault)
   );
@@ -202,7 +201,6 @@ module tb_egress_env
   int        n_enq;
   int        n_refused_model;
   int        n_good;
-  longint    good_bytes;
   int        n_err;
   int        n_ecc_expected;
   int        n_ecc_errored;
@@ -212,7 +210,6 @@ module tb_egress_env
   int        cnt_drain;
   int        cnt_limit;
   int        n_faults;
-  longint    len_ev_bytes;
   int        n_released;
   int        sent_order      [        $];
   int        sync_order      [        $];
@@ -478,7 +475,6 @@ module tb_egress_env
               "frame %0d length %0d, queued %0d", cur_head, cur_bytes, frames[cur_head].len));
         check(!ecc, "frame with a double error sent good");
         n_good++;
-        good_bytes += frames[cur_head].len + 4;
       end else begin
         check(ecc || dropped, "frame ended with an error for no reason");
         if (!dropped) begin
@@ -531,7 +527,6 @@ module tb_egress_env
         check(cur_bytes_t == frames[cur_head_t].len, "timed frame length");
         check(!ecc, "timed frame with a double error sent good");
         n_good++;
-        good_bytes += frames[cur_head_t].len + 4;
       end else begin
         check(ecc || dropped, "timed frame ended with an error for no reason");
         n_err++;
@@ -596,7 +591,6 @@ module tb_egress_env
     if (cnt_ev[CNT_TX_ECC_ABORT]) cnt_ecc++;
     if (cnt_ev[CNT_DROP_DRAIN]) cnt_drain++;
     if (cnt_ev[CNT_DROP_TT_LIMIT]) cnt_limit++;
-    if (tx_len_ev.valid) len_ev_bytes += longint'(tx_len_ev.len);
     if (fault_valid) begin
       n_faults++;
       check(fault.code == FAULT_TT_LIMIT && fault.port == PORT_W'(PORT_ID), "fault record");
@@ -908,18 +902,15 @@ module tb_egress_env
       end
     end
     check(n_released == n_enq, $sformatf("%0d releases for %0d frames", n_released, n_enq));
-    // The host port counts its sent frames at write-back
-    if (PORT_ID == HOST_PORT) begin
-      check(cnt_tx == 0 && len_ev_bytes == 0, "host port sent frames not counted");
-      cnt_tx = n_good;
-    end
-    check(cnt_tx == n_good, $sformatf("TX_FRAMES %0d, good frames at the MAC %0d", cnt_tx, n_good));
-    if (PORT_ID != HOST_PORT) check(len_ev_bytes == good_bytes, "transmitted byte count");
+    // Sent frames are counted where they end, by the MAC on its pins or by
+    // the host port at write-back, so the egress hands each good frame over
+    // uncounted
+    check(cnt_tx == 0, $sformatf("egress counted TX_FRAMES %0d times", cnt_tx));
     check(cnt_ecc >= n_ecc_expected && cnt_ecc <= n_ecc_errored, $sformatf(
           "ECC aborts %0d, expected %0d to %0d", cnt_ecc, n_ecc_expected, n_ecc_errored));
-    check(cnt_tx + cnt_ecc + cnt_drain + cnt_limit == n_enq, $sformatf(
-          "counted %0d sent, %0d ECC, %0d drained, %0d refused for %0d frames",
-          cnt_tx,
+    check(n_good + cnt_ecc + cnt_drain + cnt_limit == n_enq, $sformatf(
+          "handed %0d good, counted %0d ECC, %0d drained, %0d refused for %0d frames",
+          n_good,
           cnt_ecc,
           cnt_drain,
           cnt_limit,
@@ -932,7 +923,6 @@ module tb_egress_env
   task automatic zero_tallies();
     n_enq = 0;
     n_good = 0;
-    good_bytes = 0;
     n_err = 0;
     n_ecc_expected = 0;
     n_ecc_errored = 0;
@@ -941,7 +931,6 @@ module tb_egress_env
     cnt_drain = 0;
     cnt_limit = 0;
     n_faults = 0;
-    len_ev_bytes = 0;
     n_released = 0;
   endtask
 
@@ -1014,7 +1003,6 @@ module tb_egress_env
     n_enq = 0;
     n_refused_model = 0;
     n_good = 0;
-    good_bytes = 0;
     n_err = 0;
     n_ecc_expected = 0;
     n_ecc_errored = 0;
@@ -1024,7 +1012,6 @@ module tb_egress_env
     cnt_drain = 0;
     cnt_limit = 0;
     n_faults = 0;
-    len_ev_bytes = 0;
     n_released = 0;
     underruns = 0;
     mac_in_frame = 0;
