@@ -28,6 +28,7 @@ module nk_egress_guard
     input  nk_win_t        i_win,
     // verilator lint_on UNUSEDSIGNAL
     output logic           o_win_take,
+    input  logic           i_win_known,
     input  logic    [31:0] i_max_gap,
     input  logic           i_job_room,
     output logic           o_tt_win_valid,
@@ -102,9 +103,24 @@ module nk_egress_guard
     end
   end
 
+  // The fit bits reach the choice five cycles after the local time they
+  // use, so the earliest start is counted from that much later, rounded up
+  localparam int CHOICE_LAG_NS = 9;
+
+  // A head waiting at a window end starts up to this much after the end, so
+  // a head that needs more than the rest of the longest gap would wait for
+  // good. The choice itself can take 16 cycles, rounded up to 32 ns.
+  localparam int GAP_LOSS_NS = T_FIX_NS + D_START_NS + CHOICE_LAG_NS + 32;
+
+  logic [31:0] usable_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    usable_gap_r <= (i_max_gap > 32'(GAP_LOSS_NS)) ? i_max_gap - 32'(GAP_LOSS_NS) : '0;
+  end
+
   always_ff @(posedge i_clk) begin
     now_r        <= i_now.ns[31:0];
-    now_start_r  <= i_now.ns[31:0] + 32'(D_START_NS);
+    now_start_r  <= i_now.ns[31:0] + 32'(D_START_NS + CHOICE_LAG_NS);
     now_lead_r   <= i_now.ns[31:0] + 32'(L_TT_NS);
     step_delta_r <= i_step_delta[31:0];
   end
@@ -468,7 +484,7 @@ module nk_egress_guard
             {14'd0, wm_r[q]}
         ))));
         drop_r[q] <= i_sched_running && settled[q]
-                   && i_rq_nonempty[q] && (32'(wm_r[q]) > i_max_gap);
+                   && i_rq_nonempty[q] && (32'(wm_r[q]) > usable_gap_r);
       end
       fit_r[QID_SYNC]  <= sync_fit;
       drop_r[QID_SYNC] <= 1'b0;
@@ -493,8 +509,35 @@ module nk_egress_guard
     end
   end
 
+  // After a step no head passes until the window stream shows the next
+  // window again and the fit bits have followed it for four cycles, because
+  // during the catch-up no window is offered and every head would pass
+  logic       after_step_r;
+  logic [1:0] known_count_r;
+  logic       step_hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_sched_running) begin
+      after_step_r  <= 1'b0;
+      known_count_r <= '0;
+    end else if (step_r) begin
+      after_step_r  <= 1'b1;
+      known_count_r <= '0;
+    end else if (after_step_r) begin
+      if (!i_win_known) begin
+        known_count_r <= '0;
+      end else if (known_count_r == '1) begin
+        after_step_r <= 1'b0;
+      end else begin
+        known_count_r <= known_count_r + 1'b1;
+      end
+    end
+  end
+
+  assign step_hold  = i_step_valid || step_r || after_step_r;
+
   // Without a running schedule every head passes at once
-  assign o_rq_fit   = i_sched_running ? (fit_r & current) : '1;
+  assign o_rq_fit   = i_sched_running ? (step_hold ? '0 : (fit_r & current)) : '1;
   assign o_be_known = i_sched_running ? (known_r & current[QID_BE0+:NUM_CLASS_QUEUES]) : '1;
   assign o_rq_drop  = drop_r & current;
 

@@ -43,6 +43,7 @@ module nk_sched_port
     output logic                 o_win_valid,
     output nk_win_t              o_win,
     input  logic                 i_win_take,
+    output logic                 o_win_known,
     output logic          [31:0] o_max_gap,
     output logic                 o_gap_busy,
     output logic                 o_running,
@@ -525,77 +526,57 @@ module nk_sched_port
   end
 
   // ==========================================================================
-  // Entry RAMs
+  // Entry RAMs and longest gap
   // ==========================================================================
 
-  // One RAM per bank, so that the gap scan of the inactive bank never meets
-  // the walk. Host reads go first, then the walk, then the scan.
-  logic                                         gen_issue;
-  logic                                         gen_rd_bank;
-  logic            [      IDX_W-1:0]            gen_rd_idx;
-  logic                                         scan_valid;
-  logic                                         scan_bank;
-  logic            [      IDX_W-1:0]            scan_idx;
-  logic                                         scan_grant;
-  logic                                         host_bank_r;
-  logic                                         gen_bank_rd_r;
-  logic                                         scan_bank_rd_r;
-  logic            [SCHED_BANKS-1:0]            ram_re;
-  logic            [SCHED_BANKS-1:0]            ram_we;
-  logic            [SCHED_BANKS-1:0][IDX_W-1:0] ram_raddr;
-  nk_sched_entry_t [SCHED_BANKS-1:0]            bank_rdata;
-  nk_sched_entry_t                              ram_rdata;
-  nk_sched_entry_t                              scan_rdata;
+  logic                                    gen_issue;
+  logic                                    gen_rd_bank;
+  logic            [      IDX_W-1:0]       gen_rd_idx;
+  nk_sched_entry_t                         ram_rdata;
+  logic            [SCHED_BANKS-1:0]       reg_changed;
+  logic            [SCHED_BANKS-1:0][31:0] gap;
+  logic                                    scan_valid;
+  logic                                    scan_bank;
 
-  assign scan_grant = scan_valid && !(i_tbl_re && (i_tbl_rbank == scan_bank))
-                   && !(gen_issue && (gen_rd_bank == scan_bank));
-
+  // Every accepted write of a bank setting scans the bank again
   always_comb begin
-    for (int b = 0; b < SCHED_BANKS; b++) begin
-      ram_we[b] = i_tbl_we && (i_tbl_wbank == 1'(b));
-      if (i_tbl_re && (i_tbl_rbank == 1'(b))) begin
-        ram_re[b]    = 1'b1;
-        ram_raddr[b] = i_tbl_ridx;
-      end else if (gen_issue && (gen_rd_bank == 1'(b))) begin
-        ram_re[b]    = 1'b1;
-        ram_raddr[b] = gen_rd_idx;
-      end else begin
-        ram_re[b]    = scan_grant && (scan_bank == 1'(b));
-        ram_raddr[b] = scan_idx;
-      end
+    reg_changed = '0;
+    if (i_reg_write && !o_reg_err) begin
+      case (i_reg_word)
+        SREG_CYCLE_LEN0, SREG_ENTRIES0: reg_changed[0] = 1'b1;
+        SREG_CYCLE_LEN1, SREG_ENTRIES1: reg_changed[1] = 1'b1;
+        default:                        ;
+      endcase
     end
   end
 
-  for (genvar b = 0; b < SCHED_BANKS; b++) begin : g_bank
-    nk_ram_1r1w #(
-        .DEPTH(SCHED_DEPTH),
-        .WIDTH($bits(nk_sched_entry_t))
-    ) u_entries (
-        .i_clk  (i_clk),
-        .i_we   (ram_we[b]),
-        .i_waddr(i_tbl_widx),
-        .i_wdata(i_tbl_wdata),
-        .i_re   (ram_re[b]),
-        .i_raddr(ram_raddr[b]),
-        .o_rdata(bank_rdata[b])
-    );
-  end
+  nk_sched_banks #(
+      .SCHED_DEPTH(SCHED_DEPTH)
+  ) u_banks (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_tbl_we    (i_tbl_we),
+      .i_tbl_wbank (i_tbl_wbank),
+      .i_tbl_widx  (i_tbl_widx),
+      .i_tbl_wdata (i_tbl_wdata),
+      .i_tbl_re    (i_tbl_re),
+      .i_tbl_rbank (i_tbl_rbank),
+      .i_tbl_ridx  (i_tbl_ridx),
+      .o_tbl_rdata (o_tbl_rdata),
+      .i_walk_re   (gen_issue),
+      .i_walk_bank (gen_rd_bank),
+      .i_walk_idx  (gen_rd_idx),
+      .o_walk_rdata(ram_rdata),
+      .i_changed   (reg_changed),
+      .i_entries   (entries_r),
+      .i_cycle_len (cycle_len_r),
+      .o_gap       (gap),
+      .o_gap_busy  (o_gap_busy),
+      .o_scan_valid(scan_valid),
+      .o_scan_bank (scan_bank)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (i_tbl_re) begin
-      host_bank_r <= i_tbl_rbank;
-    end
-    if (gen_issue) begin
-      gen_bank_rd_r <= gen_rd_bank;
-    end
-    if (scan_grant) begin
-      scan_bank_rd_r <= scan_bank;
-    end
-  end
-
-  assign o_tbl_rdata = bank_rdata[host_bank_r];
-  assign ram_rdata   = bank_rdata[gen_bank_rd_r];
-  assign scan_rdata  = bank_rdata[scan_bank_rd_r];
+  assign o_max_gap = gap[active_bank_r];
 
   // ==========================================================================
   // Window walk
@@ -653,6 +634,12 @@ module nk_sched_port
 
   assign gen_load = (commit_walk_r && !gen_flush) || gen_restart_cur || gen_restart_next;
 
+  // The stream head is the next window, or the walk has found none through
+  // the look-ahead cycle. During a catch-up and at a boundary it is not yet
+  // known.
+  assign o_win_known = (state_r == TRACK_RUN || state_r == TRACK_WAIT)
+                    && (o_win_valid || (gen_idle && gen_ahead));
+
   nk_sched_walk #(
       .PORT_ID    (PORT_ID),
       .SCHED_DEPTH(SCHED_DEPTH)
@@ -687,54 +674,10 @@ module nk_sched_port
   );
 
   // ==========================================================================
-  // Longest gap
-  // ==========================================================================
-
-  logic [SCHED_BANKS-1:0]       gap_changed;
-  logic [SCHED_BANKS-1:0][31:0] gap;
-
-  // Every accepted write to a bank scans it again
-  always_comb begin
-    gap_changed = '0;
-    if (i_tbl_we) begin
-      gap_changed[i_tbl_wbank] = 1'b1;
-    end
-    if (i_reg_write && !o_reg_err) begin
-      case (i_reg_word)
-        SREG_CYCLE_LEN0, SREG_ENTRIES0: gap_changed[0] = 1'b1;
-        SREG_CYCLE_LEN1, SREG_ENTRIES1: gap_changed[1] = 1'b1;
-        default:                        ;
-      endcase
-    end
-  end
-
-  nk_sched_gap #(
-      .SCHED_DEPTH(SCHED_DEPTH)
-  ) u_gap (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_changed  (gap_changed),
-      .i_entries  (entries_r),
-      .i_cycle_len(cycle_len_r),
-      .o_rd_valid (scan_valid),
-      .o_rd_bank  (scan_bank),
-      .o_rd_idx   (scan_idx),
-      .i_rd_grant (scan_grant),
-      .i_rd_data  (scan_rdata),
-      .o_gap      (gap),
-      .o_busy     (o_gap_busy)
-  );
-
-  assign o_max_gap = gap[active_bank_r];
-
-  // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_tbl_re && gen_issue));
-
   a_entries_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     entries_r[0] <= DEPTH_LIMIT && entries_r[1] <= DEPTH_LIMIT);
