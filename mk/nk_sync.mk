@@ -14,26 +14,29 @@ NK_SYNC_RUNS := regs:1 regs:2 cs_threshold:1 int_threshold:1 cs_window:1 cs_wind
                 faulty_base:1 two_cliques:1 two_cliques_client:1 loss:1 loss_client:1 \
                 k:1 midpoint:1 midpoint:2 midpoint:3 two_cliques:2 reset:1 random:1 random:2 \
                 random:3 random:4 random:5 random:6 random:7 random:8 random:9 random:10 \
-                random:11 random:12 random:50 ctrl:1 tentative_count:1 host_step:1
+                random:11 random:12 random:50 ctrl:1 tentative_count:1 host_step:1 \
+                late_close:1
 
 NK_SYNC_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-                  -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 -CFLAGS -O1 -j 2 \
-                  -Idv/unit/nk_sync
+                  -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 -j 2 -Idv/unit/nk_sync
 
 $(NK_SYNC_BUILD)/Vtb_nk_sync: $(NK_SYNC_RTL) $(NK_SYNC_TB) $(NK_SYNC_INC)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(NK_SYNC_VFLAGS) --top-module tb_nk_sync --Mdir $(@D) \
+	$(VERILATOR) $(NK_SYNC_VFLAGS) $(COVERAGE_UNIT_VFLAGS) \
+	  --top-module tb_nk_sync --Mdir $(@D) \
 	  $(NK_SYNC_RTL) $(NK_SYNC_TB) > $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; echo "0 passed, 1 failed"; exit 1)
 
 # A run that stops early prints no count and adds one failure
 .PHONY: test-nk_sync
 test-nk_sync: $(NK_SYNC_BUILD)/Vtb_nk_sync
+	$(call coverage_clear,nk_sync-*)
 	@passed=0; failed=0; \
 	for run in $(NK_SYNC_RUNS); do \
 	  name=$${run%%:*}; seed=$${run##*:}; log=$(NK_SYNC_BUILD)/$$name.$$seed.log; \
 	  $(NK_SYNC_BUILD)/Vtb_nk_sync +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +test=$$name +seed=$$seed > $$log 2>&1; status=$$?; \
+	    +test=$$name +seed=$$seed $(call coverage_file,nk_sync-$$name-$$seed) \
+	    > $$log 2>&1; status=$$?; \
 	  grep -E '^(FAIL|%Error)' $$log | head -n 8; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	  if [ -z "$$line" ]; then \

@@ -71,6 +71,7 @@ module nk_sync_cycle
   logic         [          2:0] fresh_r;
   logic                         passed_r;
   logic                         advance;
+  logic                         catch_up;
 
   assign rem_shift = {rem_r[31:0], num_r[TIME_NS_W-1]};
   assign rem_ge    = rem_shift >= {1'b0, i_cfg.period};
@@ -127,7 +128,7 @@ module nk_sync_cycle
         default: begin
           if (fresh_r != '0) begin
             fresh_r <= fresh_r - 1'b1;
-          end else if (passed_r) begin
+          end else if (passed_r || catch_up) begin
             col_start_r <= col_start_r + TIME_NS_W'(i_cfg.period);
             col_num_r   <= col_num_r + 1'b1;
             fresh_r     <= 3'(FRESH_CYCLES);
@@ -159,9 +160,12 @@ module nk_sync_cycle
   logic [         15:0] since_closed;
   logic                 repeat_close;
 
-  // A step back would otherwise close the last cycles a second time
+  // A step back would otherwise close the last cycles a second time. The
+  // tracker moves on over a collection already closed, so that the one open
+  // after the step is the next cycle's.
   assign since_closed = expect_num_r - closed_num_r;
   assign repeat_close = since_closed == '0 || since_closed >= 16'hFFF8;
+  assign catch_up     = repeat_close;
 
   always_ff @(posedge i_clk) begin
     expect_r     <= col_start_r + TIME_NS_W'(expect_offset_r);

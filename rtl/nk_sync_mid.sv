@@ -212,6 +212,11 @@ module nk_sync_mid
       close_pend_r <= 1'b0;
       busy_r       <= 1'b0;
       scan_r       <= '0;
+    end else if (i_flush) begin
+      // A flush ends the close being worked out, whose frames it drops
+      close_pend_r <= 1'b0;
+      busy_r       <= 1'b0;
+      scan_r       <= '0;
     end else begin
       if (i_close) begin
         close_pend_r <= 1'b1;
@@ -344,7 +349,7 @@ module nk_sync_mid
     if (!i_rst_n) begin
       o_result_valid <= 1'b0;
     end else begin
-      o_result_valid <= clear;
+      o_result_valid <= clear && !i_flush;
     end
   end
 
@@ -475,6 +480,17 @@ module nk_sync_mid
       ref_count_r <= ref_count;
     end
   end
+
+  // A flush leaves no result behind it
+  logic flush_d1_r;
+
+  always_ff @(posedge i_clk) begin
+    flush_d1_r <= i_rst_n && i_flush;
+  end
+
+  a_flush_no_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(flush_d1_r && o_result_valid))
+  else $error("nk_sync_mid: result of a flushed collection");
 
   a_mid_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,6 +14,10 @@ module nk_sync_pulse (
   localparam int SETTLE_CYCLES = 2;
 
   logic                     toggle_r;
+  logic                     pend_r;
+  logic                     send;
+  logic                     dst_alive_src;
+  logic                     ready_src;
   logic                     both_rst_n;
   logic                     dst_rst_n;
   logic                     toggle_sync;
@@ -25,11 +29,40 @@ module nk_sync_pulse (
   // Source toggle
   // ==========================================================================
 
+  // The toggle moves only while the destination is seen running, so no
+  // pulse falls into its reset hold. A pulse sent before that waits here, and
+  // one sent while the destination is in reset is dropped. The destination
+  // reset is seen at once, its release two source edges later.
+  nk_reset_sync u_dst_alive_sync (
+      .i_clk  (i_src_clk),
+      .i_rst_n(i_dst_rst_n),
+      .o_rst_n(dst_alive_src)
+  );
+
+  nk_sync_level #(
+      .WIDTH(1)
+  ) u_ready_sync (
+      .i_clk  (i_src_clk),
+      .i_rst_n(i_src_rst_n),
+      .i_d    (run),
+      .o_q    (ready_src)
+  );
+
+  assign send = ready_src && dst_alive_src && (i_pulse || pend_r);
+
   always_ff @(posedge i_src_clk) begin
     if (!i_src_rst_n) begin
       toggle_r <= 1'b0;
-    end else if (i_pulse) begin
-      toggle_r <= !toggle_r;
+      pend_r   <= 1'b0;
+    end else begin
+      if (send) begin
+        toggle_r <= !toggle_r;
+      end
+      if (send || !dst_alive_src) begin
+        pend_r <= 1'b0;
+      end else if (i_pulse) begin
+        pend_r <= 1'b1;
+      end
     end
   end
 
@@ -40,6 +73,7 @@ module nk_sync_pulse (
   // Either reset holds the destination while it tracks the toggle. The source
   // reset can flip the toggle, and that change must not come out as a pulse,
   // so the hold is kept for two more cycles to cover metastable settling.
+  // The hold also gates the output before the first destination edge.
   assign both_rst_n = i_src_rst_n && i_dst_rst_n;
 
   nk_reset_sync u_rst_sync (
@@ -65,7 +99,7 @@ module nk_sync_pulse (
     end
   end
 
-  assign run = settle_r[SETTLE_CYCLES-1];
+  assign run = dst_rst_n && settle_r[SETTLE_CYCLES-1];
 
   always_ff @(posedge i_dst_clk) begin
     last_r <= toggle_sync;
@@ -79,24 +113,25 @@ module nk_sync_pulse (
 
 `ifndef SYNTHESIS
   // Pulses sent and delivered are counted modulo two in their own domains,
-  // so a difference means one pulse is in flight. A pulse is spaced from the
-  // last one by its delivery, and is sent only while the destination runs,
-  // because a toggle that lands in the reset hold is absorbed on purpose.
+  // so a difference means one pulse is on its way. The count delivered is
+  // set equal to the count sent in every destination edge of the hold, which
+  // drops a pulse caught by a reset. A pulse waiting at the source is
+  // dropped only when the destination is seen in reset.
   localparam int DELIVERY_EDGES = 3;
 
   logic       dst_active;
   logic       sent_r;
   logic       delivered_r;
+  logic       on_wire;
   logic       in_flight;
   logic [1:0] wait_r;
 
-  assign in_flight  = sent_r ^ delivered_r;
+  assign on_wire    = sent_r ^ delivered_r;
+  assign in_flight  = on_wire || pend_r;
   assign dst_active = dst_rst_n && both_rst_n;
 
-  // The delivered count is set equal to the sent count in every
-  // destination edge of the reset, which drops a pulse caught by the reset
   always_ff @(posedge i_src_clk) begin
-    if (i_pulse) begin
+    if (send && i_src_rst_n) begin
       sent_r <= !sent_r;
     end
   end
@@ -109,7 +144,7 @@ module nk_sync_pulse (
       if (o_pulse) begin
         delivered_r <= !delivered_r;
       end
-      wait_r <= (in_flight && !o_pulse && (wait_r != '1)) ? wait_r + 1'b1 : '0;
+      wait_r <= (on_wire && !o_pulse && (wait_r != '1)) ? wait_r + 1'b1 : '0;
     end
   end
 
@@ -117,19 +152,21 @@ module nk_sync_pulse (
   assert property (@(posedge i_src_clk) disable iff (!dst_active) !i_pulse || !in_flight)
   else $error("nk_sync_pulse: pulse sent before the last one was delivered");
 
-  a_pulse_running :
-  assert property (@(posedge i_src_clk) disable iff (!dst_active) !i_pulse || run)
-  else $error("nk_sync_pulse: pulse sent while the destination is held");
-
   // Nothing delivered that was not sent, so no pulse is duplicated
   a_pulse_sent :
-  assert property (@(posedge i_dst_clk) disable iff (!dst_active) !o_pulse || in_flight)
+  assert property (@(posedge i_dst_clk) disable iff (!dst_active) !o_pulse || on_wire)
   else $error("nk_sync_pulse: pulse delivered twice or from nothing");
 
-  // Every pulse is delivered within DELIVERY_EDGES destination edges
+  // Every pulse is delivered within DELIVERY_EDGES destination edges of
+  // leaving the source
   a_pulse_delivered :
   assert property (@(posedge i_dst_clk) disable iff (!dst_active) 32'(wait_r) < DELIVERY_EDGES)
   else $error("nk_sync_pulse: pulse not delivered");
+
+  // Quiet while the destination is held, before its first edge too
+  always_comb begin
+    a_quiet_in_reset : assert (dst_rst_n || !o_pulse);
+  end
 
 `ifndef FORMAL
   a_pulse_single :

@@ -426,6 +426,88 @@ task automatic test_reset();
 endtask
 
 // ==========================================================================
+// Collections that close in the next cycle
+// ==========================================================================
+
+// A client with a long COMP_DELAY closes the collection of cycle n after
+// cycle n + 1 has begun. A cycle derived again in that gap, after a
+// SYNC_PERIOD write or a step that passes no close, must still be collecting
+// cycle n, and after a step back across that close it must collect cycle
+// n + 1.
+task automatic integ_cycle_expect(longint collection, string what);
+  bit [31:0] data;
+  reg_read(R_INTEG_CYCLE, data);
+  check(data == 32'(collection % 65536), $sformatf(
+        "INTEG_CYCLE %0d %s, expected %0d", data, what, collection % 65536));
+endtask
+
+task automatic test_late_close();
+  localparam int LATE_COMP = 9000;
+  localparam int RESTART_CYCLES = 160;
+  longint late;
+  longint cycle;
+
+  reg_write(R_PERIOD, PERIOD);
+  reg_write(R_MAX_TX_DELAY, MAX_TX);
+  reg_write(R_ACC_WINDOW, ACC);
+  reg_write(R_COMP_DELAY, LATE_COMP);
+  reg_write(R_PORTS, 'h0F);
+  reg_write(R_CP_VL, CP_VL);
+  bench_ports = 'h0F;
+  reg_write(R_CTRL, 32'h1);
+
+  // Close of the previous collection, measured from the cycle start
+  late = longint'(2 * MAX_TX + LATE_COMP + ACC + 1000 - PERIOD);
+  check(late > 1000, "the close falls in the next cycle");
+  while (now_ns() < 4 * PERIOD) wait_cycles(100);
+
+  repeat (3) begin
+    // Tracking from reset
+    wait_phase(300);
+    cycle = now_ns() / PERIOD;
+    integ_cycle_expect(cycle - 1, "before its close");
+
+    // SYNC_PERIOD written again before the close
+    reg_write(R_PERIOD, PERIOD);
+    wait_cycles(RESTART_CYCLES);
+    check(now_ns() - cycle * PERIOD < late - 200, "read before the close");
+    integ_cycle_expect(cycle - 1, "after a SYNC_PERIOD write");
+    while (now_ns() < cycle * PERIOD + late + 200) wait_cycles(10);
+    integ_cycle_expect(cycle, "after the close");
+
+    // Forward step into the next cycle, ahead of the close
+    wait_phase(PERIOD - 600);
+    cycle = now_ns() / PERIOD;
+    host_step(1200);
+    wait_cycles(RESTART_CYCLES);
+    check(now_ns() - (cycle + 1) * PERIOD < late - 200, "read before the close");
+    integ_cycle_expect(cycle, "after a step that passes no close");
+    while (now_ns() < (cycle + 1) * PERIOD + late + 200) wait_cycles(10);
+    integ_cycle_expect(cycle + 1, "after the close");
+
+    // Forward step past the close, which is skipped
+    wait_phase(late - 1500);
+    cycle = now_ns() / PERIOD;
+    host_step(2000);
+    wait_cycles(RESTART_CYCLES);
+    integ_cycle_expect(cycle, "after a step past the close");
+
+    // Backward step across a close that was made, which resumes with the
+    // collection after it. The step above skipped the close of this cycle,
+    // so the test waits for the next one.
+    wait_phase(PERIOD - 300);
+    wait_phase(late + 800);
+    cycle = now_ns() / PERIOD;
+    integ_cycle_expect(cycle, "before a backward step");
+    host_step(-1600);
+    wait_cycles(RESTART_CYCLES);
+    integ_cycle_expect(cycle, "after a backward step across the close");
+    while (now_ns() < cycle * PERIOD + late + 200) wait_cycles(10);
+    integ_cycle_expect(cycle, "after the close is passed again");
+  end
+endtask
+
+// ==========================================================================
 // Random mix
 // ==========================================================================
 
@@ -489,6 +571,7 @@ task automatic run_test(string name);
     "host_step": test_host_step();
     "tentative_count": test_tentative_count();
     "reset": test_reset();
+    "late_close": test_late_close();
     "random": test_random();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
