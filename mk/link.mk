@@ -1,9 +1,9 @@
 # ============================================================================
-# link.mk : XGMII link fault tests at the top level
+# link.mk : link fault, receive crossing and timestamp tests
 # ============================================================================
 
 # Read before top.mk, which defines the run macro used in the recipes
-LINK_NAMES := link_fault
+LINK_NAMES := link_fault rx_overflow rx_ts_rate
 
 $(BUILD)/verify/default/Vnk_tb_top $(BUILD)/verify/min/Vnk_tb_top: dv/tests/nk_tb_link_tests.svh
 

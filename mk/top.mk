@@ -105,3 +105,15 @@ test-top: $(TOP_TESTS)
 .PHONY: top-frames
 top-frames:
 	$(PYTHON) scripts/gen_frames.py --out dv/tests/cases
+
+# Second seeds: other port clock offsets, random initial state and draws
+.PHONY: test-top-full_load-s2 test-top-drops-s2
+test-top-full_load-s2: TOP_SEED := 2
+test-top-full_load-s2: $(TOP_BUILD)/default/Vnk_tb_top
+	$(call top_run,$(TOP_BUILD)/default/Vnk_tb_top,full_load,$(TOP_BUILD)/default/full_load-s2)
+
+test-top-drops-s2: TOP_SEED := 2
+test-top-drops-s2: $(TOP_BUILD)/default/Vnk_tb_top
+	$(call top_run,$(TOP_BUILD)/default/Vnk_tb_top,drops,$(TOP_BUILD)/default/drops-s2)
+
+TOP_TESTS += test-top-full_load-s2 test-top-drops-s2

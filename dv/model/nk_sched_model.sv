@@ -23,9 +23,10 @@ package nk_sched_model_pkg;
 
   // Fixed dispatch latency per port type, from the launch latency section of
   // the specification
-  localparam bit  T_FIX_SPECIFIED = 1'b1;
-  localparam real T_FIX_XGMII_NS  = 36.4;
-  localparam real T_FIX_GMII_NS   = 43.5;
+  localparam bit  T_FIX_SPECIFIED   = 1'b1;
+  localparam real T_FIX_XGMII_NS    = 36.4;
+  localparam real T_FIX_GMII_NS     = 43.5;
+  localparam real GAP_START_LOSS_NS = 141.0;
 
   // Frames whose commit or age falls this close to a decision instant may go
   // either way, so the model accepts both outcomes
@@ -428,11 +429,14 @@ package nk_sched_model_pkg;
       return waiting >= limit;
     endfunction
 
-    // An untimed head longer than the longest gap of the active bank
+    // An untimed head longer than the usable part of the longest gap of the
+    // active bank: the gap less T_FIX rounded up and the start delay
     virtual function bit guard_drop(nk_frame frame, int port);
       nk_sched_port sched = ports[port];
+      real          usable;
       if (frame.cls == CLASS_TT || !sched.running) return 0;
-      return sched.with_margin(sched.wire_time(frame.len())) > sched.longest_gap(sched.active);
+      usable = sched.longest_gap(sched.active) - $ceil(t_fix(port)) - GAP_START_LOSS_NS;
+      return sched.with_margin(sched.wire_time(frame.len())) > usable;
     endfunction
 
     virtual function void committed(nk_frame frame, int port);

@@ -168,6 +168,94 @@
     endfunction
 
     // ========================================================================
+    // Drain
+    // ========================================================================
+
+    static function bit wire_busy();
+      return nk_tb_top.g_phy[0].g_xgmii.u_phy.tx_active ||
+             nk_tb_top.g_phy[1].g_xgmii.u_phy.tx_active ||
+             nk_tb_top.g_phy[2].g_xgmii.u_phy.tx_active ||
+             nk_tb_top.g_phy[3].g_xgmii.u_phy.tx_active ||
+             nk_tb_top.g_phy[4].g_xgmii.u_phy.tx_active ||
+             nk_tb_top.g_phy[5].g_xgmii.u_phy.tx_active ||
+             nk_tb_top.g_phy[6].g_gmii.u_phy.tx_active ||
+             nk_tb_top.g_phy[7].g_gmii.u_phy.tx_active;
+    endfunction
+
+    // Time for a port to send every copy still expected there. The wire time
+    // is scaled by the share of the cycle in its longest gap, and doubled
+    // because the guard band can leave the end of every gap unused.
+    static function real drain_bound_ns(int port);
+      nk_sched_port sched = sm.ports[port];
+      real          bytes = 0.0;
+      real          share = 1.0;
+      real          cycle = 0.0;
+      foreach (scoreboard.pending[port][i]) begin
+        nk_copy copy = scoreboard.pending[port][i];
+        if (!copy.arrived) bytes += real'(copy.frame.len() + 20);
+      end
+      if (sched.running) begin
+        cycle = real'(sched.cycle_len[sched.active]);
+        share = sched.longest_gap(sched.active) / cycle;
+        if (share > 1.0) share = 1.0;
+      end
+      return 2.0 * bytes * sched.ns_per_byte() / share + 2.0 * cycle;
+    endfunction
+
+    // Waits until the buffer holds no frame and every transmit wire is idle,
+    // with every expected copy seen or the same state found a poll later. A
+    // buffer that does not empty within the slowest port's drain bound, counted
+    // in core cycles, fails the test.
+    static task wait_idle();
+      localparam int POLL_CYCLES = 600;
+      real             bound_ns = 0.0;
+      longint unsigned bound_cycles;
+      longint unsigned waited = 0;
+      realtime         began = $realtime;
+      logic [31:0]     used_tt;
+      logic [31:0]     used_rc;
+      logic [31:0]     used_be;
+      logic [31:0]     free;
+      bit              empty = 0;
+      bit              quiet = 0;
+      int unsigned     seen = 0;
+      int unsigned     seen_before = 0;
+
+      for (int p = 0; p < NUM_NET_PORTS; p++) begin
+        real port_ns = drain_bound_ns(p);
+        if (port_ns > bound_ns) bound_ns = port_ns;
+      end
+      bound_cycles = longint'($ceil(bound_ns * 0.6)) + 64'(POLL_CYCLES);
+
+      forever begin
+        rd(REG_USED_TT, used_tt);
+        rd(REG_USED_RC, used_rc);
+        rd(REG_USED_BE, used_be);
+        rd(REG_FREE_CELLS, free);
+        empty = used_tt == 0 && used_rc == 0 && used_be == 0 && free == 32'(NUM_CELLS);
+
+        // A frame may still wait in the transmit crossing or be on the wire
+        // after its cells are freed, so an empty buffer must be seen twice
+        // with no frame ended in between
+        seen = scoreboard.total_received() + total_aborted();
+        if (empty && !wire_busy() && (quiet && seen == seen_before ||
+                                      scoreboard.waiting(1'b0) == 0)) begin
+          break;
+        end
+        quiet       = empty && !wire_busy();
+        seen_before = seen;
+        if (waited >= bound_cycles) break;
+        nk_tb_top.u_axil.idle_cycles(POLL_CYCLES);
+        waited += POLL_CYCLES;
+      end
+
+      check(empty, $sformatf("buffer empty within %0d core cycles of the drain (USED %0d/%0d/%0d, FREE_CELLS %0d)",
+                             bound_cycles, used_tt, used_rc, used_be, free));
+      note($sformatf("drained in %.1f us, bound %.1f us; %0d copies not seen", ($realtime - began) / 1us,
+                     bound_ns / 1000.0, scoreboard.waiting(1'b0)));
+    endtask
+
+    // ========================================================================
     // Results
     // ========================================================================
 
@@ -299,7 +387,10 @@
       for (int q = 0; q < NUM_NET_PORTS; q++) enable_sched(q, start_ns);
       for (int p = 0; p < NUM_NET_PORTS; p++) feed(p, start_ns, cycles);
       wait_done(cycles * 10 + 300);
-      #(60us);
+
+      // The GMII ports still send their untimed backlog, and the counters are
+      // read only once the chip is idle
+      wait_idle();
       check_dispatch(TT_TARGET);
       write_results($sformatf("test-dispatch: %0d cycles of %0d ns, every port at full load",
                               cycles + 1, CYCLE_NS));

@@ -14,7 +14,55 @@
   // the fault ends.
   class link_fault_load_test extends order_bench;
 
-    localparam int PORT = 2;
+    localparam int          PORT          = 2;
+    localparam logic [63:0] ERROR_COLUMN  = {8{8'hFE}};
+    localparam logic [63:0] REMOTE_COLUMN = {2{8'h02, 8'h00, 8'h00, 8'h9C}};
+
+    static bit watching;
+    static int cut_frames;
+    static int cut_good;
+
+    // Transmit columns of the port while the fault lasts. A frame that ends
+    // without /T/ was cut, and its last column must be /E/ in every lane,
+    // followed at once by the remote fault column.
+    static task watch_cut();
+      bit in_frame = nk_tb_top.g_phy[PORT].g_xgmii.u_phy.tx_active;
+      bit cut_seen = 0;
+      cut_frames = 0;
+      cut_good   = 0;
+      while (watching) begin
+        logic [63:0] txd;
+        logic [7:0]  txc;
+        @(negedge nk_tb_top.tx_clk[PORT]);
+        txd = nk_tb_top.xgmii_txd[PORT];
+        txc = nk_tb_top.xgmii_txc[PORT];
+        if (cut_seen) begin
+          cut_seen = 0;
+          if (txd == REMOTE_COLUMN && txc == 8'h11) begin
+            cut_good++;
+          end else begin
+            check(0, $sformatf("column after the cut %016h (control %02h), expected remote fault",
+                               txd, txc));
+          end
+        end
+        for (int lane = 0; lane < 8; lane++) begin
+          logic [7:0] value = txd[8*lane+:8];
+          if (!in_frame) begin
+            in_frame = txc[lane] && value == 8'hFB;
+          end else if (txc[lane]) begin
+            in_frame = 0;
+            if (value != 8'hFD) begin
+              cut_frames++;
+              cut_seen = 1;
+              check(txd == ERROR_COLUMN && txc == 8'hFF,
+                    $sformatf("port %0d frame cut by the fault at column %016h (control %02h), expected /E/ in every lane",
+                              PORT, txd, txc));
+              break;
+            end
+          end
+        end
+      end
+    endtask
 
     static task run();
       realtime     limit;
@@ -46,6 +94,10 @@
       check($realtime < limit, "port 2 had a frame on the wire when the fault began");
       abort_allowed[PORT] = 1'b1;
       tx_lossy[PORT]      = 1'b1;
+      watching            = 1'b1;
+      fork
+        watch_cut();
+      join_none
       remote_before       = remote_seen[PORT];
       local_before        = local_seen[PORT];
       fault_code[PORT]    = SEQ_LOCAL_FAULT;
@@ -65,11 +117,14 @@
       wait_link(9'h0FF);
       ref_model.set_link(PORT, 1'b1, $realtime);
       #(3us);
+      watching       = 1'b0;
       tx_lossy[PORT] = 1'b0;
       wait_done(1500);
-      check(scoreboard.aborted[PORT] >= 1 && error_marked[PORT] + 1 >= scoreboard.aborted[PORT],
-            $sformatf("port 2 cut %0d frames, %0d of them with /E/", scoreboard.aborted[PORT],
-                      error_marked[PORT]));
+      // Frames that end while tx_lossy is set also count as aborted, so the
+      // cut itself is taken from the columns
+      check(cut_frames == 1 && cut_good == 1 && error_marked[PORT] == 1,
+            $sformatf("port 2 cut %0d frames, %0d ended with /E/ and %0d followed by remote fault (%0d booked as aborted)",
+                      cut_frames, error_marked[PORT], cut_good, scoreboard.aborted[PORT]));
       ref_model.count(PORT, CNT_LOCAL_FAULT);
     endtask
 

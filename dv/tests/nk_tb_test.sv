@@ -1215,8 +1215,12 @@ module nk_tb_test
 
   `include "dv/tests/nk_tb_host_tests.svh"
 `include "dv/tests/nk_tb_dispatch.svh"
+`include "dv/tests/nk_tb_guard_tests.svh"
 `include "dv/tests/nk_tb_order.svh"
 `include "dv/tests/nk_tb_link_tests.svh"
+`include "dv/tests/nk_tb_plan_tests.svh"
+`include "dv/tests/nk_tb_mac_tests.svh"
+`include "dv/tests/nk_tb_mutant_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1248,10 +1252,17 @@ module nk_tb_test
       "host_throughput": host_throughput_test::run();
       "host_tt":         host_tt_test::run();
       "link_fault":      link_fault_test::run();
+      "rc_long_gap":     rc_long_gap_test::run();
+      "window_swap":     window_swap_test::run();
+      "rx_overflow":     rx_overflow_test::run();
+      "rx_ts_rate":      rx_ts_rate_test::run();
       default: begin
         bit found;
         run_sched_test(test_name, found);
         if (!found) run_order_test(test_name, found);
+        if (!found) run_mac_test(test_name, found);
+        if (!found) run_mutant_test(test_name, found);
+        if (!found) run_guard_test(test_name, found);
         if (!found) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase
