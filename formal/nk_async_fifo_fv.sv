@@ -118,7 +118,7 @@ module nk_async_fifo_fv #(
       if (u_fifo.track_held) begin
         a_track_step : assert ((u_fifo.track_index_r - popped) < u_fifo.held);
         a_stored_step :
-        assert (u_fifo.mem_r[u_fifo.track_index_r[ADDR_W-1:0]] == u_fifo.track_data_r);
+        assert (u_fifo.g_flop.mem_r[u_fifo.track_index_r[ADDR_W-1:0]] == u_fifo.track_data_r);
       end
     end
 
@@ -131,7 +131,7 @@ module nk_async_fifo_fv #(
       if (u_fifo.rd_stall_last_r) begin
         a_stall_step : assert (u_fifo.o_rd_valid && (u_fifo.held != '0));
         a_stall_data_step :
-        assert (u_fifo.rd_data_last_r == u_fifo.mem_r[u_fifo.rd_bin_r[ADDR_W-1:0]]);
+        assert (u_fifo.rd_data_last_r == u_fifo.g_flop.mem_r[u_fifo.rd_bin_r[ADDR_W-1:0]]);
       end
     end
   end

@@ -17,6 +17,7 @@ prep -top nk_buffer_fv
 nk_ram_pkg.sv
 nk_ram_sp.sv
 nk_ram_1r1w.sv
+nk_ram_2clk.sv
 nk_fifo.sv
 nk_pkg.sv
 nk_buffer_pkg.sv
@@ -34,6 +35,7 @@ nk_buffer_fv.sv
 rtl/common/nk_ram_pkg.sv
 rtl/common/nk_ram_sp.sv
 rtl/common/nk_ram_1r1w.sv
+rtl/common/nk_ram_2clk.sv
 rtl/common/nk_fifo.sv
 rtl/nk_pkg.sv
 rtl/nk_buffer_pkg.sv

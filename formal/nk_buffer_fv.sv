@@ -6,10 +6,11 @@ module nk_buffer_fv
   import nk_pkg::*;
   import nk_buffer_pkg::*;
 #(
-    parameter  int NUM_CELLS = 8,
-    parameter  int IN_PORTS  = 2,
-    parameter  int OUT_PORTS = 2,
-    localparam int CELL_W    = $clog2(NUM_CELLS)
+    parameter  int NUM_CELLS  = 8,
+    parameter  int IN_PORTS   = 2,
+    parameter  int OUT_PORTS  = 2,
+    parameter  bit TAIL_PROOF = 1'b0,
+    localparam int CELL_W     = $clog2(NUM_CELLS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -399,6 +400,71 @@ module nk_buffer_fv
         a_free_due : assert (due_r[free_head]);
       end
       a_free_soon : assert (!late);
+    end
+  end
+
+  // ==========================================================================
+  // Pointer of the last cell popped from an emptied list
+  // ==========================================================================
+
+  // An append to an empty list writes no next pointer, because the list has
+  // no tail to link from. A write there would land on the cell popped last,
+  // and stale_r marks such a cell until the design writes its pointer
+  // itself. The write would be harmless if a marked cell never has a
+  // successor linked (so it is not inside a frame and a chain walk never
+  // follows it), and never stands on the list ahead of its tail (so a pop
+  // never follows it). linked_r marks a cell whose successor was linked
+  // since it was popped. These checks run only in the proof that sets
+  // TAIL_PROOF.
+  logic [NUM_CELLS-1:0] linked_r;
+  logic [NUM_CELLS-1:0] stale_r;
+  logic                 empty_append;
+  logic                 tail_write;
+  logic [   CELL_W-1:0] list_tail;
+  logic [   CELL_W-1:0] link_addr;
+
+  assign empty_append = append && (u_buffer.u_free.fl_count_r == '0);
+  assign tail_write   = u_buffer.u_free.append_write;
+  assign list_tail    = u_buffer.u_free.fl_tail_r;
+  assign link_addr    = u_buffer.u_free.i_link_addr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      linked_r <= '0;
+      stale_r  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        if (pop && (32'(pop_cell) == c)) begin
+          linked_r[c] <= 1'b0;
+        end
+        if (link_we && (32'(link_addr) == c)) begin
+          linked_r[c] <= 1'b1;
+        end
+        if (empty_append && (32'(list_tail) == c)) begin
+          stale_r[c] <= 1'b1;
+        end
+        if ((link_we && (32'(link_addr) == c)) || (tail_write && (32'(list_tail) == c))) begin
+          stale_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (TAIL_PROOF && i_rst_n && !start_r) begin
+      if (empty_append) begin
+        a_tail_unlinked : assert (!linked_r[list_tail]);
+      end
+      a_stale_unlinked : assert ((stale_r & linked_r) == '0);
+      a_stale_at_tail : assert ((stale_r & listed_r & ~(NUM_CELLS'(1) << list_tail)) == '0);
+
+      // A pop that leaves cells on the list follows the popped cell's pointer
+      if (pop && (u_buffer.u_free.fl_count_r > CELL_CNT_W'(1))) begin
+        a_stale_unfollowed : assert (!stale_r[pop_cell]);
+      end
+      c_empty_append : cover (empty_append);
+      c_stale_reused : cover (alloc && stale_r[alloc_cell]);
+      c_stale_listed : cover (append && (chain_cells & stale_r) != '0);
     end
   end
 

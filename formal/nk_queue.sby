@@ -28,6 +28,7 @@ prep -top nk_queue_fv
 [file files.f]
 nk_ram_pkg.sv
 nk_ram_1r1w.sv
+nk_ram_2clk.sv
 nk_pkg.sv
 nk_queue_pkg.sv
 nk_queue.sv
@@ -36,6 +37,7 @@ nk_queue_fv.sv
 [files]
 rtl/common/nk_ram_pkg.sv
 rtl/common/nk_ram_1r1w.sv
+rtl/common/nk_ram_2clk.sv
 rtl/nk_pkg.sv
 rtl/nk_queue_pkg.sv
 rtl/nk_queue.sv

@@ -22,6 +22,7 @@ prep -top nk_sync_mid_fv
 [file files.f]
 nk_ram_pkg.sv
 nk_ram_1r1w.sv
+nk_ram_2clk.sv
 nk_fifo.sv
 nk_pkg.sv
 nk_sync_pkg.sv
@@ -31,6 +32,7 @@ nk_sync_mid_fv.sv
 [files]
 rtl/common/nk_ram_pkg.sv
 rtl/common/nk_ram_1r1w.sv
+rtl/common/nk_ram_2clk.sv
 rtl/common/nk_fifo.sv
 rtl/nk_pkg.sv
 rtl/nk_sync_pkg.sv

@@ -72,8 +72,7 @@ module nk_sync_mid_fv
   // ==========================================================================
 
   // SYNC_K is 0 to 2 and fixed, and frames never find the queue full. A
-  // flush falls between closes, because one during the close scan still
-  // gives the result of the frames taken before it.
+  // flush may come at any time, also during a close.
   logic       start_r;
   logic [1:0] k_r;
 
@@ -90,7 +89,6 @@ module nk_sync_mid_fv
     end
     assume (i_k <= 2'd2);
     assume (!i_valid || u_mid.fifo_wr_ready);
-    assume (!i_flush || !(u_mid.close_pend_r || u_mid.busy_r || i_close));
   end
 
   // The insert task starts from reset and takes frames. The close task

@@ -339,19 +339,48 @@ class Watcher:
         return None
 
 
+TICKS = os.sysconf("SC_CLK_TCK")
+
+
+def session_cpu(session):
+    """CPU seconds of the live processes of a session and of the children they reaped."""
+    total = 0
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        # Fields from the state on: session, then user, system and reaped children's times
+        if int(fields[3]) == session:
+            total += sum(int(value) for value in fields[11:15])
+    return total / TICKS
+
+
 def stop(process):
+    """End the row's processes and return the CPU seconds they had used."""
+    cpu = session_cpu(process.pid)
     try:
         os.killpg(process.pid, signal.SIGKILL)
     except ProcessLookupError:
         pass
     process.wait()
+    return cpu
+
+
+def wait_polled(process):
+    """Reap the row's make if it has ended, and return its CPU seconds, else None."""
+    pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+    if pid == 0:
+        return None
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return usage.ru_utime + usage.ru_stime
 
 
 def run_target(tree, target, timeout, environment):
     """Run one make target in a copy until its first failure.
 
-    Returns (outcome, detail), where outcome is pass, check, assertion,
-    watchdog, timeout, no build or no verdict.
+    Returns (outcome, detail, CPU seconds), where outcome is pass, check,
+    assertion, watchdog, timeout, no build or no verdict.
     """
     make_log = tree / "mutant.log"
     watcher = Watcher(tree, make_log)
@@ -360,27 +389,27 @@ def run_target(tree, target, timeout, environment):
                                    stdout=log, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
         deadline = time.monotonic() + timeout
-        while process.poll() is None:
+        cpu = wait_polled(process)
+        while cpu is None:
             time.sleep(POLL_SECONDS)
             found = watcher.scan()
             if found:
-                stop(process)
-                return found
+                return found + (stop(process),)
             if time.monotonic() > deadline:
-                stop(process)
-                return "timeout", f"no result in {timeout} s"
+                return "timeout", f"no result in {timeout} s", stop(process)
+            cpu = wait_polled(process)
     found = watcher.scan()
     if found:
-        return found
+        return found + (cpu,)
     if process.returncode == 0:
-        return "pass", ""
+        return "pass", "", cpu
     output = make_log.read_text(errors="replace")
     error = VERILATOR_ERROR.search(output)
     if not watcher.simulated:
         if error:
-            return "no build", error.group(0).replace("\t", " ")[:160]
-        return "no verdict", "the build failed without a Verilator error"
-    return "no verdict", "the test failed without a check, assertion or watchdog"
+            return "no build", error.group(0).replace("\t", " ")[:160], cpu
+        return "no verdict", "the build failed without a Verilator error", cpu
+    return "no verdict", "the test failed without a check, assertion or watchdog", cpu
 
 
 def locate(row, tree):
@@ -418,19 +447,19 @@ def run_mutant(row, work, timeout, environment):
     number, note = apply_row(row, tree)
     if number is None:
         shutil.rmtree(tree, ignore_errors=True)
-        return "gone", note, 0
-    outcome, detail = run_target(tree, row["target"], timeout, environment)
+        return "gone", note, 0, 0
+    outcome, detail, cpu = run_target(tree, row["target"], timeout, environment)
     seconds = time.monotonic() - started
     # The logs stay for a look at the rows that were not killed
     for objects in list((tree / "build").rglob("obj")):
         shutil.rmtree(objects, ignore_errors=True)
     if outcome == "pass":
-        return "survived", note, seconds
+        return "survived", note, seconds, cpu
     if outcome in ("check", "assertion", "watchdog"):
         # A killed row leaves nothing worth keeping
         shutil.rmtree(tree / "build", ignore_errors=True)
-        return "killed", f"by {outcome}: {detail[:150]}", seconds
-    return outcome, " ".join(part for part in (note, detail) if part), seconds
+        return "killed", f"by {outcome}: {detail[:150]}", seconds, cpu
+    return outcome, " ".join(part for part in (note, detail) if part), seconds, cpu
 
 
 def cache_counts(environment):
@@ -475,7 +504,6 @@ def run(args):
     work.mkdir(parents=True, exist_ok=True)
     environment = mutant_environment(work)
     started = time.monotonic()
-    cpu_before = os.times()
     cache_before = cache_counts(environment)
 
     selected = [row for row in rows if not args.only or row["id"] in args.only]
@@ -485,7 +513,7 @@ def run(args):
     for row in selected:
         number, note = locate(row, ROOT)
         if number is None:
-            results[row["id"]] = ("gone", note, 0)
+            results[row["id"]] = ("gone", note, 0, 0)
             print(f"{row['id']}: gone {note}", flush=True)
     selected_live = [row for row in selected if row["id"] not in results]
 
@@ -505,12 +533,17 @@ def run(args):
         read_status(Path(os.environ["NK_TEST_STATUS"]))
     needed = sorted({row["target"] for row in selected_live
                      if row["target"] not in known and row["target"] not in status})
+    baseline_cpu = 0
     if needed:
         base = work / "base"
         copy_tree(base)
+        before = os.times()
         subprocess.run(["scripts/run_targets.sh", "build/results/base"] + needed, cwd=base,
                        env=dict(environment, NK_LAST="", NK_JOBS=str(args.jobs)),
                        stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        after = os.times()
+        baseline_cpu = (after.children_user + after.children_system
+                        - before.children_user - before.children_system)
         read_status(base / "build" / "results" / "base" / "status.tsv")
         for target in needed:
             status.setdefault(target, "fail")
@@ -532,8 +565,9 @@ def run(args):
         names = {future: mutant for mutant, future in futures.items()}
         for future in concurrent.futures.as_completed(names):
             results[names[future]] = future.result()
-            outcome, note, seconds = results[names[future]]
-            print(f"{names[future]}: {outcome} ({seconds:.0f} s) {note}", flush=True)
+            outcome, note, seconds, cpu = results[names[future]]
+            print(f"{names[future]}: {outcome} ({seconds:.0f} s, CPU {cpu:.0f} s) {note}",
+                  flush=True)
 
     report = [["id", "unit", "target", "result", "note"]]
     counts = dict.fromkeys(["killed", "survived", "waived", "known issue", "not judged",
@@ -542,7 +576,7 @@ def run(args):
     removed = []
     for row in rows:
         if row["id"] in results:
-            outcome, note, _ = results[row["id"]]
+            outcome, note, _, _ = results[row["id"]]
         elif row in selected:
             outcome, note = blocker(row)
         else:
@@ -576,9 +610,9 @@ def run(args):
         print("  ".join(str(value).ljust(width) for value, width in zip(line, widths))
               + "  " + line[4])
 
-    cpu_after = os.times()
-    cpu = (cpu_after.children_user + cpu_after.children_system
-           - cpu_before.children_user - cpu_before.children_system)
+    # The processes of a row stopped at its first failure are never reaped
+    # here, so each row counts its own
+    cpu = baseline_cpu + sum(result[3] for result in results.values())
     print(f"mutants: wall {(time.monotonic() - started) / 60:.1f} min, "
           f"CPU {cpu / 60:.1f} min, {args.jobs} rows at a time")
     cache_after = cache_counts(environment)
@@ -595,6 +629,37 @@ def run(args):
         print("no mutant could be judged")
         return 1
     return 1 if counts["survived"] or counts["timeout"] or counts["no verdict"] else 0
+
+
+# ============================================================================
+# Copies for equivalence proofs
+# ============================================================================
+
+
+def apply_copy(args):
+    """Write a row's file with the fault applied and its module renamed."""
+    table = ROOT / args.table
+    rows = read_table(table)
+    removed = table.with_name("removed.tsv")
+    if removed.exists():
+        rows += [dict(zip(COLUMNS, text.split("\t")))
+                 for text in removed.read_text().splitlines()[1:] if text.strip()]
+    row = next((row for row in rows if row["id"] == args.id), None)
+    if row is None:
+        sys.exit(f"{args.id} is in neither {args.table} nor removed.tsv")
+    source = ROOT / row["file"]
+    number, note = locate(row, ROOT)
+    if number is None:
+        sys.exit(f"{args.id}: {note}")
+    lines = source.read_text().splitlines(keepends=True)
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    text = re.sub(rf"\bmodule\s+{source.stem}\b", f"module {source.stem}_mutant", "".join(lines),
+                  count=1)
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    (out / f"{source.stem}_mutant.sv").write_text(text)
+    print(f"{args.id}: {row['file']}:{number} as {source.stem}_mutant")
+    return 0
 
 
 def main():
@@ -616,7 +681,13 @@ def main():
                             help="seconds for the build, to which four times the test's own "
                                  "run time is added")
     run_parser.add_argument("--only", nargs="*", help="run these ids alone")
+    apply_parser = commands.add_parser("apply")
+    apply_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    apply_parser.add_argument("--out", required=True)
+    apply_parser.add_argument("id")
     args = parser.parse_args()
+    if args.command == "apply":
+        return apply_copy(args)
     if args.command == "draw":
         draw(args)
         return 0

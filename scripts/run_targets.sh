@@ -45,16 +45,38 @@ fi
 # Runs
 # ============================================================================
 
+# Each result line holds the target, its verdict, wall seconds, CPU seconds
+# (user and system of every process under it) and the peak resident memory of
+# its largest process in MB.
+timed() {
+  local usage=$1
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -q -f '%U %S %M' -o "$usage" "$@"
+  else
+    echo "0 0 0" > "$usage"
+    "$@"
+  fi
+}
+
 run_one() {
   local target=$1
   local log=$result_dir/$target.log
+  local usage=$result_dir/$target.usage
   local start=$SECONDS
-  if $make_cmd --no-print-directory "$target" > "$log" 2>&1; then
-    printf '%s\tPASS\t%d\n' "$target" $((SECONDS - start)) > "$result_dir/$target.result"
-    echo "=== $target: PASS ($((SECONDS - start)) s)"
+  local result=FAIL
+  timed "$usage" $make_cmd --no-print-directory "$target" > "$log" 2>&1 && result=PASS
+  local seconds=$((SECONDS - start))
+  local user system memory
+  read -r user system memory < <(tail -n 1 "$usage")
+  local cpu
+  cpu=$(awk -v user="$user" -v kernel="$system" 'BEGIN { printf "%d", user + kernel + 0.5 }')
+  printf '%s\t%s\t%d\t%d\t%d\n' "$target" "$result" "$seconds" "$cpu" $((memory / 1024)) \
+    > "$result_dir/$target.result"
+  if [ "$result" = PASS ]; then
+    echo "=== $target: PASS ($seconds s, CPU $cpu s)"
   else
-    printf '%s\tFAIL\t%d\n' "$target" $((SECONDS - start)) > "$result_dir/$target.result"
-    echo "=== $target: FAIL ($((SECONDS - start)) s, log in $log)"
+    echo "=== $target: FAIL ($seconds s, CPU $cpu s, log in $log)"
   fi
 }
 
@@ -83,9 +105,14 @@ for target in "$@"; do
 done
 
 echo "=== prebuild"
-if ! $make_cmd --no-print-directory -k -j"$jobs" prebuild > "$result_dir/prebuild.log" 2>&1; then
+start=$SECONDS
+if ! timed "$result_dir/prebuild.usage" $make_cmd --no-print-directory -k -j"$jobs" prebuild \
+  > "$result_dir/prebuild.log" 2>&1; then
   echo "=== prebuild: some binaries did not build, see $result_dir/prebuild.log"
 fi
+read -r user system memory < <(tail -n 1 "$result_dir/prebuild.usage")
+prebuild_cpu=$(awk -v user="$user" -v kernel="$system" 'BEGIN { printf "%d", user + kernel + 0.5 }')
+echo "=== prebuild: $((SECONDS - start)) s, CPU $prebuild_cpu s"
 
 run_group "${first[@]}"
 for target in "${first[@]}"; do
@@ -104,13 +131,15 @@ fi
 passed=0
 failed=0
 known_failed=0
+cpu_total=$prebuild_cpu
 echo
 for target in "$@"; do
   result=FAIL
-  seconds=0
+  cpu=0
   if [ -f "$result_dir/$target.result" ]; then
-    IFS=$'\t' read -r _ result seconds < "$result_dir/$target.result"
+    IFS=$'\t' read -r _ result _ cpu _ < "$result_dir/$target.result"
   fi
+  cpu_total=$((cpu_total + ${cpu:-0}))
   if [ "$result" = PASS ]; then
     passed=$((passed + 1))
     if [ -n "${known[$target]+set}" ]; then
@@ -124,6 +153,7 @@ for target in "$@"; do
     echo "failed: $target (log in $result_dir/$target.log)"
   fi
 done
+echo "CPU time with the prebuild $((cpu_total / 60)) min, wall time $((SECONDS / 60)) min"
 echo "$known_failed failed as listed known issues"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
