@@ -136,7 +136,12 @@ boundary before its start is requested, and when the cycle it belongs to
 ends before it is taken. The swap rule keeps every withdrawn window at least
 T_LOOKAHEAD + W_max after the request, so no frame admitted against it can
 reach the window that replaces it. After a step the reached cycle is walked
-from its first entry, so a window whose start has passed can be offered.
+from its first entry, so a window whose start has passed can be offered. The
+scheduler also tells the egress when its stream head is current
+(o_win_known), that is when it shows the next window or the walk has found
+none through the look-ahead cycle. From a step until the head has been
+current for four cycles, the egress chooses no untimed frame, because during
+the catch-up no window is offered and every head would pass.
 
 Each scheduler holds each bank in a 1R1W RAM of its own. The walk
 (nk_sched_walk) reads one entry per core cycle into a four-entry queue, skips
@@ -218,6 +223,17 @@ timed frame waiting for its launch never blocks untimed traffic. The SFD event
 and the launch event cross as toggles. Every clock domain has its own reset,
 and a port domain in reset is link down to the core.
 
+The MAC counts the frames that it sends. The end of each frame on the
+transmit pins, good or cut, crosses back to the core as a toggle of its
+stream, and the core side of the MAC holds the length of every frame whose
+last word it has taken and whose end has not yet been reported. When the link
+goes down it waits 192 core cycles for the reports still on their way, counts
+the frames left as drained, and only then lets the core see the link up
+again. The egress counts only the frames that it drops itself, so the MAC and
+the egress can count CNT_DROP_DRAIN in one cycle, and the counters of nk_csr
+take one event vector from the core units and one from the port's MAC or the
+host port, and add both.
+
 5 Memories
 ==========
 
@@ -245,6 +261,19 @@ Per-VL statistics   4,096 x 3 x 32               1R1W
 The two cell data banks hold word 0 and word 1 of every cell. The writer and
 the reader swap banks every cycle, so a two-cycle cell write and a two-cycle
 cell read never meet on one bank.
+
+A FIFO of 1,024 bits or more and at least four words keeps its words in
+fakeregfile macros (``nk_ram_2clk``), which have separate read and write
+clocks. The macro is read on every edge at the read pointer after that
+cycle's pop, so its output is the head word. A FIFO behaves at its ports
+exactly as one held in flops. In ``nk_fifo`` a word pushed into a FIFO that
+is empty after the pop is shown for its first cycle from a bypass register,
+because the macro reads it on the edge that writes it. In ``nk_async_fifo``
+a word is written on the edge that moves the write pointer, at least one
+read period before the synchronized pointer shows it, so no bypass is
+needed. The crossing FIFOs of every port, the egress transmit FIFOs, the
+ingress header and word FIFOs and the host port's staging FIFOs are held
+this way. Smaller FIFOs stay in flops.
 
 6 Shared state
 ==============

@@ -14,23 +14,23 @@ operations that meet on one state, full queues, errors and resets in
 mid-operation, and by recomputing its budgets. Findings R1 to R14 came from
 the first review and S1 to S6 from the second. Each finding is listed in the
 table below with its severity, the fix now in the design, and the test or run
-that covers it. A test marked planned does not exist yet.
+that covers it.
 
 ==== ============================================== ====== ======================================== ==============================
 ID   Failing case                                   Sev.   Fix                                      Covered by
 ==== ============================================== ====== ======================================== ==============================
-R1   With one transmit FIFO per port, a TT frame    high   Each port has an untimed and a timed     make test-top-tt_sync_loss
-     staged for launch blocks every frame behind it        transmit FIFO. A staged timed frame is   (fails, see the README)
+R1   With one transmit FIFO per port, a TT frame    high   Each port has an untimed and a timed     make test-top-tt_sync_loss and
+     staged for launch blocks every frame behind it        transmit FIFO. A staged timed frame is   make test-top-step_staged
      when synchronization is lost and the launch           always launched, clock steps wait until
      never comes. Sync frames stall too, and a             no timed frame is staged, and link down
      short BE frame that would end before the              flushes both FIFOs.
      window cannot pass the staged frame.
 R2   A 9,216-byte BE frame admitted late in a cycle high   A swap takes effect only at a cycle      make test-top-
-     against bank A is still on the wire when a            boundary at least the look-ahead plus    sched_swap_long_frame (fails,
-     swap makes bank B live with a window at offset        the port's longest frame wire time after see the README)
+     against bank A is still on the wire when a            boundary at least the look-ahead plus    sched_swap_long_frame
+     swap makes bank B live with a window at offset        the port's longest frame wire time after
      0.                                                    the request.
 R3   On a GMII port with sync windows every 20 us,  high   A head that can never fit the schedule   make test-top-guard_never_fits
-     a 9,216-byte BE frame (73.9 us) never passes          is dropped and counted CNT_DROP_GUARD    (fails, see the README)
+     a 9,216-byte BE frame (73.9 us) never passes          is dropped and counted CNT_DROP_GUARD
      the guard band and blocks its queue for good.         (rule refined by S1).
      The backlog limit then drops traffic that is
      not oversubscribed.
@@ -69,7 +69,7 @@ R10  Seven ports release a flooded frame two cycles high   Every read-modify-wri
      static entry written between its read and                                                      test_random)
      write.
 R11  With an idle wire and 200 ns to a TT window, a high   An untimed frame is taken to start at    make test-top-guard_start_delay
-     220-byte BE frame is admitted from now, starts        the later of the wire-free instant and   (fails, see the README)
+     220-byte BE frame is admitted from now, starts        the later of the wire-free instant and
      about 80 ns later after fetch and crossing,           now plus the specified worst delay from
      and runs 61 ns into the window.                       choice to first word.
 R12  A 9,216-byte BE frame on GMII admitted with no medium The guard band adds a margin of W >> 10  make test-dispatch (full BE
@@ -82,8 +82,8 @@ R13  An SFD timestamp error of up to one core cycle low    The compensation is c
 R14  A BE request reads the 1R1W BE table twice, so low    One request every two cycles, against a  make test-nk_lookup
      the lookup cannot take a request every cycle.         worst sustained demand of 0.23 per       (test_random at full request
                                                            cycle.                                   rate)
-S1   A long RC frame on a port whose schedule has   high   An untimed head is dropped only when its planned: make test-top-
-     one long gap is skipped through a whole cycle         wire time plus margin exceeds the        rc_long_gap
+S1   A long RC frame on a port whose schedule has   high   An untimed head is dropped only when its make test-top-rc_long_gap
+     one long gap is skipped through a whole cycle         wire time plus margin exceeds the
      and dropped, although it fits that gap. Under         longest gap of the active bank. An RC
      load, shorter heads can also take the gap from        head skipped through a whole cycle goes
      it every cycle.                                       first in the next gap that fits it.
@@ -93,17 +93,17 @@ S2   A switch steps its clock while a sync frame is high   Sync frames are also 
      downstream applies a wrong correction.
 S3   A clock step of minus 5 us moves the next RC   high   RC policing uses the monotonic count,    make test-top-policing
      frame's local timestamp before its policing           and every step is added to the egress's  (backward and forward steps
-     instant, so a conforming frame is dropped. The        wire-free instant.                       between RC frames); planned:
-     egress's wire-free instant, kept in local                                                      make test-top-guard_step
+     instant, so a conforming frame is dropped. The        wire-free instant.                       between RC frames) and make
+     egress's wire-free instant, kept in local                                                      test-top-guard_step
      time, is also off by the step and an untimed
      frame enters a window.
-S4   The W >> 10 margin was sized for the 500 ppm   high   The margin covers the rate correction,   planned: make test-top-
-     rate correction alone. With the port                  the largest slew and the port clock      guard_margin, register test of
-     oscillator 100 ppm off and an unbounded slew,         tolerance (844 ppm in 977 ppm).          SLEW_LIMIT saturation (test-
-     a maximum-length GMII frame runs into the next        SLEW_LIMIT saturates at the value used   top-regmap)
+S4   The W >> 10 margin was sized for the 500 ppm   high   The margin covers the rate correction,   make test-top-guard_margin
+     rate correction alone. With the port                  the largest slew and the port clock      (port clocks at +/-100 ppm,
+     oscillator 100 ppm off and an unbounded slew,         tolerance (844 ppm in 977 ppm).          RATE and slew at their limits,
+     a maximum-length GMII frame runs into the next        SLEW_LIMIT saturates at the value used   SLEW_LIMIT saturation)
      TT window.                                            (244 ppm).
-S5   A swap moves a VL's window. With one window    high   Each VL holds one window per bank        planned: make test-top-
-     per VL, frames sent for the new bank are              (win_offset0/1, win_width0/1), chosen by window_swap
+S5   A swap moves a VL's window. With one window    high   Each VL holds one window per bank        make test-top-window_swap
+     per VL, frames sent for the new bank are              (win_offset0/1, win_width0/1), chosen by
      checked against the old window and dropped,           the bank active in the ingress port's
      because the VL table cannot change at the swap        cycle that contains the SFD timestamp.
      instant.

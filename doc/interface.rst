@@ -185,7 +185,9 @@ to the core. Its MAC still receives and counts frames, and the ingress drops
 them as CNT_DROP_NOT_READY. LINK_STATUS shows this state for every port, and
 bit 8 is the host port (up while EN_HOSTPORT is set, HOST_CTRL.ENABLE is set
 and the core is out of reset). The link is up about 3 port cycles plus 3 core
-cycles after i_phy_link_up rises.
+cycles after i_phy_link_up rises, and never less than 192 core cycles after
+it went down, because the MAC first learns the outcome of every frame it held
+(section 6.8).
 
 3.3 Register slave
 ------------------
@@ -279,8 +281,11 @@ therefore start no fault.
 While a fault is in force the port is link down to the core (section 6.6),
 no frame is sent, and LINK_STATUS and IRQ_CAUSE.LINK follow. The transmit
 pins carry the columns given in the table below from a few port cycles after
-the fault begins, and a frame on the wire is cut at that column. The counter
-in the table counts once at the port each time a fault of its type begins.
+the fault begins. A frame on the wire at that moment is cut. The column at
+which it is cut holds /E/ (0xFE with its control bit set) in all eight lanes,
+the columns of the table follow, and the frame is counted as section 6.6
+gives for a frame in flight. The counter in the table counts once at the
+port each time a fault of its type begins.
 
 ============ ================================================ ====================
 Fault        Transmit columns                                 Counter
@@ -628,7 +633,11 @@ next window, and either outcome is correct.
 
 A staged timed frame is always launched at its instant, whatever happens to
 the synchronization state afterwards. A clock step waits until no port holds
-a staged timed frame.
+a staged timed frame. A frame is held as staged from the core cycle in which
+the egress takes its window, or takes the sync frame, until its launch. The
+take follows the staging instant by up to 8 core cycles. A step applied in
+those cycles finds the window not yet taken, and section 10.4 applies to it
+as to any window after a step.
 
 6.3 Sync frames
 ---------------
@@ -670,7 +679,8 @@ The guard band keeps untimed traffic out of the TT and sync windows. The
 egress keeps the instant F at which its wire becomes free, in local time of
 the first word on the pins. A head frame with wire time W is taken to start at
 S = max(F, now + D_START), where D_START = 100 ns is the worst delay from
-choice to the first word on the wire. It may be chosen only if
+choice to the first word on the wire and now is the local time of the core
+cycle in which the frame is chosen. It may be chosen only if
 
     S + W + (W >> 10) <= T_next
 
@@ -683,7 +693,9 @@ untimed frame is chosen into the rest of a window once its TT frame has ended,
 and an empty window stays free as section 6.2 requires. An untimed frame is
 not chosen before local time reaches the end of a window that has opened or
 of a timed frame that has been launched, because nothing else holds it off
-the idle wire. A staged timed frame that is not in a window (a generated or
+the idle wire. That end is the F that the window or frame sets, which is T +
+D + T_FIX for a window, so that the first untimed word cannot reach the pins
+inside it. A staged timed frame that is not in a window (a generated or
 forwarded sync frame) ends the gap at its launch instant as a window would. Comparing with the
 window start rather than with its first word on the pins (T_next + T_FIX)
 leaves a further margin of T_FIX. The margin W >> 10 (977 ppm) covers the
@@ -698,15 +710,27 @@ and (8 + L + G) x 8 on GMII, with G the largest gap of section 1.2. The
 margin W >> 10 is taken from that value. For a 64-byte frame W is 70 ns on
 XGMII and 672 ns on GMII. Heads are compared with their own W only, and the
 choice of the next head waits 8 core cycles after each choice while a
-schedule runs.
+schedule runs. A head that passes is not held back otherwise. Unless another
+frame is chosen first, it is chosen within 16 core cycles of the first core
+cycle in which it passes, so a head that waits for the end of a window is
+taken with S no later than T + D + T_FIX + 138 ns. The egress rounds now up
+to whole ns, so a head that would pass by less than 2 ns may be passed over.
 
-A head whose W + (W >> 10) exceeds the longest gap between consecutive windows
-of the active bank (the gap across the cycle boundary included) cannot fit in
-any gap. It is dropped, counted CNT_DROP_GUARD at the egress port, and
-released. No other head is dropped by the guard band.
+Every gap between consecutive windows of the active bank (the gap across the
+cycle boundary included) opens at a window end, so a head can use at most the
+longest gap less T_FIX rounded up to whole ns and less 141 ns (D_START, the
+choice delay and its rounding). A head whose W + (W >> 10) exceeds that usable
+gap could never be sent. It is dropped, counted CNT_DROP_GUARD at the egress
+port, and released. No other head is dropped by the guard band. On XGMII with
+a longest gap of 1,400 ns, for example, a head is dropped when W + (W >> 10)
+exceeds 1,222 ns.
 
 When the clock is stepped by D ns, D is added to F to keep the wire-free
-instant in its place in the new time.
+instant in its place in the new time. No RC, BE or sync frame is chosen from
+the step until the schedule offers its next window again, or shows that none
+is due before the end of the following cycle, because the schedule offers no
+window while it catches up (section 10.4). The rule above that lets every
+head pass when no window is offered does not apply in that time.
 
 6.5 Launch latency and timestamps
 ---------------------------------
@@ -770,7 +794,10 @@ When a port goes link down, its egress ends the frame in flight with an
 error on the wire (/E/ on XGMII, TX_ER on GMII), flushes both transmit FIFOs,
 releases every frame it holds, and drains every queue of the port by
 releasing each frame. The frame in flight, a staged timed frame and every
-drained frame are counted CNT_DROP_DRAIN at the port. While the port stays
+drained frame are counted CNT_DROP_DRAIN at the port. The frame in flight is
+any frame that the port has begun to send and whose last column has not left
+the pins when the link goes down. This includes a frame already passed whole
+to the MAC, a launched timed frame and a frame cut on the wire. While the port stays
 down, commits remove it from every mask and frames that reach its queues are
 drained. A multicast frame continues on the other ports, because each port
 releases only its own reference. After the link comes back, the port sends
@@ -794,8 +821,13 @@ one corrected codeword. Each port that reads the poisoned frame reports it.
 6.8 Sent frames
 ---------------
 
-A frame that leaves without error counts CNT_TX_FRAMES, and its L is added to
-the TX byte count of the egress port. A TT frame launched at window start T
+A network port counts a frame CNT_TX_FRAMES, and adds its L to the TX byte
+count, when the frame's last column has left the pins whole (the column with
+/T/ on XGMII, the last FCS byte on GMII). A timed frame is therefore counted
+after its launch, and never while it is staged. A frame that link down cuts
+or discards before that counts CNT_DROP_DRAIN (section 6.6), and a poisoned
+frame counts CNT_TX_ECC_ABORT (section 6.7). The host port counts its sent
+frames at write-back (section 6.9). A TT frame launched at window start T
 has its SFD on the wire at T + T_FIX + 7 byte times.
 
 6.9 Host port
@@ -933,7 +965,7 @@ E18 TT head older than one     Dropped at the staging          DROP_TT_LATE 15, 
 E19 TT head longer than its    Dropped at the staging          DROP_TT_LATE 15,   FAULT_TT_LONG 0x08
     window                     instant.                        out
 E20 Untimed head longer than   Dropped.                        DROP_GUARD 16, out none
-    the longest gap
+    the usable gap (6.4)
 E21 Link down or port reset    Frame in flight aborted with    DROP_DRAIN 17, out none
     with frames held           an error, FIFOs flushed,
                                queues drained.
@@ -1137,8 +1169,13 @@ COLDSTART is ignored and is not its master's first frame.
 
 Each collection is closed once. A step that moves local time back across a
 close resumes with the next cycle, and a step forward skips the closes it
-passes. INTEG_CYCLE shows the number of the collection now open, which
-advances at each close.
+passes. A collection whose close a forward step skipped has not been closed,
+so a later backward step to before its close instant opens it again and it
+is closed there. INTEG_CYCLE shows the number of the collection now open,
+which advances at each close. A step or a SYNC_PERIOD write that takes effect while a
+collection is being closed, in the few core cycles between its close and the
+application of the rules of section 9.4, drops that collection with its
+frames, and its rules are not applied.
 
 A frame is inside the acceptance window when its cycle field equals c and
 its deviation lies within +/-ACC_WINDOW, so a frame of a cycle number out of
@@ -2045,6 +2082,9 @@ W1C write and a hardware set of  The bit stays set.
 the same bit
 STATS_CLEAR or a counter read    Order free. The event is counted before or after.
 and a counter event
+Two events of one counter of a   Both are counted. This holds for the host port and
+port in one cycle                the port 8 egress on CNT_DROP_HOST_RING, and for the
+                                 MAC and the egress on CNT_DROP_DRAIN.
 Host write of RATE or ADJUST     The synchronization unit's value is kept.
 and a sync update
 Step request and a staged timed  The step waits until no timed frame is staged.

@@ -58,7 +58,9 @@ to are placed ahead of it, so every step moves local time forward.
 
 The tests below run in ``make test``. Each top-level test of the first table
 also runs on the build with all five features left out, as
-``test-top-<name>-min``. There the host tests check only that port 8 is down,
+``test-top-<name>-min``. A target with ``-s2`` runs the test again on seed 2,
+which draws other port clock offsets and initial state, on the default build
+only. There the host tests check only that port 8 is down,
 BLK_HOST reads as zero and the DMA master stays idle with BREADY and RREADY
 high.
 
@@ -66,7 +68,8 @@ high.
 Target                    Covers
 ========================= ==================================================================
 test-common               FIFO and asynchronous FIFO on unrelated clocks, each side reset
-                          alone in mid-traffic, pulse and level synchronizers
+                          alone in mid-traffic, pulse and level synchronizers, a pulse
+                          sent right after either reset of the pulse synchronizer
 test-common-ram           RAM wrappers, array view
 test-common-ram-tiled     RAM wrappers, tiled macro view with macro models
 test-nk_buffer            cell data and SECDED (injected single and double errors), free
@@ -88,7 +91,9 @@ test-nk_csr               stand-in units answering at random delays, a unit answ
                           the last cycle before the time-out and one cycle later, a unit
                           that takes a request and never answers, one that never takes it,
                           SLVERR, FAULT_CSR_TIMEOUT records and interrupt, the late answer
-                          dropped, the next access to each unit
+                          dropped, the next access to each unit, events of a core unit
+                          and of a port's own MAC or host port on one counter in one
+                          cycle
 test-nk_sync              register rules and refusals (SYNC_K of 3, thresholds of 1, a
                           cold-start window not above the listen time), CS or IN frames of
                           one master alone, masters with out-of-phase listen timers meeting
@@ -99,15 +104,17 @@ test-nk_sync              register rules and refusals (SYNC_K of 3, thresholds o
                           a frame held by backpressure and a register access in the first
                           cycle after reset, SYNC_CTRL writes that disable the unit or
                           change its role, a TENTATIVE CM with one IN frame per collection,
-                          a host step at the CM and at a client, and a random mix; 33 runs
-                          on fixed seeds
+                          a host step at the CM and at a client, a client whose
+                          collections close in the next cycle with INTEG_CYCLE read after
+                          a SYNC_PERIOD write and after steps short of, past and back
+                          across the close, and a random mix; 34 runs on fixed seeds
 test-regs                 register header against the RTL package
 test-top-loop             link-partner models and scoreboard in loopback, without the chip
 test-top-smoke            one BE and one RC frame through the chip
-test-top-full_load        every port offered line rate, 64 to 9,216-byte frames with 69-byte
+test-top-full_load, -s2   every port offered line rate, 64 to 9,216-byte frames with 69-byte
                           frames among them, unicast, multicast and flooded traffic, order
                           per class, no loss, send rate while frames wait
-test-top-drops            every drop reason built so far, with counters and fault log
+test-top-drops, -s2       every drop reason built so far, with counters and fault log
 test-top-link_mc          link down in the middle of a multicast frame
 test-top-reset            core, port receive and port transmit resets alone in
                           mid-traffic, and an access in the first cycle after each
@@ -119,7 +126,19 @@ test-top-link_fault       XGMII local and remote fault on one port: link down an
                           LINK_STATUS and IRQ_CAUSE.LINK, remote fault or idles sent, frames
                           to the port pruned, link up 128 columns after the last set, runs
                           of three sets or of both types starting no fault, four sets
-                          starting one, and the two fault counters
+                          starting one, a change from local to remote fault and back during
+                          a fault with the link held down and no LINK interrupt, and the two
+                          fault counters
+test-top-rx_overflow      every port receives 69-byte frames back to back on a receive clock
+                          three times its nominal rate, more than the buffer can write:
+                          every frame that the chip does not forward counts CNT_RX_OVERFLOW
+                          and nothing else, every other frame is forwarded and counts
+                          CNT_RX_FRAMES, and traffic at the nominal rate is lossless again
+test-top-mac_tx_short     pairs of a 1,028 or 1,044-byte frame and a 64 or 100-byte frame
+                          right behind it, to an XGMII and a GMII port at once, the short
+                          frame in the transmit MAC before the long one ends and nothing
+                          behind it; each pair must leave within 40 us, before the next
+                          is sent
 test-top-axi_loop         host memory against a behavioral AXI4 master without the chip,
                           with data, strobes, error responses, responses reordered across
                           IDs and beats of different IDs interleaved
@@ -154,16 +173,38 @@ on the pins between a window's start plus T_FIX and its end plus T_FIX, both as
 a check of every frame and as a concurrent assertion. Tests marked min also run
 on the build with all five features left out.
 
+The acceptance window tests place each SFD through the receive clock of the
+port, which runs 100 ppm fast, so the fraction of a nanosecond at which an SFD
+lands moves by 0.4 ns and 0.64 ps from one clock edge to the next. A frame in
+the first or last nanosecond of its window lies 0.88 to 0.98 ns inside the
+edge, and a frame 1 ns outside lies 1.01 to 1.10 ns outside it, so the
++/-0.84 ns bound of the receive timestamps decides every verdict.
+
+The guard tests add a guard band model (``dv/model/nk_guard_model.svh``). It
+records every step of the time base with its size, so that instants on both
+sides of a step are compared in local time continued across it. For every RC
+and BE frame a port sent, the first word plus W + (W >> 10) must come no later
+than the start of the next window that opened on the port, because the guard
+band counts S no earlier than the first word. The expected outcome of each
+frame that a case places near a window comes from the same rule.
+
 =================================== ==========================================================
 Target                              Covers
 =================================== ==========================================================
 test-dispatch                       first word of at least 10,000 TT frames on all eight ports
                                     against window start plus T_FIX, every port receiving at
                                     full load and every egress port under full RC and BE load;
+                                    counters read once USED_TT, USED_RC and USED_BE are 0,
+                                    FREE_CELLS is whole and every wire is idle, within a bound
+                                    from the copies still expected at each port's line rate;
                                     writes ``results.txt`` in its output folder
 test-top-window_edge (min)          TT frames 1 ns before and after their acceptance window
                                     dropped and logged, frames in its first and last
                                     nanosecond forwarded
+test-top-rx_ts_rate (min)           RATE at +500 ppm and then -500 ppm, TT frames from an XGMII
+                                    and a GMII port with their SFD 0.86 to 0.98 ns before or
+                                    after each edge of their acceptance window: each verdict as
+                                    the 0.84 ns timestamp bound fixes it
 test-top-sched_swap                 swaps whose first window is at offset 0 and at offset 1 of
                                     the new cycle, requested too close to the nearer boundary
 test-top-sched_swap_long_frame      swap requested while a 9,216-byte BE frame is on the wire,
@@ -180,10 +221,48 @@ test-top-tt_sync_loss (min)         FREE_RUN cleared and SCHED_CTRL cleared with
                                     drain, pruning while inactive, BE passing a staged frame
 test-top-slew_dispatch              slews of +30 and -30 ns across many windows, steps of
                                     +1,500 and -1,500 ns requested while a frame is staged
+test-top-guard_step (min)           forward steps of about 3.5 us and backward steps of 3 us,
+                                    written to STEP_LO and STEP_HI while a BE frame is on the
+                                    wire of XGMII port 1 and GMII port 7: the BE frame behind
+                                    it waits for the next window after the forward step, which
+                                    passes over an empty window, and leaves before that window
+                                    after the backward step; without a step it waits for the
+                                    empty window and leaves before the next
+test-top-guard_margin               9,216-byte BE frames that fit 32 ns ahead of a TT window and
+                                    miss the next by 1 ns, on XGMII and GMII, with the port
+                                    clocks at -100 ppm and RATE and the slew at their positive
+                                    limits, then at +100 ppm with both at their negative limits;
+                                    the rate of local time per core cycle in each phase;
+                                    SLEW_LIMIT and RATE saturation
+test-top-step_staged                host steps of +2,500 and -2,500 ns and a host slew with a TT
+                                    frame staged; as a client, a step forward on the first CP,
+                                    a slew on the next and a step back after reintegration, each
+                                    at a close with a TT frame staged; 32 steps of 1 ns swept
+                                    across the staging instants of eight windows; the frame of
+                                    each window one cycle later neither missed nor doubled
 test-top-tt_link_mc                 link down in the middle of a multicast RC frame while TT
                                     runs on three ports
 test-top-be_overload                BE at three times line rate into one port with TT and RC,
                                     BE at half line rate into another with no loss
+test-top-rc_long_gap (min)          one gap of port 1 fits a 1,500-byte RC frame from its start
+                                    but not behind any other frame, while short RC heads in
+                                    seven queues and BE wait for every gap: four long frames
+                                    each leave in that gap within a cycle of reaching the head
+                                    of their queue, and first in it when they waited a whole
+                                    cycle; RC and BE heads longer than the longest gap, and a
+                                    BE head that fits it only on paper (more than its usable
+                                    part), dropped and counted, the long frames not
+test-top-window_swap (min)          four ingress ports swap between 10 us and 12 us banks and
+                                    back, with each frame's VL written before the request:
+                                    frames in the last old cycle judged by the old bank's
+                                    window and in the first new cycle by the new one, at the
+                                    first and last ns and 1 ns outside each edge and 25 ns from
+                                    the boundary on either side, a VL whose window moves with
+                                    the swap, and frames past the boundary the old cycle length
+                                    would give
+test-top-sched_readback             entries in both banks of every port, the first and last
+                                    index among them, read back word by word in another order,
+                                    word 3 reading zero
 =================================== ==========================================================
 
 The service order tests below hold a GMII egress port with an empty TT
@@ -235,7 +314,8 @@ test-top-learn_host (min)           host moves of a static entry under line-rate
                                     in the random mix, which learn from every frame
 test-top-link_fault_load            local fault on a port in the middle of a frame it sends,
                                     while it sends, receives and takes multicast RC at line
-                                    rate: the frame cut, remote fault sent, no loss elsewhere,
+                                    rate: the frame cut by a column of /E/ in every lane and
+                                    remote fault sent from the next column, no loss elsewhere,
                                     held frames delivered after the fault
 test-top-csr_sweep (min)            reads of every unit and of tables under their sweep from
                                     the first cycle after a core reset, answered OKAY with reset
@@ -383,7 +463,8 @@ touches, unless the change removes a signal from the model's header, which
 every file includes.
 
 The script reads the logs of the run as they grow and stops the test at its
-first failure. The outcomes of a row are listed in the table below.
+first failure. It prints the wall and CPU time of each row, the CPU time
+counted over every process of the row's copy. The outcomes of a row are listed in the table below.
 
 =============== ===============================================================
 Outcome         Meaning
@@ -438,6 +519,47 @@ the deficit compare, now names ``test-top-order_dwrr``, because
 ``test-top-full_load`` serves no weighted BE queue, and a run of that row
 alone was killed by the deficit assertion of nk_egress_select.
 
+The three nk_mac survivors were then settled one at a time, M23 and M26 each
+by a run of its row alone against its new target. M23 counts every word that
+enters the transmit prefetch as an end of frame. A frame of two or three
+words that is wholly in the prefetch when the frame ahead of it ends then
+waits for the next frame whenever that count has wrapped to zero.
+``test-top-mac_tx_short`` steps the count through every value and was killed
+at its seventh pair, when port 1 sent the long frame and held the short one.
+M26 pops every SFD timestamp as soon as it is queued, so every frame is
+stamped zero. ``test-top-full_load`` configures no RC gap and cannot see
+that, and ``test-top-policing``, now its target, killed it with the check of
+the policing state against the model. M25 resets the receive lane view to
+lane 4, but every frame start writes the view before any chunk uses it.
+``make formal-equiv`` proves that the front end and packer with the fault
+write the same words to the crossing and give the same SFD, refusal and
+fault outputs as the product, so M25 moved to the removed list with that
+reason. The waived rows M09 and M21 were not proved. M09 changes an order
+that the specification leaves free, so no equivalence holds, and the
+reasoning of M21 rests on the core emptying the receive crossing faster than
+the port clock fills it, which needs a proof across both clocks.
+
+Three more survivors were settled since. M40, which reads every schedule
+entry as zero, names ``test-top-sched_readback``, and a run of that row alone
+was killed by its first read-back check. M35 makes the cycle tracker of
+nk_sync start at the current cycle after a restart instead of two cycles
+back. This shows only on a client whose collections close after the next
+cycle has begun (a long COMP_DELAY), where INTEG_CYCLE then skips the
+collection still open. ``test-nk_sync`` on a copy of the tree with the fault
+applied failed six checks of its run ``late_close`` and passed every other
+run. M29 changes the reset value of the read flag in the statistics block of
+the build without statistics. The flag can then be high in the first cycle
+after a reset, when the register state machine of nk_ingress is idle and
+ignores it, so the fault changes nothing at the pins. ``make formal-equiv``
+proves this (section 5), and M29 moved to ``dv/mutants/removed.tsv`` with
+that reason.
+
+The fault placed by hand in nk_buffer, the pointer write on an append to an
+empty free list, is now row M44 of the table. Run alone it survives
+``test-nk_buffer``. ``make formal-buffer-tail`` shows it harmless within a
+bound of 20 cycles (section 5), and M44 moved to the removed list with that
+reason. The bound is the weakness of this result.
+
 4 Coverage
 ==========
 
@@ -446,9 +568,11 @@ points of section 4.1. The shared top-level binaries are built with
 Verilator's ``--coverage-line`` and ``--coverage-user``, so every top-level
 test run writes its own data file (``build/coverage/dat``). The testbench
 ends a run through the C library ``exit``, which the coverage build wraps so
-that the data is written first. The unit testbenches are built again with
-counters and run with the seeds of their tests by the ``coverage-<unit>``
-targets, which collect data and give no verdict.
+that the data is written first. The unit testbenches are built with the
+same counters, and each of their test runs writes its own data file too, so
+no test is run twice. The counters change the random stimulus of some unit
+benches against a build without them (the nk_buffer runs count other numbers
+of checks), so the mutant copies build the same way as the tests.
 
 Coverage comes from the test runs themselves because the counters cost
 little. On the full-load test the coverage binary ran 1.29 times as long as
@@ -531,6 +655,13 @@ properties live in its harness only. Verilator runs the buffer's own
 ownership and conservation checks (section 5 of the Interface Specification)
 in ``nk_buf_free`` and ``nk_buf_refcnt`` instead.
 
+An equivalence proof of a mutant row compares two copies of the unit, one of
+them built from the row's file with the fault applied and the module renamed,
+which ``scripts/mutants.py apply`` writes to ``build/formal/mutants``. Both
+copies take the same inputs, and the proof shows that every output agrees.
+``make formal-equiv`` runs these proofs alone, and ``make formal`` runs them
+with the others.
+
 A property that follows one element picks it through a free input in a
 proof and through a local LFSR in simulation, and counts the elements ahead
 of it. It is then checked at the output exactly when every element ahead of
@@ -548,8 +679,11 @@ nk_async_fifo tracked word leaves in order, none lost or      unbounded       pa
               stable while stalled; both clocks free, either
               reset at any time (4 x 4 bits)
 nk_sync_pulse every pulse delivered once within three         unbounded       pass   nk_sync_pulse
-              destination edges, no pulse from nothing,
-              either reset at any time
+              destination edges of leaving the source, a
+              pulse sent while the destination settles held
+              until it runs, no pulse from nothing, output
+              low while the destination is held, either
+              reset at any time
 nk_queue      register-held queues: tracked frame in order,   bounded   14    pass   nk_queue_register
               count equals the reference and never wraps
 nk_queue      TT queues: tracked frame in order at peek and   bounded   14    pass   nk_queue_tt
@@ -567,7 +701,26 @@ nk_sync_mid   midpoint and its validity against a counting    bounded   18    pa
               reference, from any sorted collection of up to
               five frames, k from 0 to 2
 nk_sync_mid   entries sorted, a valid prefix and never over- bounded   14    pass   nk_sync_mid_insert
-              filled, inserting from reset
+              filled, inserting from reset, no result
+              after a flush at any time
+nk_mac        XGMII front end and packer against their copy   unbounded       pass   nk_mac_rx_equiv
+              with mutant M25 (lane view reset to lane 4):
+              the same crossing writes, SFD events, refusals
+              and fault outputs for any pins, crossing
+              readiness and core reset
+nk_vl_stats   nk_ingress without statistics beside a second   unbounded       pass   nk_vl_stats_eq
+              statistics block with the read flag reset to 1
+              (mutant M29): the blocks' outputs agree except
+              while the register state machine is outside
+              CSR_WAIT, where the read-data flag is ignored
+nk_buffer     at an append to the empty free list, the cell   bounded   20    pass   nk_buffer_tail_prove
+              popped last has no successor linked; until the
+              design writes its pointer, such a cell gets no
+              successor and stands on the list only as its
+              tail, so no pop follows its pointer
+nk_buffer     the checks above are not vacuous: an append to  cover     20    pass   nk_buffer_tail_reach
+              the empty list, its cell taken by a writer and
+              that cell freed again are each reached
 ============= =============================================== ========= ===== ====== =======================
 
 The sizes are NUM_VLS 2 and NUM_CELLS 4 for nk_queue (port 0 and port 8),
@@ -582,25 +735,45 @@ which the later rounding to the ns cannot tell from the exact mean.
 
 The bounds are short. An nk_queue run holds at most four frames at once,
 and an nk_buffer run frees its first frame after about 21 cycles, so the
-free list never runs empty. The deliberate fault of an append to an empty
-free list survives this proof as it survives the buffer testbench. The
-environment rules each harness assumes are listed below.
+free list never runs empty there.
 
-============= ==================================================================
-Harness       Assumptions
-============= ==================================================================
-nk_async_fifo both resets low in the first step
-nk_sync_pulse a pulse only after the last one was delivered and while the
-              destination runs (a pulse in the two destination cycles after a
-              reset is absorbed, and a_pulse_running flags it in simulation)
-nk_queue      a head cell not enqueued again before this port dequeued, popped
-              or refused it; a dequeue only of a ready queue; one TT request
-              open at a time; a pop names the head of the last response
-nk_buffer     cells held until taken, sof and eof in order, class and mask
-              fixed within a frame; quotas fixed and within NUM_CELLS; a
-              release only of a frame committed to the port, held until taken
-nk_sync_mid   SYNC_K fixed; no flush between a close and its result
-============= ==================================================================
+The nk_buffer_tail tasks run the same harness with NUM_CELLS 4 and its
+TAIL_PROOF checks. Four cells fit in the prefetch queue, so the list is
+empty from the end of the sweep and every free appends to an empty list.
+The covers are reached at 13, 15 and 19 cycles, so the bound of 20 covers
+an append to the empty list, its cell taken by a writer and that cell freed
+again, but not a longer life of the cell. An unbounded run (abc pdr) did not
+finish in 20 minutes. The checks show that the pointer write which an
+append to an empty list leaves out (mutant M44) would be dead: it would go
+to a cell that is the last of its frame or whose successor is linked later,
+and a chain walk follows a pointer only from a cell with a successor, while
+nk_egress_fetch ignores the pointer read with the last cell of a frame.
+
+The environment rules each harness assumes are listed below.
+
+=============== ==================================================================
+Harness         Assumptions
+=============== ==================================================================
+nk_async_fifo   both resets low in the first step
+nk_sync_pulse   each reset a flop of its own clock, both low at first; a pulse
+                only after the last one was delivered
+nk_queue        a head cell not enqueued again before this port dequeued, popped
+                or refused it; a dequeue only of a ready queue; one TT request
+                open at a time; a pop names the head of the last response
+nk_buffer       cells held until taken, sof and eof in order, class and mask
+                fixed within a frame; quotas fixed and within NUM_CELLS; a
+                release only of a frame committed to the port, held until taken
+                (nk_buffer_tail as well)
+nk_sync_mid     SYNC_K fixed
+nk_mac_rx_equiv reset in the first step; registers without a reset start equal in
+                both copies, as they would in one chip
+nk_vl_stats_eq  reset in the first step; every input of nk_ingress free
+=============== ==================================================================
+
+The nk_vl_stats_eq proof reads the RTL as synthesis does, without its
+assertion blocks, so the cell FIFOs of nk_ingress map to register file
+macros, which the proof replaces by a model that reads zero. Their data is
+outside the properties.
 
 6 Protocol model
 ================
@@ -641,14 +814,20 @@ one-hot read select has one copy per 32 output bits. The cell banks, the
 descriptor, next-pointer and reference count RAMs take their controls a cycle
 early (``EARLY_CTRL`` and ``EARLY_READ``), so the copies add no latency.
 The copies carry the keep attribute, which ``syn/keep_copies.tcl`` moves onto
-their flops so that Yosys does not merge them. Reset ports are left out of
-the pre-placement report, because their fan-out is buffered only at
-placement.
+their flops so that Yosys does not merge them. A one-bit copy is a flop of
+its own, because wreduce cuts a vector of identical bits to one bit whatever
+its attributes. Reset ports are left out of the pre-placement report, because
+their fan-out is buffered only at placement.
 
-The report (``build/synth/summary.txt``) gives the cell and flop counts, the
-worst setup and hold slack of each clock, the ten worst core clock endpoints
-and the worst path through the time base adder (``u_time`` low and high
-halves and the carry between them).
+``make synth-unit UNIT=<module>`` synthesizes one unit alone in the same
+flow, mapped flat, with its ``i_clk`` at the core period and the port delays
+of the chip pins (``syn/unit.sdc``), and writes the same report to
+``build/synth_<module>``.
+
+The report (``build/synth/summary.txt``) gives the cell, flop and memory
+macro counts, the worst setup and hold slack of each clock, the ten worst
+core clock endpoints and the worst path through the time base adder
+(``u_time`` low and high halves and the carry between them) with its slack.
 
 The runs so far are listed below.
 
@@ -669,10 +848,111 @@ by module                first coarse pass took 42 minutes and the second, with 
                          fourth module, Yosys (5.4 GB) was ended by the kernel's
                          out-of-memory handler on a machine whose 23 GB and 8 cores
                          were shared (load 23). No report was written.
+``make synth``, mapped   Design with every unit and the FIFOs in macros, a run
+by module                started with the one-bit copies split by a flow script.
+                         Yosys stopped at keep_hierarchy after 34 minutes, because
+                         the split copies with an enable have no gate cost. The
+                         copies are now split in the RTL.
 ======================== ============================================================
 
 The front-end passes, not only ABC, set the run time. A read of the full
-design with ``stat`` per module gives 336,000 flop bits before mapping, of
-which 138,000 are FIFO arrays of ``nk_fifo`` and 52,000 the crossing FIFOs of
-``nk_async_fifo``, all under the 4,096-bit macro threshold. The slack of the
-time base adder has not yet been measured at full size.
+design (``read_slang`` keeping the hierarchy, ``proc``, then ``stat`` per
+module, each instance counted once) gave 364,700 flop bits, of which 140,700
+were the arrays of ``nk_fifo`` and 52,100 the crossing FIFOs of
+``nk_async_fifo``, all under the 4,096-bit macro threshold. With FIFOs of
+1,024 bits or more held in fakeregfile macros, the same read gives 226,600
+flop bits (61,900 in ``nk_fifo`` and 800 in ``nk_async_fifo``), and the
+design holds 460 more fakeregfile macros, 5,209 macros in all.
+
+The unit runs below were made in the same flow on the present design.
+
+=============================== ================================================
+Run                             Result
+=============================== ================================================
+``make synth-unit               6,414 cells, 1,035 flops. Worst setup slack
+UNIT=nk_time``                  +91 ps, from an input port (i_step_hold to
+                                step_count_r). Time base adder +666.4 ps
+                                (registered carry to bit 47 of the high half).
+                                Worst hold slack +48 ps.
+``make synth-unit               89,634 cells, 10,360 flops, 1,920 macros. Worst
+UNIT=nk_buffer``                setup slack +301 ps, from an input port to the
+                                commit stage. Every tile control copy is kept
+                                (-3.13 ns before, with one write enable flop
+                                driving 597 macro pins). Worst hold slack
+                                -2.3 ps at the fast corner, a write enable flop
+                                straight into a fakeregfile pin (47.7 ps against
+                                the macro's 50 ps hold, ideal clocks), which is
+                                left to the hold repair after clock tree
+                                synthesis.
+=============================== ================================================
+
+9 Continuous integration
+========================
+
+``make ci`` runs lint, every test target of ``make test``, elab and formal,
+then coverage and mutants, which read the results of the others.
+``scripts/run_targets.sh`` first builds the shared top-level binaries
+(``make prebuild``) and then runs the targets ``NK_JOBS`` at a time (the
+number of cores if unset), the longest first (``CI_FIRST`` in the
+Makefile), so that no long target is left running alone at the end. Every
+target runs even after another has failed, and the last line of the output
+is the count. A target named in ``dv/known_issues.tsv`` still runs, and its
+failure is reported apart from the count.
+
+Each target leaves ``build/results/ci/<target>.result``, which holds its
+verdict, wall time, CPU time (user and system of every process under it)
+and the peak resident memory of its largest process. The summary gives the
+CPU time of the whole run. ``scripts/mutants.py`` gives the same figures for
+each mutant row.
+
+The unit benches are built once, with the coverage counters, and their
+test runs give both the verdict and the coverage data. Their C++ is compiled
+unoptimized, except for nk_sync, because gcc took far longer on each bench
+than its runs did at ``-O1``. The times measured per target are listed in
+the table below, on 8 cores shared with other work (load 17 to 22), so the
+wall times are two to four times the CPU times.
+
+=============================== ======= ======= ==========================================
+Target                          CPU s   Peak MB Note
+=============================== ======= ======= ==========================================
+prebuild                        1,376   1,724   default and min top-level builds with
+                                                counters (555 and 576 s), loop benches
+lint                            38      214     Verilator and slang, both builds
+elab                            148     1,890   Yosys, both builds
+formal                          613     356     ten proofs in sequence
+test-nk_sync                    180     1,007   was 155 without counters, plus 33
+                                                coverage runs of its own build
+test-nk_queue                   115     638     was 168 at ``-O1``
+test-nk_buffer                  114     487     was 178 at ``-O1``
+test-nk_lookup                  71      348     was 106 at ``-O1``
+test-common                     29      333     was 36, and 20 to 38 for each wrapper
+                                                bench
+test-nk_csr                     32      298
+test-dispatch                   310     151
+test-top-sustained              119     179     101 on the min build
+test-top-random_mix             249     160     246 for seed 2
+test-top-host_rings             272     150     the longest of the other top-level tests
+other top-level tests           22-111  160     22 to 27 on the min build
+mutants, row keeping its header 54      -       M08, killed by test-top-regmap
+mutants, row changing header    763     -       M24, whole model compiled again, killed
+                                                by the traffic check of test-top-full_load
+mutants, unit row               69      -       M17, killed by test-nk_queue
+=============================== ======= ======= ==========================================
+
+The five ``coverage-<unit>`` targets that built and ran the unit benches a
+second time are gone, which saves about 12 CPU-minutes. A top-level run
+takes at least 21 s of CPU, because the chip initializes its free list for
+about 27 us of simulated time before the first frame. A mutant row whose
+change removes or moves a variable of the model compiles all 259 C++ files
+again, because every file includes the model's header. Five of 17 top-level
+rows checked do so (M04, M18, M24, M26 and M28), and each then costs about
+ten CPU-minutes. The others compile one or two files.
+
+A run of ``make ci`` on a fresh clone, held to two cores with ``taskset``
+and ``NK_JOBS=2``, shared those cores with other work, which left it about
+1.1 cores. It had finished the prebuild and 28 targets after 69 minutes,
+with 74.5 CPU-minutes spent. From the figures above the whole run needs
+about 237 CPU-minutes, of which the mutants take about 100 and the
+top-level tests about 85, so it is estimated at two hours on two cores of
+its own. That is at the limit of the CI machine, and well above the aim of
+ten minutes on eight cores.
