@@ -25,6 +25,9 @@ module nk_egress
     input  nk_time_t                           i_now_mono,
     input  logic                               i_step_valid,
     input  logic signed   [     TIME_NS_W-1:0] i_step_delta,
+    input  logic                               i_step_pend,
+    input  logic signed   [     TIME_NS_W-1:0] i_step_pend_ns,
+    output logic                               o_step_clear,
     input  logic                               i_synced,
     input  logic                               i_sched_running,
     input  logic                               i_win_valid,
@@ -78,7 +81,6 @@ module nk_egress
   localparam bit IS_HOST = (PORT_ID == HOST_PORT);
   localparam int TT_QUEUES = IS_HOST ? 1 : NUM_VLS;
   localparam int REFUSE_DEPTH = 16;
-  localparam int DRAIN_PEND_W = 3;
   localparam int OWNER_DEPTH = 8;
 
   // First word on the pins after the launch instant, measured
@@ -105,10 +107,11 @@ module nk_egress
   logic [NUM_CLASS_QUEUES-1:0] rc_first;
   logic                        hold;
   logic                        tt_win_valid;
+  logic                        take_near;
   logic                        job_room;
   logic                        placed_valid;
   logic [                31:0] placed_launch;
-  logic [           LEN_W-1:0] placed_len;
+  logic [                17:0] placed_wm;
   logic                        next_valid;
   logic [                31:0] next_launch;
   logic                        launched_valid;
@@ -122,13 +125,16 @@ module nk_egress
     assign rc_first     = '0;
     assign hold         = 1'b0;
     assign tt_win_valid = 1'b0;
+    assign take_near    = 1'b0;
     assign o_win_take   = 1'b0;
+    assign o_step_clear = 1'b1;
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_sched;
-    assign unused_sched = ^{i_step_valid, i_step_delta, i_synced, i_sched_running, i_win_valid,
-                            i_win, i_win_known, i_max_gap, job_room, placed_valid, placed_launch, placed_len,
-                            pick_drop, next_valid, next_launch, launched_valid, launched_end};
+    assign unused_sched = ^{i_step_valid, i_step_delta, i_step_pend, i_step_pend_ns, i_synced,
+                            i_sched_running, i_win_valid, i_win, i_win_known, i_max_gap, job_room,
+                            placed_valid, placed_launch, placed_wm, pick_drop, next_valid, next_launch,
+                            launched_valid, launched_end};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_guard
     nk_egress_guard #(
@@ -140,6 +146,9 @@ module nk_egress
         .i_now           (i_now),
         .i_step_valid    (i_step_valid),
         .i_step_delta    (i_step_delta),
+        .i_step_pend     (i_step_pend),
+        .i_step_pend_ns  (i_step_pend_ns),
+        .o_step_clear    (o_step_clear),
         .i_synced        (i_synced),
         .i_sched_running (i_sched_running),
         .i_link_up       (link_up_r),
@@ -150,6 +159,7 @@ module nk_egress
         .i_max_gap       (i_max_gap),
         .i_job_room      (job_room),
         .o_tt_win_valid  (tt_win_valid),
+        .o_take_near     (take_near),
         .i_rq_nonempty   (i_rq_nonempty),
         .i_rq_head       (i_rq_head),
         .o_rq_fit        (rq_fit),
@@ -162,7 +172,7 @@ module nk_egress
         .i_deq_drop      (pick_drop),
         .i_timed_valid   (placed_valid),
         .i_timed_launch  (placed_launch),
-        .i_timed_len     (placed_len),
+        .i_timed_wm      (placed_wm),
         .i_next_valid    (next_valid),
         .i_next_launch   (next_launch),
         .i_launched_valid(launched_valid),
@@ -186,6 +196,7 @@ module nk_egress
   logic            fetch_pick_ready;
   logic            rel_take_pick;
   logic            fetch_pick_valid;
+  logic            fetch_idle;
   nk_qhead_t       fetch_pick;
   logic            tt_fetch_take;
   logic            tt_out_valid;
@@ -196,7 +207,9 @@ module nk_egress
   logic            tt_out_drain;
   logic      [1:0] pick_ring_index;
 
-  nk_egress_select u_select (
+  nk_egress_select #(
+      .TIMED_SYNC(!IS_HOST)
+  ) u_select (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_drain      (!link_up_r),
@@ -207,6 +220,7 @@ module nk_egress
       .i_rq_drop    (rq_drop),
       .i_rc_first   (rc_first),
       .i_hold       (hold),
+      .i_untimed_ok (fetch_idle),
       .i_rq_nonempty(i_rq_nonempty),
       .i_rq_ready   (i_rq_ready),
       .i_rq_head    (i_rq_head),
@@ -275,6 +289,7 @@ module nk_egress
       // verilator lint_off PINCONNECTEMPTY
       .o_abort       (),
       // verilator lint_on PINCONNECTEMPTY
+      .o_idle        (fetch_idle),
       .i_pick_valid  (fetch_pick_valid),
       .i_pick        (fetch_pick),
       .o_pick_ready  (fetch_pick_ready),
@@ -338,7 +353,7 @@ module nk_egress
     assign o_staged        = 1'b0;
     assign placed_valid    = 1'b0;
     assign placed_launch   = '0;
-    assign placed_len      = '0;
+    assign placed_wm       = '0;
     assign next_valid      = 1'b0;
     assign next_launch     = '0;
     assign launched_valid  = 1'b0;
@@ -351,7 +366,7 @@ module nk_egress
     // verilator lint_off UNUSEDSIGNAL
     logic unused_timed;
     assign unused_timed = ^{i_now_mono, i_gen_valid, i_gen, i_ttx_ready, t_rd_ready, t_rsp_valid,
-                            rel_take_timed, tt_win_valid, sweep_idle};
+                            rel_take_timed, tt_win_valid, take_near, sweep_idle};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_timed
     nk_egress_tt #(
@@ -369,6 +384,7 @@ module nk_egress
         .i_link_up       (i_link_up),
         .i_tt_active     (i_tt_active),
         .i_win_valid     (tt_win_valid),
+        .i_take_near     (take_near),
         .i_win           (i_win),
         .o_job_room      (job_room),
         .i_gen_valid     (i_gen_valid),
@@ -401,7 +417,7 @@ module nk_egress
         .o_staged        (o_staged),
         .o_placed_valid  (placed_valid),
         .o_placed_launch (placed_launch),
-        .o_placed_len    (placed_len),
+        .o_placed_wm     (placed_wm),
         .o_next_valid    (next_valid),
         .o_next_launch   (next_launch),
         .o_launched_valid(launched_valid),
@@ -583,108 +599,27 @@ module nk_egress
   // Counters and faults
   // ==========================================================================
 
-  logic      [DRAIN_PEND_W-1:0] drain_pend_r;
-  logic                         t_ecc_pend_r;
-  logic                         t_emit;
-  logic                         tt_fault_pend_r;
-  nk_fault_t                    tt_fault_r;
-  logic                         fault_push;
-  nk_fault_t                    fault_in;
-  logic                         fault_room;
-  logic                         fault_valid;
-  nk_fault_t                    fault_head;
-
-  // A drained release and aborted frame ends can meet in one cycle, so
-  // drain events are queued and counted one per cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_pend_r <= '0;
-    end else begin
-      drain_pend_r <= drain_pend_r + DRAIN_PEND_W'(rel_drain) + DRAIN_PEND_W'(abort_eof)
-                    + DRAIN_PEND_W'(t_abort_eof) - DRAIN_PEND_W'(drain_pend_r != '0);
-    end
-  end
-
-  // A poisoned timed frame waits a cycle when it meets an untimed one. Sent
-  // frames are counted by the MAC as they leave the pins.
-  assign t_emit = t_ecc_pend_r && !ecc_abort;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      t_ecc_pend_r <= 1'b0;
-    end else if (t_ecc_abort) begin
-      t_ecc_pend_r <= 1'b1;
-    end else if (t_emit) begin
-      t_ecc_pend_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_cnt_ev <= '0;
-    end else begin
-      o_cnt_ev                     <= '0;
-      o_cnt_ev[CNT_DROP_TT_LIMIT]  <= i_refuse_valid;
-      o_cnt_ev[CNT_TX_ECC_ABORT]   <= ecc_abort || t_emit;
-      o_cnt_ev[CNT_DROP_DRAIN]     <= (drain_pend_r != '0);
-      o_cnt_ev[CNT_DROP_GUARD]     <= rel_guard;
-      o_cnt_ev[CNT_DROP_HOST_RING] <= rel_ring;
-      o_cnt_ev[CNT_DROP_TT_LATE]   <= rel_long || t_stale;
-    end
-  end
-
-  // Refusals go straight in, a TT drop waits for a free cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tt_fault_pend_r <= 1'b0;
-    end else if (rel_long || t_stale) begin
-      tt_fault_pend_r <= 1'b1;
-    end else if (!i_refuse_valid && fault_room) begin
-      tt_fault_pend_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (t_stale) begin
-      tt_fault_r <= '{code: FAULT_TT_STALE, port: PORT_W'(PORT_ID), vl: t_stale_vl};
-    end else if (rel_long) begin
-      tt_fault_r <= '{code: FAULT_TT_LONG, port: PORT_W'(PORT_ID), vl: t_stale_vl};
-    end
-  end
-
-  assign fault_push = i_refuse_valid || tt_fault_pend_r;
-  assign fault_in = i_refuse_valid ?
-      '{code: FAULT_TT_LIMIT, port: PORT_W'(PORT_ID), vl: i_refuse.vl}
-      : tt_fault_r;
-
-  nk_fifo #(
-      .WIDTH($bits(nk_fault_t)),
-      .DEPTH(4)
-  ) u_fault_fifo (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr_valid(fault_push),
-      .i_wr_data (fault_in),
-      .o_wr_ready(fault_room),
-      .o_rd_valid(fault_valid),
-      .o_rd_data (fault_head),
-      .i_rd_ready(1'b1),
-      // verilator lint_off PINCONNECTEMPTY
-      .o_count   ()
-      // verilator lint_on PINCONNECTEMPTY
+  nk_egress_count #(
+      .PORT_ID(PORT_ID)
+  ) u_count (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rel_drain   (rel_drain),
+      .i_rel_guard   (rel_guard),
+      .i_rel_ring    (rel_ring),
+      .i_rel_long    (rel_long),
+      .i_abort_eof   (abort_eof),
+      .i_t_abort_eof (t_abort_eof),
+      .i_ecc_abort   (ecc_abort),
+      .i_t_ecc_abort (t_ecc_abort),
+      .i_t_stale     (t_stale),
+      .i_t_stale_vl  (t_stale_vl),
+      .i_refuse_valid(i_refuse_valid),
+      .i_refuse_vl   (i_refuse.vl),
+      .o_cnt_ev      (o_cnt_ev),
+      .o_fault_valid (o_fault_valid),
+      .o_fault       (o_fault)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_fault_valid <= 1'b0;
-    end else begin
-      o_fault_valid <= fault_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_fault <= fault_head;
-  end
 
   // ==========================================================================
   // Assertions
@@ -716,14 +651,6 @@ module nk_egress
   a_rsp_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_rsp_valid || owner_valid)
   else $error("nk_egress: read response with no grant");
-
-  a_fault_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fault_push || fault_room)
-  else $error("nk_egress: fault FIFO overflow");
-
-  a_drain_pend_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_pend_r != '1)
-  else $error("nk_egress: drain count backlog overflow");
 
   a_deq_one_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

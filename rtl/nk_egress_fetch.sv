@@ -15,6 +15,7 @@ module nk_egress_fetch
 
     input  logic i_link_up,
     output logic o_abort,
+    output logic o_idle,
 
     input  logic      i_pick_valid,
     input  nk_qhead_t i_pick,
@@ -424,6 +425,7 @@ module nk_egress_fetch
   assign o_rel_drain = relq_head.drain;
 
   assign idle = !cur_valid_r && !req_valid_r && (outstanding_r == '0) && !push_valid_r && !tx_valid;
+  assign o_idle = idle;
 
   // ==========================================================================
   // Assertions

@@ -19,6 +19,7 @@ module nk_egress_gate
     input logic          i_advance,
     input logic          i_valid,
     input nk_word_t      i_word,
+    input logic          i_cut,
     // verilator lint_off UNUSEDSIGNAL
     input nk_host_meta_t i_meta,
     // verilator lint_on UNUSEDSIGNAL
@@ -33,18 +34,20 @@ module nk_egress_gate
     output logic     o_stale,
     output logic     o_eof,
     output logic     o_valid,
-    output nk_word_t o_word
+    output nk_word_t o_word,
+    output logic     o_cut
 );
 
   localparam int TS_LOW_W = 64;
 
-  // Three stages: compare and first sum, stale verdict and second sum, cable
-  // delay. A stale frame is dropped word by word up to its end.
+  // Three stages: compare and carry-save sum, stale verdict and low half,
+  // high half and patch. A stale frame is dropped word by word up to its end.
   typedef struct packed {
     logic     valid;
     nk_word_t word;
     logic     stale;
     logic     patch;
+    logic     cut;
   } gate_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -57,14 +60,21 @@ module nk_egress_gate
   logic                  hi_lt_r;
   logic                  hi_eq_r;
   logic                  lo_lt_r;
-  logic  [ TS_LOW_W-1:0] tc1_r;
-  logic  [ TS_LOW_W-1:0] tc2_r;
-  logic  [         15:0] cable_r;
-  logic  [         15:0] cable2_r;
+  logic  [ TS_LOW_W-1:0] sum_r;
+  logic  [ TS_LOW_W-1:0] carry_r;
+  logic  [         32:0] low_r;
+  logic  [         31:0] sum_high_r;
+  logic  [         31:0] carry_high_r;
   logic                  discard_r;
   logic  [ TS_LOW_W-1:0] tc_in;
   logic  [ TS_LOW_W-1:0] tc3;
   logic  [TIME_NS_W-1:0] ts_ns;
+  logic  [ TS_LOW_W-1:0] cable_in;
+  logic  [ TS_LOW_W-1:0] ts_neg;
+  logic  [ TS_LOW_W-1:0] sum_a;
+  logic  [ TS_LOW_W-1:0] carry_a;
+  logic  [ TS_LOW_W-1:0] sum_b;
+  logic  [ TS_LOW_W-1:0] carry_b;
 
   assign ts_ns = i_meta.ts[TS_W-1:TS_FRAC_W];
 
@@ -73,6 +83,16 @@ module nk_egress_gate
       tc_in[8*(7-b)+:8] = i_word.data[8*(SYNC_OFF_TC+b)+:8];
     end
   end
+
+  // The new transparent clock is tc - ts + base + cable, kept in carry-save
+  // form until its two 32-bit halves are added. The +1 of -ts enters as the
+  // carry into the low half.
+  assign cable_in = {32'd0, i_cfg.port[i_meta.in_port].cable_delay, 16'd0};
+  assign ts_neg   = ~i_meta.ts[TS_LOW_W-1:0];
+  assign sum_a    = tc_in ^ ts_neg ^ i_sfd_base;
+  assign carry_a  = ((tc_in & ts_neg) | (tc_in & i_sfd_base) | (ts_neg & i_sfd_base)) << 1;
+  assign sum_b    = sum_a ^ carry_a ^ cable_in;
+  assign carry_b  = ((sum_a & carry_a) | (sum_a & cable_in) | (carry_a & cable_in)) << 1;
 
   // Words keep flowing while the link is down, so that a cut frame still
   // ends, and the MAC discards them
@@ -90,24 +110,28 @@ module nk_egress_gate
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      g1_r.word  <= i_word;
-      g1_r.stale <= 1'b0;
-      g1_r.patch <= i_word.sof && i_patch && EN_RESIDENCE;
-      hi_lt_r    <= ts_ns[63:32] < i_stale_limit[63:32];
-      hi_eq_r    <= ts_ns[63:32] == i_stale_limit[63:32];
-      lo_lt_r    <= ts_ns[31:0] < i_stale_limit[31:0];
-      tc1_r      <= tc_in - i_meta.ts[TS_LOW_W-1:0];
-      cable_r    <= i_cfg.port[i_meta.in_port].cable_delay;
+      g1_r.word    <= i_word;
+      g1_r.cut     <= i_cut;
+      g1_r.stale   <= 1'b0;
+      g1_r.patch   <= i_word.sof && i_patch && EN_RESIDENCE;
+      hi_lt_r      <= ts_ns[63:32] < i_stale_limit[63:32];
+      hi_eq_r      <= ts_ns[63:32] == i_stale_limit[63:32];
+      lo_lt_r      <= ts_ns[31:0] < i_stale_limit[31:0];
+      sum_r        <= sum_b;
+      carry_r      <= carry_b;
 
-      g2_r.word  <= g1_r.word;
-      g2_r.patch <= g1_r.patch;
-      g2_r.stale <= g1_r.word.sof && i_check_stale && (hi_lt_r || (hi_eq_r && lo_lt_r));
-      tc2_r      <= tc1_r + i_sfd_base;
-      cable2_r   <= cable_r;
+      g2_r.word    <= g1_r.word;
+      g2_r.cut     <= g1_r.cut;
+      g2_r.patch   <= g1_r.patch;
+      g2_r.stale   <= g1_r.word.sof && i_check_stale && (hi_lt_r || (hi_eq_r && lo_lt_r));
+      low_r        <= {1'b0, sum_r[31:0]} + {1'b0, carry_r[31:0]} + 33'd1;
+      sum_high_r   <= sum_r[63:32];
+      carry_high_r <= carry_r[63:32];
 
-      g3_r.word  <= g2_r.word;
-      g3_r.stale <= 1'b0;
-      g3_r.patch <= g2_r.patch;
+      g3_r.word    <= g2_r.word;
+      g3_r.cut     <= g2_r.cut;
+      g3_r.stale   <= 1'b0;
+      g3_r.patch   <= g2_r.patch;
       if (g2_r.patch) begin
         for (int b = 0; b < 8; b++) begin
           g3_r.word.data[8*(SYNC_OFF_TC+b)+:8] <= tc3[8*(7-b)+:8];
@@ -116,7 +140,7 @@ module nk_egress_gate
     end
   end
 
-  assign tc3 = tc2_r + {32'd0, cable2_r, 16'd0};
+  assign tc3 = {sum_high_r + carry_high_r + 32'(low_r[32]), low_r[31:0]};
 
   // A stale first word drops the rest of its frame
   always_ff @(posedge i_clk) begin
@@ -136,6 +160,7 @@ module nk_egress_gate
   assign o_eof   = i_advance && g3_r.valid && g3_r.word.eof;
   assign o_valid = g3_r.valid;
   assign o_word  = g3_r.word;
+  assign o_cut   = g3_r.cut;
 
   // ==========================================================================
   // Assertions

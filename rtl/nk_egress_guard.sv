@@ -14,13 +14,16 @@ module nk_egress_guard
 
     // verilator lint_off UNUSEDSIGNAL
     // Differences of local time are taken modulo 2^32 ns
-    input nk_time_t                    i_now,
-    input logic                        i_step_valid,
-    input logic signed [TIME_NS_W-1:0] i_step_delta,
+    input  nk_time_t                    i_now,
+    input  logic                        i_step_valid,
+    input  logic signed [TIME_NS_W-1:0] i_step_delta,
+    input  logic                        i_step_pend,
+    input  logic signed [TIME_NS_W-1:0] i_step_pend_ns,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                        i_synced,
-    input logic                        i_sched_running,
-    input logic                        i_link_up,
+    output logic                        o_step_clear,
+    input  logic                        i_synced,
+    input  logic                        i_sched_running,
+    input  logic                        i_link_up,
 
     // Window stream
     input  logic           i_win_valid,
@@ -32,6 +35,7 @@ module nk_egress_guard
     input  logic    [31:0] i_max_gap,
     input  logic           i_job_room,
     output logic           o_tt_win_valid,
+    output logic           o_take_near,
 
     // Register queue heads
     input  logic      [  NUM_REG_QUEUES-1:0] i_rq_nonempty,
@@ -48,7 +52,7 @@ module nk_egress_guard
     input logic                   i_deq_drop,
     input logic                   i_timed_valid,
     input logic [           31:0] i_timed_launch,
-    input logic [      LEN_W-1:0] i_timed_len,
+    input logic [           17:0] i_timed_wm,
     input logic                   i_next_valid,
     input logic [           31:0] i_next_launch,
     input logic                   i_launched_valid,
@@ -56,8 +60,6 @@ module nk_egress_guard
 );
 
   localparam int WM_W = 18;
-  localparam int GAP_BYTES = GMII ? 12 : 15;
-  localparam int OVERHEAD_BYTES = FCS_BYTES + 8 + GAP_BYTES;
   localparam int RES_DEPTH = 8;
   localparam int HOLD_CYCLES = 8;
   localparam int HOLD_W = 4;
@@ -65,24 +67,24 @@ module nk_egress_guard
 
   typedef logic [WM_W-1:0] wm_t;
 
-  // Whole ns of wire_ns time plus the rate margin, rounded up. On XGMII
-  // ceil(0.8 b) is b - floor(b / 5), and the reciprocal is exact below 2^16.
-  function automatic wm_t wire_margin(input logic [LEN_W-1:0] len);
-    logic [15:0] bytes;
-    logic [33:0] product;
-    wm_t         wire_ns;
-    bytes = 16'(len) + 16'(OVERHEAD_BYTES);
-    if (GMII) begin
-      wire_ns = WM_W'(bytes) << 3;
-    end else begin
-      product = 34'(bytes) * 34'h0CCCD;
-      wire_ns = WM_W'(bytes) - WM_W'(product >> 18);
-    end
-    return wire_ns + (wire_ns >> 10);
+  // Only the sign of b - a is needed. Its high half is formed for both
+  // borrows and picked by the borrow of the low half (carry select), because
+  // the adders are ripple carry.
+  function automatic logic later(input logic [31:0] a, input logic [31:0] b);
+    // verilator lint_off UNUSEDSIGNAL
+    logic [16:0] low;
+    logic [15:0] high_plain;
+    logic [15:0] high_borrow;
+    // verilator lint_on UNUSEDSIGNAL
+    low         = {1'b0, b[15:0]} - {1'b0, a[15:0]};
+    high_plain  = b[31:16] - a[31:16];
+    high_borrow = b[31:16] + ~a[31:16];
+    return (low[16] && high_borrow[15]) || (!low[16] && high_plain[15]);
   endfunction
 
-  function automatic logic later(input logic [31:0] a, input logic [31:0] b);
-    return $signed(a - b) > 0;
+  // A slack of at least the margin, split at the margin width
+  function automatic logic covers(input logic signed [31:0] slack, input wm_t wm);
+    return !slack[31] && ((slack[30:WM_W] != '0) || (slack[WM_W-1:0] >= wm));
   endfunction
 
   // ==========================================================================
@@ -92,14 +94,19 @@ module nk_egress_guard
   logic [31:0] now_r;
   logic [31:0] now_start_r;
   logic [31:0] now_lead_r;
-  logic        step_r;
+  logic [31:0] now_lead_fix_r;
   logic [31:0] step_delta_r;
+
+  (* keep *) logic step_r;
+  (* keep *) logic step_take_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_r <= 1'b0;
+      step_r      <= 1'b0;
+      step_take_r <= 1'b0;
     end else begin
-      step_r <= i_step_valid;
+      step_r      <= i_step_valid;
+      step_take_r <= i_step_valid;
     end
   end
 
@@ -119,10 +126,11 @@ module nk_egress_guard
   end
 
   always_ff @(posedge i_clk) begin
-    now_r        <= i_now.ns[31:0];
-    now_start_r  <= i_now.ns[31:0] + 32'(D_START_NS + CHOICE_LAG_NS);
-    now_lead_r   <= i_now.ns[31:0] + 32'(L_TT_NS);
-    step_delta_r <= i_step_delta[31:0];
+    now_r          <= i_now.ns[31:0];
+    now_start_r    <= i_now.ns[31:0] + 32'(D_START_NS + CHOICE_LAG_NS);
+    now_lead_r     <= i_now.ns[31:0] + 32'(L_TT_NS);
+    now_lead_fix_r <= i_now.ns[31:0] + 32'(L_TT_NS + T_FIX_NS);
+    step_delta_r   <= i_step_delta[31:0];
   end
 
   // ==========================================================================
@@ -135,6 +143,8 @@ module nk_egress_guard
   } res_t;
 
   logic [31:0] take_at_r;
+  logic [31:0] win_start_r;
+  logic [31:0] win_len_r;
   logic [31:0] win_end_r;
   logic [31:0] win_free_r;
   logic        take_due_r;
@@ -153,21 +163,48 @@ module nk_egress_guard
   logic        tt_push;
   logic [31:0] cycle_len_r;
   res_t        res_in;
+  logic        take;
+  logic        take_ready;
+  logic [ 3:0] res_count;
+  logic [ 3:0] tt_count;
 
+  // The take leaves on its own gates, apart from the load of the window
+  // FIFOs and the job push. Both copies are formed from flops and the two
+  // stream inputs, and each reads its own kept copy of the step flag so that
+  // synthesis does not merge them. FIFO room is taken from the counts,
+  // because the ready flags also carry the flush.
   assign res_in = '{start: i_win.start[31:0], finish: win_free_r};
   assign flush = step_r || !i_sched_running;
-  assign o_win_take = i_win_valid && take_due_r && (win_age_r == 2'd2) && res_room && tt_room
-                    && i_job_room && !flush;
-  assign res_push = o_win_take;
-  assign tt_push = o_win_take && !i_win.sync;
-  assign o_tt_win_valid = o_win_take && !i_win.sync && !passed_r;
+  assign take_ready = take_due_r && (win_age_r == 2'd2) && (res_count < 4'(RES_DEPTH))
+                    && (tt_count < 4'(RES_DEPTH)) && i_job_room;
+  assign o_win_take = i_win_valid && i_sched_running && take_ready && !step_r;
+  assign take = i_win_valid && i_sched_running && take_ready && !step_take_r;
+  assign res_push = take;
+  assign tt_push = take && !i_win.sync;
+  assign o_tt_win_valid = take && !i_win.sync && !passed_r;
+
+  // A take needs the head offered for two cycles and due, so this register
+  // pair is set in every cycle that can take a window
+  logic win_valid_r;
 
   always_ff @(posedge i_clk) begin
-    take_at_r  <= i_win.start[31:0] - 32'(L_TT_NS);
-    win_end_r  <= i_win.start[31:0] + i_win.len;
-    win_free_r <= i_win.start[31:0] + i_win.len + 32'(T_FIX_NS);
-    take_due_r <= !later(take_at_r, now_r);
-    passed_r   <= later(now_r, i_win.start[31:0]);
+    if (!i_rst_n) begin
+      win_valid_r <= 1'b0;
+    end else begin
+      win_valid_r <= i_win_valid;
+    end
+  end
+
+  assign o_take_near = take_due_r && win_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    take_at_r   <= i_win.start[31:0] - 32'(L_TT_NS);
+    win_start_r <= i_win.start[31:0];
+    win_len_r   <= i_win.len;
+    win_end_r   <= win_start_r + win_len_r;
+    win_free_r  <= win_start_r + win_len_r + 32'(T_FIX_NS);
+    take_due_r  <= !later(take_at_r, now_r);
+    passed_r    <= later(now_r, win_start_r);
   end
 
   // The registered checks follow a new stream head two cycles late, so a
@@ -177,12 +214,12 @@ module nk_egress_guard
       win_age_r   <= '0;
       cycle_len_r <= 32'hFFFF_FFFF;
     end else begin
-      if (o_win_take || !i_win_valid) begin
+      if (take || !i_win_valid) begin
         win_age_r <= '0;
       end else if (win_age_r != 2'd2) begin
         win_age_r <= win_age_r + 1'b1;
       end
-      if (o_win_take) begin
+      if (take) begin
         cycle_len_r <= i_win.cycle_len;
       end
     end
@@ -201,9 +238,7 @@ module nk_egress_guard
       .o_rd_valid(res_valid),
       .o_rd_data (res_head),
       .i_rd_ready(res_pop),
-      // verilator lint_off PINCONNECTEMPTY
-      .o_count   ()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count   (res_count)
   );
 
   // Taken TT windows that have not started, for sync frames
@@ -219,13 +254,31 @@ module nk_egress_guard
       .o_rd_valid(tt_valid),
       .o_rd_data (tt_head),
       .i_rd_ready(tt_pop),
-      // verilator lint_off PINCONNECTEMPTY
-      .o_count   ()
-      // verilator lint_on PINCONNECTEMPTY
+      .o_count   (tt_count)
   );
 
-  assign res_pop = res_valid && !later(res_head.start, now_r);
-  assign tt_pop  = tt_valid && !later(tt_head, now_r);
+  // A started window leaves its FIFO a cycle after the compare, and the head
+  // is not compared again in that cycle
+  logic        res_pop_r;
+  logic        tt_pop_r;
+  logic [31:0] res_finish_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      res_pop_r <= 1'b0;
+      tt_pop_r  <= 1'b0;
+    end else begin
+      res_pop_r <= res_valid && !res_pop_r && !later(res_head.start, now_r);
+      tt_pop_r  <= tt_valid && !tt_pop_r && !later(tt_head, now_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    res_finish_r <= res_head.finish;
+  end
+
+  assign res_pop = res_pop_r;
+  assign tt_pop  = tt_pop_r;
 
   // ==========================================================================
   // Sync window in use
@@ -233,22 +286,22 @@ module nk_egress_guard
 
   logic        sync_open_r;
   logic [31:0] sync_start_r;
-  logic [31:0] sync_end_r;
+  logic [31:0] sync_win_end_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
       sync_open_r <= 1'b0;
-    end else if (o_win_take && i_win.sync) begin
+    end else if (take && i_win.sync) begin
       sync_open_r <= 1'b1;
-    end else if (sync_open_r && !later(sync_end_r, now_r)) begin
+    end else if (sync_open_r && !later(sync_win_end_r, now_r)) begin
       sync_open_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_win_take && i_win.sync) begin
-      sync_start_r <= i_win.start[31:0];
-      sync_end_r   <= win_end_r;
+    if (take && i_win.sync) begin
+      sync_start_r   <= i_win.start[31:0];
+      sync_win_end_r <= win_end_r;
     end
   end
 
@@ -263,9 +316,36 @@ module nk_egress_guard
 
   logic        win_next_valid;
   logic [31:0] win_next;
+  logic        snap_res_valid_r;
+  logic [31:0] snap_res_start_r;
+  logic        snap_win_valid_r;
+  logic [31:0] snap_win_start_r;
+  logic        snap_timed_valid_r;
+  logic [31:0] snap_timed_r;
 
-  assign win_next_valid = res_valid || i_win_valid;
-  assign win_next = res_valid ? res_head.start : i_win.start[31:0];
+  // The next instant is found from one registered snapshot of the window
+  // FIFO, the stream head and the staged frames, so it follows them a cycle
+  // late and never shows a later instant than they did
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_res_valid_r   <= 1'b0;
+      snap_win_valid_r   <= 1'b0;
+      snap_timed_valid_r <= 1'b0;
+    end else begin
+      snap_res_valid_r   <= res_valid;
+      snap_win_valid_r   <= i_win_valid;
+      snap_timed_valid_r <= i_next_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    snap_res_start_r <= res_head.start;
+    snap_win_start_r <= i_win.start[31:0];
+    snap_timed_r     <= i_next_launch;
+  end
+
+  assign win_next_valid = snap_res_valid_r || snap_win_valid_r;
+  assign win_next = snap_res_valid_r ? snap_res_start_r : snap_win_start_r;
 
   // Staged timed frames outside windows also end the gap
   always_ff @(posedge i_clk) begin
@@ -273,15 +353,15 @@ module nk_egress_guard
       next_valid_r    <= 1'b0;
       next_tt_valid_r <= 1'b0;
     end else begin
-      next_valid_r    <= i_sched_running && (win_next_valid || i_next_valid);
+      next_valid_r    <= i_sched_running && (win_next_valid || snap_timed_valid_r);
       next_tt_valid_r <= i_sched_running && (tt_valid || i_win_valid);
     end
   end
 
   // A sync window at the stream head stands in for the TT window behind it
   always_ff @(posedge i_clk) begin
-    if (i_next_valid && (!win_next_valid || later(win_next, i_next_launch))) begin
-      next_r <= i_next_launch;
+    if (snap_timed_valid_r && (!win_next_valid || later(win_next, snap_timed_r))) begin
+      next_r <= snap_timed_r;
     end else begin
       next_r <= win_next;
     end
@@ -332,22 +412,54 @@ module nk_egress_guard
 
   always_ff @(posedge i_clk) begin
     timed_launch_a_r <= i_timed_launch + 32'(T_FIX_NS);
-    timed_wm_a_r     <= wire_margin(i_timed_len);
+    timed_wm_a_r     <= i_timed_wm;
   end
 
+  logic frames_past_r;
+  logic untimed_past_r;
+  logic res_past_r;
+
+  // Three-way latest of F and both candidates, with the compares side by side
+  logic deq_after_frames;
+  logic timed_after_frames;
+  logic timed_after_deq;
+
+  assign deq_after_frames   = later(deq_cand_r, free_frames_r);
+  assign timed_after_frames = later(timed_cand_r, free_frames_r);
+  assign timed_after_deq    = later(timed_cand_r, deq_cand_r);
+
   always_comb begin
-    frames_max = free_frames_r;
-    if (deq_pend_r && later(deq_cand_r, frames_max)) begin
-      frames_max = deq_cand_r;
-    end
-    if (timed_pend_r && later(timed_cand_r, frames_max)) begin
+    if (timed_pend_r && timed_after_frames && (!deq_pend_r || timed_after_deq)) begin
       frames_max = timed_cand_r;
+    end else if (deq_pend_r && deq_after_frames) begin
+      frames_max = deq_cand_r;
+    end else begin
+      frames_max = free_frames_r;
     end
     untimed_max = free_untimed_r;
-    if (deq_untimed_r && later(deq_cand_r, untimed_max)) begin
+    if (deq_untimed_r && later(deq_cand_r, free_untimed_r)) begin
       untimed_max = deq_cand_r;
     end
   end
+
+  // Window starts and timed launches reach F a cycle after the event
+  logic        launched_r;
+  logic [31:0] launched_end_r;
+  logic        res_over_launched;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launched_r <= 1'b0;
+    end else begin
+      launched_r <= i_launched_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    launched_end_r <= i_launched_end;
+  end
+
+  assign res_over_launched = res_pop_r && later(res_finish_r, launched_end_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -377,19 +489,37 @@ module nk_egress_guard
       deq_cand_r    <= deq_cand_r + step_delta_r;
       timed_cand_r  <= timed_cand_r + step_delta_r;
     end else begin
-      free_frames_r  <= frames_max;
-      free_untimed_r <= untimed_max;
-      if (i_launched_valid && later(
-              i_launched_end, free_res_r
-          ) && !(res_pop && later(
-              res_head.finish, i_launched_end
-          ))) begin
-        free_res_r <= i_launched_end;
-      end else if (res_pop && later(res_head.finish, free_res_r)) begin
-        free_res_r <= res_head.finish;
+      free_frames_r  <= frames_past_r ? now_r : frames_max;
+      free_untimed_r <= untimed_past_r ? now_r : untimed_max;
+      if (launched_r && later(launched_end_r, free_res_r) && !res_over_launched) begin
+        free_res_r <= launched_end_r;
+      end else if (res_pop_r && later(res_finish_r, free_res_r)) begin
+        free_res_r <= res_finish_r;
+      end else if (res_past_r) begin
+        free_res_r <= now_r;
       end
-      deq_cand_r   <= (deq_sync ? (now_lead_r + 32'(T_FIX_NS)) : start_r) + 32'(deq_wm);
+      deq_cand_r   <= (deq_sync ? now_lead_fix_r : start_r) + 32'(deq_wm);
       timed_cand_r <= timed_launch_a_r + 32'(timed_wm_a_r);
+    end
+  end
+
+  // Instants are kept modulo 2^32 ns, so one left in the past would look
+  // ahead again after 2^31 ns. Each is moved up to now once it has passed
+  // and no candidate has changed it in the cycle before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frames_past_r  <= 1'b0;
+      untimed_past_r <= 1'b0;
+      res_past_r     <= 1'b0;
+    end else begin
+      frames_past_r  <= !step_r && !deq_pend_r && !timed_pend_r && !deq_event && !timed_a_r
+                      && !later(
+          free_frames_r, now_r
+      );
+      untimed_past_r <= !step_r && !deq_untimed_r && !deq_event && !later(free_untimed_r, now_r);
+      res_past_r <= !step_r && !launched_r && !res_pop_r && !i_launched_valid && !later(
+          free_res_r, now_r
+      );
     end
   end
 
@@ -401,10 +531,32 @@ module nk_egress_guard
   always_ff @(posedge i_clk) begin
     free_all_r  <= later(free_res_r, free_untimed_r) ? free_res_r : free_untimed_r;
     free_sync_r <= later(free_res_r, free_frames_r) ? free_res_r : free_frames_r;
-    start_r    <= later(free_all_r, now_start_r) ? free_all_r : now_start_r;
-    slack_r    <= $signed(next_r - start_r);
-    reserved_r <= later(free_res_r, now_r);
+    start_r     <= later(free_all_r, now_start_r) ? free_all_r : now_start_r;
+    slack_r     <= $signed(next_r - start_r);
+    reserved_r  <= later(free_res_r, now_r) || res_pop_r || launched_r;
   end
+
+  // Forward step waiting
+  logic               pend_wait;
+  logic               pend_block;
+  logic signed [31:0] slack_step;
+
+  nk_egress_step u_step (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_step_pend   (i_step_pend),
+      .i_step_pend_ns(i_step_pend_ns),
+      .i_running     (i_sched_running),
+      .i_now         (now_r),
+      .i_free        (free_frames_r),
+      .i_next_valid  (next_valid_r),
+      .i_next        (next_r),
+      .i_slack       (slack_r),
+      .o_wait        (pend_wait),
+      .o_block       (pend_block),
+      .o_slack       (slack_step),
+      .o_clear       (o_step_clear)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -420,10 +572,10 @@ module nk_egress_guard
 
   logic [NUM_REG_QUEUES-1:0][CELL_IDX_W-1:0] head_prev_r;
   logic [NUM_REG_QUEUES-1:0][     AGE_W-1:0] age_r;
-  logic [NUM_REG_QUEUES-1:0][     LEN_W-1:0] len_r;
   logic [NUM_REG_QUEUES-1:0]                 settled;
 
-  // The margin of a head is ready three cycles after it appears. An empty
+  // The margin of a head is ready four cycles after it appears, as it
+  // settles. An empty
   // queue keeps its age at zero, because a frame that reuses the head cell of
   // the last one would otherwise inherit its settled margin.
   for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_head
@@ -439,12 +591,26 @@ module nk_egress_guard
 
     always_ff @(posedge i_clk) begin
       head_prev_r[q] <= i_rq_head[q].head;
-      len_r[q]       <= i_rq_head[q].len;
-      wm_r[q]        <= wire_margin(len_r[q]);
     end
+
+    nk_egress_margin #(
+        .GMII(GMII),
+        .WM_W(WM_W)
+    ) u_margin (
+        .i_clk(i_clk),
+        .i_len(i_rq_head[q].len),
+        .o_wm (wm_r[q])
+    );
 
     assign settled[q] = (age_r[q] == '1);
   end
+
+  // A head that has just changed waits for its own margin. Its age is
+  // cleared a cycle after the change, and the choice hold of eight cycles
+  // after each dequeue covers that cycle.
+  logic [NUM_REG_QUEUES-1:0] current;
+
+  assign current = settled;
 
   // ==========================================================================
   // Fit and drop
@@ -453,25 +619,46 @@ module nk_egress_guard
   logic [NUM_REG_QUEUES-1:0] fit_r;
   logic [NUM_REG_QUEUES-1:0] drop_r;
   logic                      sync_fit;
-  logic [              31:0] sync_end;
-  logic [              31:0] sync_free;
-  logic [              31:0] sync_launch_fix;
+  logic [              31:0] sync_end_r;
+  logic                      sync_settled_r;
+  logic                      frames_late;
+  logic                      sync_late;
+  logic                      synced_ok;
+  logic                      unsynced_ok;
+  logic                      gap_short_r;
 
-  assign sync_launch_fix = now_lead_r + 32'(T_FIX_NS);
-  assign sync_end = now_lead_r + 32'(wm_r[QID_SYNC]);
-  assign sync_free = i_synced ? free_frames_r : free_sync_r;
+  // The end of a sync frame launched L_TT from now is summed from the lead
+  // time of the cycle before, plus 2 ns for the cycle, so it is never early.
+  // Its head is judged a cycle after it settles.
+  always_ff @(posedge i_clk) begin
+    sync_end_r  <= now_lead_r + 32'(wm_r[QID_SYNC]) + 32'd2;
+    gap_short_r <= (usable_gap_r[31:WM_W] == '0);
+  end
 
-  // A sync frame is launched L_TT from now, once the wire_ns is free then
-  always_comb begin
-    sync_fit = settled[QID_SYNC] && !later(sync_free, sync_launch_fix);
-    if (i_sched_running) begin
-      if (i_synced) begin
-        sync_fit = sync_fit && sync_open_r && !later(sync_start_r, now_lead_r) &&
-            !later(sync_end, sync_end_r);
-      end else if (next_tt_valid_r) begin
-        sync_fit = sync_fit && !later(sync_end, next_tt_r);
-      end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sync_settled_r <= 1'b0;
+    end else begin
+      sync_settled_r <= current[QID_SYNC];
     end
+  end
+
+  // A sync frame is launched L_TT from now, once the wire is free then. The
+  // compares are made for both sync states and picked last, because the
+  // state comes late from nk_sync.
+  assign frames_late = later(free_frames_r, now_lead_fix_r);
+  assign sync_late = later(free_sync_r, now_lead_fix_r);
+  assign synced_ok = sync_open_r && !later(sync_start_r, now_lead_r)
+                   && !later(sync_end_r, sync_win_end_r);
+  assign unsynced_ok = !next_tt_valid_r || !later(sync_end_r, next_tt_r);
+
+  always_comb begin
+    if (i_synced) begin
+      sync_fit = !frames_late && (!i_sched_running || synced_ok);
+    end else begin
+      sync_fit = !sync_late && (!i_sched_running || unsynced_ok);
+    end
+    sync_fit = sync_fit && sync_settled_r && current[QID_SYNC];
   end
 
   always_ff @(posedge i_clk) begin
@@ -480,22 +667,20 @@ module nk_egress_guard
       drop_r <= '0;
     end else begin
       for (int q = 0; q < NUM_REG_QUEUES; q++) begin
-        fit_r[q] <= !reserved_r && (!constrained_r || (settled[q] && (slack_r >= $signed(
-            {14'd0, wm_r[q]}
-        ))));
-        drop_r[q] <= i_sched_running && settled[q]
-                   && i_rq_nonempty[q] && (32'(wm_r[q]) > usable_gap_r);
+        // While a forward step waits, a head must also leave room for it
+        if (pend_block) begin
+          fit_r[q] <= 1'b0;
+        end else if (pend_wait) begin
+          fit_r[q] <= !reserved_r && constrained_r && settled[q] && covers(slack_step, wm_r[q]);
+        end else begin
+          fit_r[q] <= !reserved_r && (!constrained_r || (settled[q] && covers(slack_r, wm_r[q])));
+        end
+        drop_r[q] <= i_sched_running && settled[q] && i_rq_nonempty[q] && gap_short_r
+                   && (wm_r[q] > usable_gap_r[WM_W-1:0]);
       end
       fit_r[QID_SYNC]  <= sync_fit;
       drop_r[QID_SYNC] <= 1'b0;
     end
-  end
-
-  // A head that has just changed waits for its own margin
-  logic [NUM_REG_QUEUES-1:0] current;
-
-  for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_current
-    assign current[q] = settled[q] && (i_rq_head[q].head == head_prev_r[q]);
   end
 
   // The fit bit of a head is valid a cycle after its margin settles
@@ -510,10 +695,10 @@ module nk_egress_guard
   end
 
   // After a step no head passes until the window stream shows the next
-  // window again and the fit bits have followed it for four cycles, because
+  // window again and the fit bits have followed it for five cycles, because
   // during the catch-up no window is offered and every head would pass
   logic       after_step_r;
-  logic [1:0] known_count_r;
+  logic [2:0] known_count_r;
   logic       step_hold;
 
   always_ff @(posedge i_clk) begin
@@ -526,7 +711,7 @@ module nk_egress_guard
     end else if (after_step_r) begin
       if (!i_win_known) begin
         known_count_r <= '0;
-      end else if (known_count_r == '1) begin
+      end else if (known_count_r == 3'd4) begin
         after_step_r <= 1'b0;
       end else begin
         known_count_r <= known_count_r + 1'b1;
@@ -567,6 +752,7 @@ module nk_egress_guard
 
   logic [NUM_CLASS_QUEUES-1:0]       skip_on_r;
   logic [NUM_CLASS_QUEUES-1:0][31:0] skip_start_r;
+  logic [NUM_CLASS_QUEUES-1:0][31:0] skip_age_r;
   logic [NUM_CLASS_QUEUES-1:0]       first_r;
 
   for (genvar q = 0; q < NUM_CLASS_QUEUES; q++) begin : g_rc_skip
@@ -583,7 +769,7 @@ module nk_egress_guard
         if (!skip_on_r[q] && i_rq_nonempty[QID] && settled[QID] && !fit_r[QID]) begin
           skip_on_r[q] <= 1'b1;
         end
-        first_r[q] <= skip_on_r[q] && ($signed(now_r - skip_start_r[q]) >= $signed(cycle_len_r));
+        first_r[q] <= skip_on_r[q] && ($signed(skip_age_r[q]) >= $signed(cycle_len_r));
       end
     end
 
@@ -591,6 +777,7 @@ module nk_egress_guard
       if (!skip_on_r[q]) begin
         skip_start_r[q] <= now_r;
       end
+      skip_age_r[q] <= now_r - skip_start_r[q];
     end
   end
 
@@ -608,6 +795,10 @@ module nk_egress_guard
   a_res_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !res_push || res_room)
   else $error("nk_egress_guard: reservation FIFO overflow");
+
+  a_tt_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !tt_push || tt_room)
+  else $error("nk_egress_guard: TT window FIFO overflow");
 
   a_hold_after_choice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

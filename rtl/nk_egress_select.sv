@@ -5,7 +5,9 @@
 module nk_egress_select
   import nk_pkg::*;
   import nk_queue_pkg::*;
-(
+#(
+    parameter bit TIMED_SYNC = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -18,6 +20,7 @@ module nk_egress_select
     input logic [  NUM_REG_QUEUES-1:0] i_rq_drop,
     input logic [NUM_CLASS_QUEUES-1:0] i_rc_first,
     input logic                        i_hold,
+    input logic                        i_untimed_ok,
 
     input  logic      [NUM_REG_QUEUES-1:0] i_rq_nonempty,
     input  logic      [NUM_REG_QUEUES-1:0] i_rq_ready,
@@ -50,6 +53,18 @@ module nk_egress_select
     return winner;
   endfunction
 
+  function automatic logic [NUM_REG_QUEUES-1:0] lowest(logic [NUM_REG_QUEUES-1:0] request);
+    logic [NUM_REG_QUEUES-1:0] onehot;
+    logic                      found;
+    onehot = '0;
+    found  = 1'b0;
+    for (int q = 0; q < NUM_REG_QUEUES; q++) begin
+      onehot[q] = request[q] && !found;
+      found     = found || request[q];
+    end
+    return onehot;
+  endfunction
+
   function automatic qidx_t highest(qmask_t request);
     qidx_t winner;
     winner = '0;
@@ -75,6 +90,7 @@ module nk_egress_select
   qmask_t rc_first;
   logic   sync_nonempty;
   logic   slot_free;
+  logic   ahead_ok;
 
   assign rc_nonempty       = i_rq_nonempty[QID_RC0+:NQ];
   assign be_nonempty       = i_rq_nonempty[QID_BE0+:NQ];
@@ -86,6 +102,10 @@ module nk_egress_select
   assign rc_fit            = i_rq_fit[QID_RC0+:NQ];
   assign be_fit            = i_rq_fit[QID_BE0+:NQ];
   assign rc_first          = i_rc_first & rc_nonempty;
+
+  // An untimed head is chosen only once the frame before it has left the
+  // fetch, so that heads arriving meanwhile still compete
+  assign ahead_ok          = i_untimed_ok || (TIMED_SYNC && sync_nonempty);
 
   // ==========================================================================
   // Deficit round robin
@@ -106,8 +126,30 @@ module nk_egress_select
   logic                           take_dwrr;
   logic                           dwrr_stale_r;
 
+  // The deficit is compared with the head length a cycle ahead, because a
+  // compare of a length from the queue with the deficit missed the core
+  // clock. The round waits a cycle whenever the compare may be stale, that is
+  // after a deficit change and when a head has just changed.
+  logic      [NQ-1:0] enough_r;
+  nk_qhead_t [NQ-1:0] be_head_r;
+  logic      [NQ-1:0] head_moved;
+  logic               deficit_moved_r;
+
   for (genvar q = 0; q < NQ; q++) begin : g_enough
-    assign enough[q] = (deficit_r[q] >= DEFICIT_W'(i_rq_head[QID_BE0+q].len));
+    always_ff @(posedge i_clk) begin
+      enough_r[q]  <= (deficit_r[q] >= DEFICIT_W'(i_rq_head[QID_BE0+q].len));
+      be_head_r[q] <= i_rq_head[QID_BE0+q];
+    end
+
+    assign enough[q]     = enough_r[q];
+    assign head_moved[q] = (i_rq_head[QID_BE0+q] != be_head_r[q]);
+  end
+
+  // Quanta are configuration, taken a cycle late to keep the port off the add
+  logic [NQ-1:0][15:0] quantum_r;
+
+  always_ff @(posedge i_clk) begin
+    quantum_r <= i_be_quantum;
   end
 
   assign be_known = i_be_known;
@@ -117,8 +159,9 @@ module nk_egress_select
   // A head that waits for its link or for its guard-band margin is neither
   // served nor passed over. The queue shows the served head for one more
   // cycle, so the round also waits a cycle after a take.
-  assign dwrr_wait = dwrr_stale_r
-                   || (dwrr_here && (!be_ready[dwrr_ptr_r] || !be_known[dwrr_ptr_r]));
+  assign dwrr_wait = dwrr_stale_r || deficit_moved_r
+                   || (dwrr_here && (!be_ready[dwrr_ptr_r] || !be_known[dwrr_ptr_r]
+                                     || head_moved[dwrr_ptr_r]));
 
   // The quantum is added once per visit, when the head is known to fit
   assign dwrr_grant = !i_drain && !dwrr_wait && dwrr_visit_r && weighted_fit[dwrr_ptr_r];
@@ -129,6 +172,10 @@ module nk_egress_select
   assign dwrr_advance = !i_drain && !dwrr_wait && !dwrr_grant && !dwrr_ok && (weighted_fit != '0);
   assign dwrr_next = rr_next(weighted_nonempty, dwrr_ptr_r);
 
+  // A taken frame is charged a cycle later, in the cycle in which the round
+  // waits for the queue to show the next head
+  logic [LEN_W-1:0] spend_len_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dwrr_stale_r <= 1'b0;
@@ -138,21 +185,30 @@ module nk_egress_select
   end
 
   always_ff @(posedge i_clk) begin
+    spend_len_r <= i_rq_head[int'(QID_BE0)+int'(dwrr_ptr_r)].len;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dwrr_ptr_r   <= '0;
-      dwrr_visit_r <= 1'b1;
-      deficit_r    <= '0;
+      dwrr_ptr_r      <= '0;
+      dwrr_visit_r    <= 1'b1;
+      deficit_r       <= '0;
+      deficit_moved_r <= 1'b0;
     end else if (i_drain) begin
-      deficit_r <= '0;
+      deficit_r       <= '0;
+      deficit_moved_r <= 1'b1;
     end else begin
-      if (take_dwrr) begin
-        deficit_r[dwrr_ptr_r] <= deficit_r[dwrr_ptr_r]
-                               - DEFICIT_W'(i_rq_head[int'(QID_BE0)+int'(dwrr_ptr_r)].len);
+      deficit_moved_r <= 1'b0;
+      if (dwrr_stale_r) begin
+        deficit_r[dwrr_ptr_r] <= deficit_r[dwrr_ptr_r] - DEFICIT_W'(spend_len_r);
+        deficit_moved_r       <= 1'b1;
       end else if (dwrr_grant) begin
-        deficit_r[dwrr_ptr_r] <= deficit_r[dwrr_ptr_r] + DEFICIT_W'(i_be_quantum[dwrr_ptr_r]);
+        deficit_r[dwrr_ptr_r] <= deficit_r[dwrr_ptr_r] + DEFICIT_W'(quantum_r[dwrr_ptr_r]);
         dwrr_visit_r          <= 1'b0;
+        deficit_moved_r       <= 1'b1;
       end else if (!dwrr_wait && !dwrr_here) begin
         deficit_r[dwrr_ptr_r] <= '0;
+        deficit_moved_r       <= (deficit_r[dwrr_ptr_r] != '0);
       end
 
       if (dwrr_advance) begin
@@ -172,6 +228,7 @@ module nk_egress_select
   qmask_t                   rc_cand;
   qmask_t                   strict_cand;
   logic                     pick;
+  logic                     pick_rc;
   logic   [REG_QUEUE_W-1:0] pick_qid;
   logic   [REG_QUEUE_W-1:0] drain_qid;
   logic   [REG_QUEUE_W-1:0] guard_qid;
@@ -184,9 +241,12 @@ module nk_egress_select
   assign rc_winner     = rr_next(rc_cand, rc_last_r);
   assign strict_winner = highest(strict_cand);
 
-  // The class is chosen on occupancy and waits a cycle for a pending head
+  // The class is chosen on occupancy and waits a cycle for a pending head.
+  // The weighted queue is named whether or not its deficit covers the head,
+  // so that the length compare stays off the head mux select.
   always_comb begin
     pick      = 1'b0;
+    pick_rc   = 1'b0;
     pick_qid  = QID_SYNC;
     take_dwrr = 1'b0;
     if (sync_nonempty) begin
@@ -195,15 +255,16 @@ module nk_egress_select
     end else if (rc_cand != '0) begin
       pick_qid = QID_RC0 + REG_QUEUE_W'(rc_winner);
       pick     = i_rq_ready[pick_qid];
+      pick_rc  = pick;
     end else if (rc_first != '0) begin
       pick = 1'b0;
     end else if (strict_cand != '0) begin
       pick_qid = QID_BE0 + REG_QUEUE_W'(strict_winner);
       pick     = i_rq_ready[pick_qid];
-    end else if (dwrr_ok) begin
+    end else begin
       pick_qid  = QID_BE0 + REG_QUEUE_W'(dwrr_ptr_r);
-      pick      = 1'b1;
-      take_dwrr = slot_free && !i_drain && !guard_drop;
+      pick      = dwrr_ok;
+      take_dwrr = dwrr_ok && slot_free && !i_drain && !guard_drop && ahead_ok;
     end
   end
 
@@ -232,7 +293,7 @@ module nk_egress_select
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rc_last_r <= qidx_t'(NQ - 1);
-    end else if (slot_free && !i_drain && !guard_drop && pick && (pick_qid < QID_BE0)) begin
+    end else if (slot_free && !i_drain && !guard_drop && pick_rc && ahead_ok) begin
       rc_last_r <= rc_winner;
     end
   end
@@ -257,17 +318,35 @@ module nk_egress_select
           o_pick_valid <= 1'b1;
           o_deq_valid  <= 1'b1;
         end else begin
-          o_pick_valid <= pick;
-          o_deq_valid  <= pick;
+          o_pick_valid <= pick && ahead_ok;
+          o_deq_valid  <= pick && ahead_ok;
         end
       end
+    end
+  end
+
+  // Head of the chosen queue
+  logic      [NUM_REG_QUEUES-1:0] select;
+  nk_qhead_t                      select_head;
+
+  always_comb begin
+    if (i_drain) begin
+      select = lowest(i_rq_ready);
+    end else if (guard_drop) begin
+      select = lowest(i_rq_ready & i_rq_drop);
+    end else begin
+      select = NUM_REG_QUEUES'(1) << pick_qid;
+    end
+    select_head = '0;
+    for (int q = 0; q < NUM_REG_QUEUES; q++) begin
+      select_head = select_head | (select[q] ? i_rq_head[q] : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (slot_free) begin
       o_deq_qid    <= i_drain ? drain_qid : (guard_drop ? guard_qid : pick_qid);
-      o_pick       <= i_rq_head[i_drain?drain_qid : (guard_drop?guard_qid : pick_qid)];
+      o_pick       <= select_head;
       o_pick_drain <= i_drain || guard_drop;
       o_pick_guard <= !i_drain && guard_drop;
     end
@@ -290,8 +369,16 @@ module nk_egress_select
   else $error("nk_egress_select: dequeue without a pick");
 
   a_deficit_covers_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !take_dwrr || enough[dwrr_ptr_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !take_dwrr || (deficit_r[dwrr_ptr_r]
+                                  >= DEFICIT_W'(i_rq_head[int'(QID_BE0)+int'(dwrr_ptr_r)].len)))
   else $error("nk_egress_select: weighted frame served beyond its deficit");
+
+  a_enough_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !dwrr_wait && dwrr_here |-> enough[dwrr_ptr_r] == (deficit_r[dwrr_ptr_r]
+                   >= DEFICIT_W'(i_rq_head[int'(QID_BE0)+int'(dwrr_ptr_r)].len)))
+  else $error("nk_egress_select: deficit compare used while stale");
 
   a_deficit_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

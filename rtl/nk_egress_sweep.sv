@@ -41,99 +41,168 @@ module nk_egress_sweep
   // is inactive.
   typedef enum logic [2:0] {
     TD_IDLE,
-    TD_PEEK,
-    TD_PEEK_WAIT,
+    TD_SCAN,
+    TD_SETTLE,
     TD_POP,
     TD_POP_WAIT
   } td_state_e;
 
   localparam int TT_INDEX_W = (TT_QUEUES > 1) ? $clog2(TT_QUEUES) : 1;
 
+  // Peeks are issued one a cycle and answered in order, so up to this many
+  // are in flight. Answers that arrive after a hit or a stop are dropped.
+  localparam int PEND_MAX = 6;
+  localparam int PEND_W = 3;
+
+  typedef logic [TT_INDEX_W-1:0] index_t;
+
+  function automatic index_t next_index(index_t index);
+    return (index == index_t'(TT_QUEUES - 1)) ? '0 : index + 1'b1;
+  endfunction
+
   td_state_e                  td_state_r;
-  logic      [TT_INDEX_W-1:0] td_index_r;
+  td_state_e                  td_state_nxt;
+  index_t                     td_index_r;
+  index_t                     peek_index_r;
+  index_t                     expect_index_r;
+  index_t                     resume_r;
+  logic                       peek_valid_r;
+  logic      [    PEND_W-1:0] pend_r;
+  logic      [    PEND_W-1:0] pend_nxt;
   logic      [CELL_IDX_W-1:0] td_head_r;
   logic      [     LEN_W-1:0] td_len_r;
+  logic                       hit_r;
   logic                       sweep;
   logic                       drain;
-  logic      [TT_INDEX_W-1:0] td_index_next;
   logic                       rsp_valid;
+  logic                       rsp_peek;
+  logic                       rsp_pop;
+  logic                       peek_take;
+  logic                       pop_take;
+  logic                       hit;
+  logic                       stop;
+  logic                       settled;
 
-  assign drain         = !i_link_up || !i_tt_active;
-  assign sweep         = i_tt_nonempty && (IS_HOST || drain) && !i_busy;
-  assign td_index_next = (td_index_r == TT_INDEX_W'(TT_QUEUES - 1)) ? '0 : td_index_r + 1'b1;
-  assign o_idle        = (td_state_r == TD_IDLE);
-  assign rsp_valid     = i_rsp_valid && !o_idle;
+  assign drain     = !i_link_up || !i_tt_active;
+  assign sweep     = i_tt_nonempty && (IS_HOST || drain) && !i_busy;
+  assign o_idle    = (td_state_r == TD_IDLE);
+  assign rsp_valid = i_rsp_valid && !o_idle;
+  assign rsp_peek  = rsp_valid && (i_rsp.op == TT_PEEK);
+  assign rsp_pop   = rsp_valid && (i_rsp.op == TT_POP);
+  assign peek_take = peek_valid_r && i_req_ready;
+  assign pop_take  = (td_state_r == TD_POP) && o_req_valid && i_req_ready;
+  assign hit       = (td_state_r == TD_SCAN) && rsp_peek && (i_rsp.count != '0);
+  assign stop      = (td_state_r == TD_SCAN) && !hit && !sweep;
+  assign pend_nxt  = pend_r + PEND_W'(peek_take) - PEND_W'(rsp_peek);
+  assign settled   = (pend_nxt == '0) && !(peek_valid_r && !i_req_ready);
 
   always_comb begin
-    o_req_valid = 1'b0;
-    o_req       = '{op: TT_PEEK, vl: VL_W'(td_index_r), head: td_head_r};
-    if (td_state_r == TD_PEEK) begin
-      o_req_valid = 1'b1;
-    end else if (td_state_r == TD_POP) begin
+    o_req_valid = peek_valid_r;
+    o_req       = '{op: TT_PEEK, vl: VL_W'(peek_index_r), head: '0};
+    if (td_state_r == TD_POP) begin
       o_req_valid = !o_out_valid;
-      o_req.op    = TT_POP;
+      o_req       = '{op: TT_POP, vl: VL_W'(td_index_r), head: td_head_r};
     end
+  end
+
+  // ==========================================================================
+  // Scan and pop
+  // ==========================================================================
+
+  always_comb begin
+    td_state_nxt = td_state_r;
+    case (td_state_r)
+      TD_IDLE: begin
+        if (sweep) begin
+          td_state_nxt = TD_SCAN;
+        end
+      end
+      TD_SCAN: begin
+        if (hit || stop) begin
+          td_state_nxt = TD_SETTLE;
+        end
+      end
+      TD_SETTLE: begin
+        if (settled) begin
+          td_state_nxt = hit_r ? TD_POP : TD_IDLE;
+        end
+      end
+      TD_POP: begin
+        if (pop_take) begin
+          td_state_nxt = TD_POP_WAIT;
+        end
+      end
+      TD_POP_WAIT: begin
+        if (rsp_pop) begin
+          if (i_rsp.count != '0) begin
+            td_state_nxt = TD_POP;
+          end else begin
+            td_state_nxt = sweep ? TD_SCAN : TD_IDLE;
+          end
+        end
+      end
+      default: begin
+        td_state_nxt = TD_IDLE;
+      end
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      td_state_r  <= TD_IDLE;
-      td_index_r  <= '0;
-      o_out_valid <= 1'b0;
+      td_state_r     <= TD_IDLE;
+      peek_valid_r   <= 1'b0;
+      pend_r         <= '0;
+      peek_index_r   <= '0;
+      expect_index_r <= '0;
+      resume_r       <= '0;
+      hit_r          <= 1'b0;
+      o_out_valid    <= 1'b0;
     end else begin
+      td_state_r <= td_state_nxt;
+      pend_r     <= pend_nxt;
+
+      // A peek not yet taken stays on the port
+      if (!peek_valid_r || i_req_ready) begin
+        peek_valid_r <= (td_state_nxt == TD_SCAN) && !hit && (pend_nxt < PEND_W'(PEND_MAX));
+      end
+      if (peek_take) begin
+        peek_index_r <= next_index(peek_index_r);
+      end
+      if ((td_state_r == TD_SCAN) && rsp_peek) begin
+        expect_index_r <= next_index(index_t'(i_rsp.vl));
+      end
+
+      // A hit or a stop sets where the next scan resumes
+      if (hit) begin
+        hit_r    <= 1'b1;
+        resume_r <= next_index(index_t'(i_rsp.vl));
+      end else if (stop) begin
+        hit_r    <= 1'b0;
+        resume_r <= rsp_peek ? next_index(index_t'(i_rsp.vl)) : expect_index_r;
+      end
+      if ((td_state_r == TD_SETTLE) && settled) begin
+        peek_index_r   <= resume_r;
+        expect_index_r <= resume_r;
+      end
+
       if (i_out_take) begin
         o_out_valid <= 1'b0;
       end
-      case (td_state_r)
-        TD_IDLE: begin
-          if (sweep) begin
-            td_state_r <= TD_PEEK;
-          end
-        end
-        TD_PEEK: begin
-          if (i_req_ready) begin
-            td_state_r <= TD_PEEK_WAIT;
-          end
-        end
-        TD_PEEK_WAIT: begin
-          if (rsp_valid) begin
-            if (i_rsp.count == '0) begin
-              td_index_r <= td_index_next;
-              td_state_r <= sweep ? TD_PEEK : TD_IDLE;
-            end else begin
-              td_state_r <= TD_POP;
-            end
-          end
-        end
-        TD_POP: begin
-          if (o_req_valid && i_req_ready) begin
-            td_state_r <= TD_POP_WAIT;
-          end
-        end
-        TD_POP_WAIT: begin
-          if (rsp_valid) begin
-            o_out_valid <= 1'b1;
-            if (i_rsp.count == '0) begin
-              td_index_r <= td_index_next;
-              td_state_r <= TD_IDLE;
-            end else begin
-              td_state_r <= TD_POP;
-            end
-          end
-        end
-        default: begin
-          td_state_r <= TD_IDLE;
-        end
-      endcase
+      if ((td_state_r == TD_POP_WAIT) && rsp_pop) begin
+        o_out_valid <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rsp_valid) begin
+    if (hit) begin
+      td_index_r <= index_t'(i_rsp.vl);
+    end
+    if (hit || rsp_pop) begin
       td_head_r <= i_rsp.head.head;
       td_len_r  <= i_rsp.head.len;
     end
-    if ((td_state_r == TD_POP) && o_req_valid && i_req_ready) begin
+    if (pop_take) begin
       o_out      <= '{head: td_head_r, len: td_len_r};
       o_out_send <= IS_HOST && i_link_up && i_ring_ok;
       o_out_ring <= IS_HOST && i_link_up && !i_ring_ok;
@@ -147,14 +216,17 @@ module nk_egress_sweep
 `ifndef SYNTHESIS
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !rsp_valid || (td_state_r == TD_PEEK_WAIT) || (td_state_r == TD_POP_WAIT))
+                   !rsp_valid || (rsp_peek && (pend_r != '0)) || (rsp_pop && (td_state_r == TD_POP_WAIT)))
   else $error("nk_egress_sweep: TT response with no request");
 
-  a_rsp_match :
+  a_rsp_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !rsp_valid || ((i_rsp.op == TT_POP) == (td_state_r == TD_POP_WAIT))
-                   && (TT_INDEX_W'(i_rsp.vl) == td_index_r))
-  else $error("nk_egress_sweep: TT response does not match the request");
+                   !((td_state_r == TD_SCAN) && rsp_peek) || (index_t'(i_rsp.vl) == expect_index_r))
+  else $error("nk_egress_sweep: TT peek answered out of order");
+
+  a_pend_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r <= PEND_W'(PEND_MAX))
+  else $error("nk_egress_sweep: too many peeks in flight");
 
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,6 +26,7 @@ module nk_egress_tt
 
     // Taken TT windows
     input  logic    i_win_valid,
+    input  logic    i_take_near,
     // verilator lint_off UNUSEDSIGNAL
     input  nk_win_t i_win,
     // verilator lint_on UNUSEDSIGNAL
@@ -73,13 +74,13 @@ module nk_egress_tt
 
     // Wire-free instant of a placed frame, the next launch and the end of a
     // launched frame
-    output logic             o_placed_valid,
-    output logic [     31:0] o_placed_launch,
-    output logic [LEN_W-1:0] o_placed_len,
-    output logic             o_next_valid,
-    output logic [     31:0] o_next_launch,
-    output logic             o_launched_valid,
-    output logic [     31:0] o_launched_end,
+    output logic        o_placed_valid,
+    output logic [31:0] o_placed_launch,
+    output logic [17:0] o_placed_wm,
+    output logic        o_next_valid,
+    output logic [31:0] o_next_launch,
+    output logic        o_launched_valid,
+    output logic [31:0] o_launched_end,
 
     // Events
     output logic            o_ecc_abort,
@@ -126,6 +127,7 @@ module nk_egress_tt
     ST_CHECK,
     ST_POP,
     ST_POP_WAIT,
+    ST_SIZE,
     ST_LONG,
     ST_FETCH,
     ST_WAIT_SOF,
@@ -135,8 +137,19 @@ module nk_egress_tt
     ST_DRAIN
   } state_e;
 
+  // Only the sign of b - a is needed. Its high half is formed for both
+  // borrows and picked by the borrow of the low half (carry select), because
+  // the adders are ripple carry.
   function automatic logic later(input logic [31:0] a, input logic [31:0] b);
-    return $signed(a - b) > 0;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [16:0] low;
+    logic [15:0] high_plain;
+    logic [15:0] high_borrow;
+    // verilator lint_on UNUSEDSIGNAL
+    low         = {1'b0, b[15:0]} - {1'b0, a[15:0]};
+    high_plain  = b[31:16] - a[31:16];
+    high_borrow = b[31:16] + ~a[31:16];
+    return (low[16] && high_borrow[15]) || (!low[16] && high_plain[15]);
   endfunction
 
   // ==========================================================================
@@ -156,11 +169,24 @@ module nk_egress_tt
   end
 
   // Local time minus the monotonic count changes only by slew and step, so
-  // its registered value is used for the residence time
+  // its registered value is used for the residence time. It is taken in two
+  // 32-bit halves.
+  logic [TS_LOW_W-1:0] local_ts_r;
+  logic [TS_LOW_W-1:0] mono_ts_r;
+  logic [        32:0] lmm_low_r;
+  logic [        31:0] lmm_local_high_r;
+  logic [        31:0] lmm_mono_high_r;
+
   always_ff @(posedge i_clk) begin
     now_r <= i_now.ns[31:0];
-    local_minus_mono_r <= {i_now.ns[47:0], i_now.frac[31:16]}
-                        - {i_now_mono.ns[47:0], i_now_mono.frac[31:16]};
+    local_ts_r <= {i_now.ns[47:0], i_now.frac[31:16]};
+    mono_ts_r <= {i_now_mono.ns[47:0], i_now_mono.frac[31:16]};
+    lmm_low_r <= {1'b0, local_ts_r[31:0]} - {1'b0, mono_ts_r[31:0]};
+    lmm_local_high_r <= local_ts_r[63:32];
+    lmm_mono_high_r <= mono_ts_r[63:32];
+    local_minus_mono_r <= {
+      lmm_local_high_r - lmm_mono_high_r - 32'(lmm_low_r[32]), lmm_low_r[31:0]
+    };
   end
 
   // ==========================================================================
@@ -177,18 +203,40 @@ module nk_egress_tt
 
   // Windows first, then generated frames, then forwarded ones
   assign o_job_room   = job_room;
-  assign o_gen_ready  = i_gen_valid && (!link_up_r || (job_room && gen_due_r && !i_win_valid));
-  assign o_sync_ready = i_sync_valid && job_room && !i_win_valid && !(i_gen_valid && gen_due_r);
+  // A window that may be taken this cycle holds the others off, judged from
+  // registers only
+  assign o_gen_ready  = i_gen_valid && (!link_up_r || (job_room && gen_due_r && !i_take_near));
+  assign o_sync_ready = i_sync_valid && job_room && !i_take_near && !(i_gen_valid && gen_due_r);
 
+  // The launch and take instants of a generated frame are registered, and
+  // used once the frame has been offered unchanged for a cycle
   logic [TIME_NS_W-1:0] gen_launch;
+  logic [         32:0] gen_low_r;
+  logic [         31:0] gen_high_r;
+  logic [         31:0] gen_take_r;
+  logic                 gen_seen_r;
+  logic [         32:0] sync_low_r;
+  logic [         31:0] sync_high_r;
+  logic [TIME_NS_W-1:0] sync_launch;
 
-  assign gen_launch = i_gen.launch - TIME_NS_W'(GEN_LEAD_NS);
+  always_ff @(posedge i_clk) begin
+    gen_low_r   <= {1'b0, i_gen.launch[31:0]} - 33'(GEN_LEAD_NS);
+    gen_high_r  <= i_gen.launch[63:32];
+    gen_take_r  <= i_gen.launch[31:0] - 32'(GEN_LEAD_NS + L_TT_NS);
+    sync_low_r  <= {1'b0, i_now.ns[31:0]} + 33'(L_TT_NS);
+    sync_high_r <= i_now.ns[63:32];
+  end
+
+  assign gen_launch  = {gen_high_r - 32'(gen_low_r[32]), gen_low_r[31:0]};
+  assign sync_launch = {sync_high_r + 32'(sync_low_r[32]), sync_low_r[31:0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_due_r <= 1'b0;
+      gen_seen_r <= 1'b0;
+      gen_due_r  <= 1'b0;
     end else begin
-      gen_due_r <= i_gen_valid && !o_gen_ready && !later(gen_launch[31:0] - 32'(L_TT_NS), now_r);
+      gen_seen_r <= i_gen_valid && !o_gen_ready;
+      gen_due_r  <= i_gen_valid && gen_seen_r && !o_gen_ready && !later(gen_take_r, now_r);
     end
   end
 
@@ -218,7 +266,7 @@ module nk_egress_tt
     end else begin
       job_push      = o_sync_ready;
       job_in.kind   = JOB_SYNC;
-      job_in.launch = {i_now.ns[TIME_NS_W-1:32], now_r} + TIME_NS_W'(L_TT_NS);
+      job_in.launch = sync_launch;
       job_in.head   = i_sync.head;
       job_in.len    = i_sync.len;
     end
@@ -253,8 +301,18 @@ module nk_egress_tt
   logic      [              TS_LOW_W-1:0] sfd_base_r;
   logic      [            CELL_IDX_W-1:0] head_r;
   logic      [                 LEN_W-1:0] len_r;
-  logic      [                      17:0] wm_r;
-  logic      [                      17:0] frame_wm_r;
+  logic      [                      17:0] frame_wm;
+  logic      [                      17:0] placed_wm;
+  logic      [                 LEN_W-1:0] len_nxt;
+  logic      [                      32:0] stale_low_r;
+  logic      [                      31:0] stale_high_r;
+  logic      [                      32:0] base_low_r;
+  logic      [                      31:0] base_high_r;
+  logic      [                      31:0] base_add_high_r;
+  logic      [              TS_LOW_W-1:0] base_add_r;
+  logic      [                      32:0] add_low_r;
+  logic      [                      31:0] add_high_r;
+  logic      [                      31:0] launch_fix_r;
   logic                                   pick_valid;
   nk_qhead_t                              pick;
   logic                                   pick_ready;
@@ -273,20 +331,26 @@ module nk_egress_tt
   assign job_pop = (state_r == ST_IDLE) && job_valid && i_sweep_idle && launch_room_job;
   assign o_busy  = (state_r != ST_IDLE) || job_valid;
 
-  // Wire time and margin of the head, as in the guard band
-  function automatic logic [17:0] wire_margin(input logic [LEN_W-1:0] len);
-    logic [15:0] bytes;
-    logic [33:0] product;
-    logic [17:0] wire_ns;
-    bytes = 16'(len) + 16'(FCS_BYTES + 8 + (GMII ? 12 : 15));
-    if (GMII) begin
-      wire_ns = 18'(bytes) << 3;
-    end else begin
-      product = 34'(bytes) * 34'h0CCCD;
-      wire_ns = 18'(bytes) - 18'(product >> 18);
-    end
-    return wire_ns + (wire_ns >> 10);
+  // Wire time and margin of the head, as in the guard band, four cycles
+  // after its length. A generated frame has a fixed one.
+  function automatic logic [17:0] wire_margin(input int len);
+    int bytes;
+    int wire_ns;
+    bytes   = len + FCS_BYTES + 8 + (GMII ? 12 : 15);
+    wire_ns = GMII ? bytes * 8 : (bytes * 4 + 4) / 5;
+    return 18'(wire_ns + wire_ns / 1024);
   endfunction
+
+  localparam logic [17:0] GEN_WM = wire_margin(GEN_BYTES);
+
+  nk_egress_margin #(
+      .GMII(GMII),
+      .WM_W(18)
+  ) u_margin (
+      .i_clk(i_clk),
+      .i_len(len_nxt),
+      .o_wm (frame_wm)
+  );
 
   always_comb begin
     o_tt_req_valid = 1'b0;
@@ -340,11 +404,14 @@ module nk_egress_tt
         end
         ST_POP_WAIT: begin
           if (i_tt_rsp_valid) begin
-            if (!link_up_r || (32'(wm_r) > job_r.win_len)) begin
-              state_r <= ST_LONG;
-            end else begin
-              state_r <= ST_FETCH;
-            end
+            state_r <= link_up_r ? ST_SIZE : ST_LONG;
+          end
+        end
+        ST_SIZE: begin
+          if (!link_up_r || (32'(frame_wm) > job_r.win_len)) begin
+            state_r <= ST_LONG;
+          end else begin
+            state_r <= ST_FETCH;
           end
         end
         ST_LONG: begin
@@ -392,29 +459,51 @@ module nk_egress_tt
     end
   end
 
+  always_comb begin
+    len_nxt = len_r;
+    if (state_r == ST_START) begin
+      len_nxt = job_r.len;
+    end
+    if ((state_r == ST_PEEK_WAIT) && i_tt_rsp_valid) begin
+      len_nxt = i_tt_rsp.head.len;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (job_pop) begin
       job_r <= job_head;
     end
     if (state_r == ST_START) begin
-      // A window less than a cycle after time 0 has no stale head
-      if (job_r.launch < TIME_NS_W'(job_r.cycle_len)) begin
-        stale_limit_r <= '0;
-      end else begin
-        stale_limit_r <= job_r.launch - TIME_NS_W'(job_r.cycle_len);
-      end
       head_r <= job_r.head;
-      len_r  <= job_r.len;
     end
     if ((state_r == ST_PEEK_WAIT) && i_tt_rsp_valid) begin
       head_r <= i_tt_rsp.head.head;
-      len_r  <= i_tt_rsp.head.len;
     end
-    if (state_r == ST_CHECK) begin
-      wm_r <= wire_margin(len_r);
+    len_r <= len_nxt;
+  end
+
+  // Stale limit, launch instant and SFD base of the job, each summed in two
+  // 32-bit halves. They settle within four cycles of the job's start, long
+  // before its first word reaches the gate. A window less than a cycle after
+  // time 0 has no stale head.
+  always_ff @(posedge i_clk) begin
+    stale_low_r  <= {1'b0, job_r.launch[31:0]} - {1'b0, job_r.cycle_len};
+    stale_high_r <= job_r.launch[63:32];
+    if ((stale_high_r == '0) && stale_low_r[32]) begin
+      stale_limit_r <= '0;
+    end else begin
+      stale_limit_r <= {stale_high_r - 32'(stale_low_r[32]), stale_low_r[31:0]};
     end
-    frame_wm_r <= wire_margin(len_r);
-    sfd_base_r <= {job_r.launch[47:0], 16'd0} + TS_LOW_W'(SFD_OFFSET_TS) - local_minus_mono_r;
+
+    add_low_r       <= {1'b0, SFD_OFFSET_TS[31:0]} - {1'b0, local_minus_mono_r[31:0]};
+    add_high_r      <= local_minus_mono_r[63:32];
+    base_add_r      <= {SFD_OFFSET_TS[63:32] - add_high_r - 32'(add_low_r[32]), add_low_r[31:0]};
+    base_low_r      <= {1'b0, job_r.launch[15:0], 16'd0} + {1'b0, base_add_r[31:0]};
+    base_high_r     <= job_r.launch[47:16];
+    base_add_high_r <= base_add_r[63:32];
+    sfd_base_r      <= {base_high_r + base_add_high_r + 32'(base_low_r[32]), base_low_r[31:0]};
+
+    launch_fix_r    <= job_r.launch[31:0] + 32'(T_FIX_NS);
   end
 
   assign long_rel = (state_r == ST_LONG);
@@ -428,51 +517,30 @@ module nk_egress_tt
                      || ((state_r == ST_GEN1) && out_ready && link_up_r);
   assign launch_at = job_r.launch[31:0];
 
+  assign placed_wm = (job_r.kind == JOB_GEN) ? GEN_WM : frame_wm;
+
   assign o_placed_valid = launch_push;
   assign o_placed_launch = launch_at;
-  assign o_placed_len = len_r;
+  assign o_placed_wm = placed_wm;
 
   // ==========================================================================
   // Generated frames
   // ==========================================================================
 
-  logic [GEN_BYTES-1:0][7:0] gen_bytes;
-  logic [         47:0]      gen_da;
-
-  assign gen_da = {i_cfg.ct_marker, 4'h0, job_r.vl};
-
-  always_comb begin
-    gen_bytes = '0;
-    for (int b = 0; b < 6; b++) begin
-      gen_bytes[b]   = gen_da[8*(5-b)+:8];
-      gen_bytes[6+b] = job_r.sa[8*(5-b)+:8];
-    end
-    gen_bytes[12]               = SYNC_ETHERTYPE[15:8];
-    gen_bytes[13]               = SYNC_ETHERTYPE[7:0];
-    gen_bytes[SYNC_OFF_TYPE]    = job_r.ftype;
-    gen_bytes[SYNC_OFF_CYCLE]   = job_r.cycle[15:8];
-    gen_bytes[SYNC_OFF_CYCLE+1] = job_r.cycle[7:0];
-    gen_bytes[SYNC_OFF_MEMBER]  = job_r.membership;
-  end
+  nk_egress_gen #(
+      .GEN_BYTES(GEN_BYTES)
+  ) u_gen (
+      .i_ct_marker (i_cfg.ct_marker),
+      .i_vl        (job_r.vl),
+      .i_sa        (job_r.sa),
+      .i_ftype     (job_r.ftype),
+      .i_cycle     (job_r.cycle),
+      .i_membership(job_r.membership),
+      .i_second    (state_r == ST_GEN1),
+      .o_word      (gen_word)
+  );
 
   assign gen_push = ((state_r == ST_GEN0) || (state_r == ST_GEN1)) && link_up_r;
-
-  always_comb begin
-    gen_word = '{
-        data: WORD_W'(gen_bytes[WORD_BYTES-1:0]),
-        nbytes: WORD_NB_W'(WORD_BYTES),
-        sof: 1'b1,
-        eof: 1'b0,
-        err: 1'b0,
-        err_code: RXERR_FCS
-    };
-    if (state_r == ST_GEN1) begin
-      gen_word.data   = WORD_W'(gen_bytes[GEN_BYTES-1:WORD_BYTES]);
-      gen_word.nbytes = WORD_NB_W'(GEN_BYTES - WORD_BYTES);
-      gen_word.sof    = 1'b0;
-      gen_word.eof    = 1'b1;
-    end
-  end
 
   // ==========================================================================
   // Timed fetch
@@ -485,6 +553,8 @@ module nk_egress_tt
   logic                           fetch_rel_valid;
   logic          [CELL_IDX_W-1:0] fetch_rel_head;
   logic                           fetch_rel_drain;
+  logic                           fetch_abort;
+  logic                           fetch_abort_eof;
   // verilator lint_off UNUSEDSIGNAL
   // Poisoned frames are counted as they leave the gate
   logic                           fetch_ecc;
@@ -496,8 +566,9 @@ module nk_egress_tt
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_link_up     (i_link_up),
+      .o_abort       (fetch_abort),
       // verilator lint_off PINCONNECTEMPTY
-      .o_abort       (),
+      .o_idle        (),
       // verilator lint_on PINCONNECTEMPTY
       .i_pick_valid  (pick_valid),
       .i_pick        (pick),
@@ -516,7 +587,7 @@ module nk_egress_tt
       .o_tx_meta     (fetch_meta),
       .i_tx_ready    (fetch_ready),
       .o_ecc_abort   (fetch_ecc),
-      .o_abort_eof   (o_abort_eof)
+      .o_abort_eof   (fetch_abort_eof)
   );
 
   // Long heads are released here, fetched frames by the fetch
@@ -532,6 +603,12 @@ module nk_egress_tt
   logic     advance;
   logic     gate_valid;
   nk_word_t gate_word;
+  logic     gate_cut;
+  logic     ttx_cut_r;
+  logic     lost_end;
+  logic     ttx_bad;
+  logic     lost_bad_r;
+  logic     lost_good_r;
 
   assign out_ready   = !o_ttx_valid || i_ttx_ready;
   assign advance     = out_ready && !gen_push;
@@ -546,6 +623,7 @@ module nk_egress_tt
       .i_advance    (advance),
       .i_valid      (fetch_valid),
       .i_word       (fetch_word),
+      .i_cut        (fetch_abort && fetch_word.eof),
       .i_meta       (fetch_meta),
       .i_check_stale(job_r.kind == JOB_TT),
       .i_patch      (job_r.kind == JOB_SYNC),
@@ -555,7 +633,8 @@ module nk_egress_tt
       .o_stale      (gate_stale),
       .o_eof        (gate_eof),
       .o_valid      (gate_valid),
-      .o_word       (gate_word)
+      .o_word       (gate_word),
+      .o_cut        (gate_cut)
   );
 
   assign o_stale    = gate_sof && gate_stale;
@@ -576,18 +655,41 @@ module nk_egress_tt
   always_ff @(posedge i_clk) begin
     if (out_ready) begin
       o_ttx_word <= gen_push ? gen_word : gate_word;
+      ttx_cut_r  <= !gen_push && gate_cut;
     end
   end
 
   // A poisoned frame is counted as its last word is handed over, and the MAC
-  // counts the others as they leave the pins
+  // counts the others as they leave the pins. A frame that the fetch ended
+  // at link down is counted drained by the fetch instead, even when the link
+  // is back by the time its last word gets here.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ecc_abort <= 1'b0;
     end else begin
-      o_ecc_abort <= o_ttx_valid && i_ttx_ready && link_up_r && o_ttx_word.eof && o_ttx_word.err;
+      o_ecc_abort <= ttx_bad || lost_bad_r;
     end
   end
+
+  assign ttx_bad = o_ttx_valid && i_ttx_ready && o_ttx_word.eof && o_ttx_word.err && !ttx_cut_r;
+
+  // Lost frame ends
+  // In the first cycle of link down the fetch may drop the last word of a
+  // frame that it has not cut yet, so that frame is counted here. A poisoned
+  // one waits while a handed-over frame is counted.
+  assign lost_end = fetch_valid && fetch_ready && !advance && fetch_word.eof && !fetch_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_bad_r  <= 1'b0;
+      lost_good_r <= 1'b0;
+    end else begin
+      lost_bad_r  <= (lost_end && fetch_word.err) || (lost_bad_r && ttx_bad);
+      lost_good_r <= lost_end && !fetch_word.err;
+    end
+  end
+
+  assign o_abort_eof = fetch_abort_eof || lost_good_r;
 
 
   // ==========================================================================
@@ -606,8 +708,10 @@ module nk_egress_tt
   logic    launch_due_r;
   logic    launch_block_r;
   logic    launch_room;
+  logic    launch_seen_r;
+  logic [31:0] launch_head_r;
 
-  assign launch_in = '{launch: launch_at, finish: launch_at + 32'(T_FIX_NS) + 32'(frame_wm_r)};
+  assign launch_in = '{launch: launch_at, finish: launch_fix_r + 32'(placed_wm)};
 
   nk_fifo #(
       .WIDTH($bits(launch_t)),
@@ -624,13 +728,21 @@ module nk_egress_tt
       .o_count   (launch_count)
   );
 
+  // The head's instant is compared from a register, so a head is due only
+  // once it has been at the head for a cycle. Launches are far further apart.
+  always_ff @(posedge i_clk) begin
+    launch_head_r <= launch_head.launch;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      launch_seen_r  <= 1'b0;
       launch_due_r   <= 1'b0;
       launch_block_r <= 1'b0;
       o_ttx_launch   <= 1'b0;
     end else begin
-      launch_due_r   <= launch_valid && !later(launch_head.launch, now_r);
+      launch_seen_r  <= launch_valid && !launch_pop;
+      launch_due_r   <= launch_valid && launch_seen_r && !later(launch_head_r, now_r);
       launch_block_r <= launch_pop;
       o_ttx_launch   <= launch_pop;
     end
@@ -639,7 +751,7 @@ module nk_egress_tt
   assign launch_pop = launch_valid && launch_due_r && !launch_block_r;
   assign launch_room_job = 32'(launch_count) < LAUNCH_DEPTH - 1;
   // A taken window holds steps from the cycle it is taken
-  assign o_staged = (launch_count != '0) || o_busy || job_push;
+  assign o_staged = (launch_count != '0) || o_busy || i_take_near || gen_due_r || i_sync_valid;
 
   // Launches are in staging order, so the first pending one is the next
   always_comb begin

@@ -27,7 +27,8 @@ module nk_host_regs
     output logic o_irq
 );
 
-  logic                                 rsp_pending_r;
+  logic                                 req_valid_r;
+  nk_csr_req_t                          req_r;
   logic                                 accept;
   logic                                 write;
   logic [          7:0]                 offset;
@@ -52,11 +53,29 @@ module nk_host_regs
   logic [   HIRQ_W-1:0]                 cause_clear;
 
   // Nothing is accepted while the block is in reset
-  assign o_req_ready = i_rst_n && !rsp_pending_r;
+  assign o_req_ready = i_rst_n && !req_valid_r && !o_rsp_valid;
   assign accept = i_req_valid && o_req_ready;
-  assign write = accept && i_req.write;
-  assign wdata = i_req.wdata;
-  assign offset = i_req.addr[7:0];
+
+  // Request stage
+  // An access is decoded in the cycle after it is taken, because the ring
+  // pick and size check behind its address do not fit behind an input.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else begin
+      req_valid_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      req_r <= i_req;
+    end
+  end
+
+  assign write = req_valid_r && req_r.write;
+  assign wdata = req_r.wdata;
+  assign offset = req_r.addr[7:0];
   assign ring_space = (offset[7:5] >= 3'd2);
   assign ring = offset[7:5] - 3'd2;
   assign ring_reg = offset[4:0];
@@ -92,19 +111,19 @@ module nk_host_regs
       case (ring_reg)
         RREG_BASE_LO: begin
           rdata = {base_r[ring][31:DESC_OFF_W], DESC_OFF_W'(0)};
-          err   = i_req.write && ring_enable_r[ring];
+          err   = req_r.write && ring_enable_r[ring];
         end
         RREG_BASE_HI: begin
           rdata = 32'(base_r[ring][AXI_ADDR_W-1:32]);
-          err   = i_req.write && ring_enable_r[ring];
+          err   = req_r.write && ring_enable_r[ring];
         end
         RREG_SIZE: begin
           rdata = 32'(size_r[ring]);
-          err   = i_req.write && (ring_enable_r[ring] || !size_ok);
+          err   = req_r.write && (ring_enable_r[ring] || !size_ok);
         end
         RREG_PROD: begin
           rdata = 32'(prod_r[ring]);
-          err   = i_req.write && (wdata >= 32'(size_r[ring]));
+          err   = req_r.write && (wdata >= 32'(size_r[ring]));
         end
         RREG_CONS: rdata = 32'(cons_r[ring]);
         RREG_CTRL: rdata = {30'd0, stopped_r[ring], ring_enable_r[ring]};
@@ -119,15 +138,13 @@ module nk_host_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rsp_pending_r <= 1'b0;
-      o_rsp_valid   <= 1'b0;
-      o_rsp         <= '0;
+      o_rsp_valid <= 1'b0;
+      o_rsp       <= '0;
     end else begin
-      rsp_pending_r <= accept;
-      o_rsp_valid   <= accept;
-      if (accept) begin
+      o_rsp_valid <= req_valid_r;
+      if (req_valid_r) begin
         o_rsp.err   <= err;
-        o_rsp.rdata <= (i_req.write || err) ? '0 : rdata;
+        o_rsp.rdata <= (req_r.write || err) ? '0 : rdata;
       end
     end
   end
@@ -223,8 +240,8 @@ module nk_host_regs
 
 `ifndef SYNTHESIS
   a_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> !accept)
-  else $error("nk_host_regs: access accepted while a response is due");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_valid_r || o_rsp_valid) |-> !accept)
+  else $error("nk_host_regs: access accepted while another is served");
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_check
     a_cons_in_ring :

@@ -11,9 +11,7 @@ module nk_host_rx
 
     // Frames from the port 8 egress, whose error codes are not needed
     input  logic          i_tx_valid,
-    // verilator lint_off UNUSEDSIGNAL
     input  nk_word_t      i_tx_word,
-    // verilator lint_on UNUSEDSIGNAL
     input  nk_host_meta_t i_tx_meta,
     output logic          o_tx_ready,
 
@@ -101,6 +99,12 @@ module nk_host_rx
     PH_FLUSH
   } phase_e;
 
+  logic                              in_valid_r;
+  // verilator lint_off UNUSEDSIGNAL
+  nk_word_t                          in_word_r;
+  // verilator lint_on UNUSEDSIGNAL
+  nk_host_meta_t                     in_meta_r;
+  logic                              in_ready;
   phase_e                            phase_r;
   logic                              fr_keep_r;
   logic                              fr_long_r;
@@ -151,18 +155,39 @@ module nk_host_rx
   logic          [FRAME_BEATS_W-1:0] end_beats;
   logic                              end_ok;
 
+  // Input stage
+  // The egress word and its metadata are registered before the ring choice,
+  // because the descriptor pick behind the class is too long to follow an
+  // input in the same cycle.
+  assign o_tx_ready = !in_valid_r || in_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else if (o_tx_ready) begin
+      in_valid_r <= i_tx_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tx_valid && o_tx_ready) begin
+      in_word_r <= i_tx_word;
+      in_meta_r <= i_tx_meta;
+    end
+  end
+
   // A word outside any frame is taken and ignored
-  assign single  = i_tx_word.eof && (i_tx_word.nbytes <= WORD_NB_W'(BEAT_BYTES));
+  assign single  = in_word_r.eof && (in_word_r.nbytes <= WORD_NB_W'(BEAT_BYTES));
   assign room    = beat_room && frame_room && start_room && end_room;
-  assign sof_now = (phase_r == PH_LOW) && i_tx_word.sof;
-  assign stray   = (phase_r == PH_LOW) && !i_tx_word.sof && !fr_active_r;
-  assign step    = (phase_r == PH_FLUSH) ? room : (i_tx_valid && room && !stray);
-  assign o_tx_ready = stray || (room && ((phase_r == PH_HIGH) || ((phase_r == PH_LOW) && single)));
+  assign sof_now = (phase_r == PH_LOW) && in_word_r.sof;
+  assign stray   = (phase_r == PH_LOW) && !in_word_r.sof && !fr_active_r;
+  assign step    = (phase_r == PH_FLUSH) ? room : (in_valid_r && room && !stray);
+  assign in_ready = stray || (room && ((phase_r == PH_HIGH) || ((phase_r == PH_LOW) && single)));
 
   // Ring and descriptor are chosen at the first chunk of a frame
-  assign ring   = sof_now ? rx_ring_of(i_tx_meta.cls) : fr_ring_r;
-  assign keep   = sof_now ? i_head_valid[rx_ring_of(i_tx_meta.cls)] : fr_keep_r;
-  assign desc   = sof_now ? i_head[rx_ring_of(i_tx_meta.cls)] : fr_desc_r;
+  assign ring   = sof_now ? rx_ring_of(in_meta_r.cls) : fr_ring_r;
+  assign keep   = sof_now ? i_head_valid[rx_ring_of(in_meta_r.cls)] : fr_keep_r;
+  assign desc   = sof_now ? i_head[rx_ring_of(in_meta_r.cls)] : fr_desc_r;
   assign offset = desc.addr[BEAT_OFF_W-1:0];
   assign pos    = sof_now ? '0 : pos_r;
 
@@ -172,14 +197,14 @@ module nk_host_rx
     final_chunk = 1'b0;
     case (phase_r)
       PH_LOW: begin
-        chunk       = i_tx_word.data[CHUNK_W-1:0];
-        chunk_bytes = single ? 5'(i_tx_word.nbytes) : 5'(BEAT_BYTES);
+        chunk       = in_word_r.data[CHUNK_W-1:0];
+        chunk_bytes = single ? 5'(in_word_r.nbytes) : 5'(BEAT_BYTES);
         final_chunk = single;
       end
       PH_HIGH: begin
-        chunk = i_tx_word.data[WORD_W-1:CHUNK_W];
-        chunk_bytes = i_tx_word.eof ? 5'(i_tx_word.nbytes - WORD_NB_W'(BEAT_BYTES)) : 5'(BEAT_BYTES);
-        final_chunk = i_tx_word.eof;
+        chunk = in_word_r.data[WORD_W-1:CHUNK_W];
+        chunk_bytes = in_word_r.eof ? 5'(in_word_r.nbytes - WORD_NB_W'(BEAT_BYTES)) : 5'(BEAT_BYTES);
+        final_chunk = in_word_r.eof;
       end
       default: ;
     endcase
@@ -205,7 +230,7 @@ module nk_host_rx
 
   assign frame_end = step && ((phase_r == PH_FLUSH) || (final_chunk && !spill));
   assign end_len = (phase_r == PH_FLUSH) ? fr_len_r : pos + POS_W'(chunk_bytes);
-  assign end_err = (phase_r == PH_FLUSH) ? fr_err_r : i_tx_word.err;
+  assign end_err = (phase_r == PH_FLUSH) ? fr_err_r : in_word_r.err;
   assign end_beats = fr_beats_r + FRAME_BEATS_W'(beat_push);
 
   // The descriptor is used only if it is still the head of a usable ring
@@ -243,7 +268,7 @@ module nk_host_rx
         end
         PH_HIGH: begin
           pos_r   <= pos + POS_W'(BEAT_BYTES);
-          phase_r <= (i_tx_word.eof && spill) ? PH_FLUSH : PH_LOW;
+          phase_r <= (in_word_r.eof && spill) ? PH_FLUSH : PH_LOW;
         end
         default: begin
           phase_r <= PH_LOW;
@@ -251,7 +276,7 @@ module nk_host_rx
       endcase
       if (final_chunk) begin
         fr_len_r <= end_len;
-        fr_err_r <= i_tx_word.err;
+        fr_err_r <= in_word_r.err;
       end
     end
   end
@@ -261,7 +286,7 @@ module nk_host_rx
       prev_data_r <= chunk;
       if (sof_now) begin
         fr_desc_r <= desc;
-        fr_meta_r <= i_tx_meta;
+        fr_meta_r <= in_meta_r;
       end
     end
   end
@@ -301,10 +326,10 @@ module nk_host_rx
     frame_in.slot       = desc.slot;
     frame_in.addr       = desc.addr;
     frame_in.len        = LEN_W'(end_len);
-    frame_in.in_port    = sof_now ? i_tx_meta.in_port : fr_meta_r.in_port;
-    frame_in.vl         = sof_now ? i_tx_meta.vl : fr_meta_r.vl;
-    frame_in.ts         = sof_now ? i_tx_meta.ts : fr_meta_r.ts;
-    if ((sof_now ? i_tx_meta.cls : fr_meta_r.cls) == CLASS_BE) begin
+    frame_in.in_port    = sof_now ? in_meta_r.in_port : fr_meta_r.in_port;
+    frame_in.vl         = sof_now ? in_meta_r.vl : fr_meta_r.vl;
+    frame_in.ts         = sof_now ? in_meta_r.ts : fr_meta_r.ts;
+    if ((sof_now ? in_meta_r.cls : fr_meta_r.cls) == CLASS_BE) begin
       frame_in.vl = '0;
     end
   end

@@ -260,9 +260,12 @@ module nk_host_tx
     end
   end
 
+  // Reads are issued one cycle ahead of the RAM read, so the macro read
+  // enable comes from flops
   nk_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(AXI_DATA_W)
+      .DEPTH     (RAM_DEPTH),
+      .WIDTH     (AXI_DATA_W),
+      .EARLY_READ(1'b1)
   ) u_reorder (
       .i_clk  (i_clk),
       .i_we   (r_take),
@@ -277,8 +280,9 @@ module nk_host_tx
   // Frame read-out
   // ==========================================================================
 
-  // Each beat of a frame is read once its slot is complete. The output FIFO
-  // keeps room for the two words that can be on their way.
+  // Each beat of a frame is read once its slot is complete, and its data
+  // comes two cycles later. The output FIFO keeps room for the three words
+  // that can be on their way.
 
   typedef struct packed {
     logic   first;
@@ -291,6 +295,8 @@ module nk_host_tx
   logic   [        SLOT_BEAT_W-1:0] drain_beat_r;
   logic   [      FRAME_BEATS_W-1:0] frame_beat_r;
   logic                             bubble_r;
+  logic                             c0_valid_r;
+  tag_t                             c0_tag_r;
   logic                             c1_valid_r;
   logic                             flush_r;
   tag_t                             tag_r;
@@ -302,7 +308,7 @@ module nk_host_tx
   logic                             beat_last;
   logic                             slot_last;
 
-  assign out_room = 32'(out_count) <= OUT_DEPTH - 3;
+  assign out_room = 32'(out_count) <= OUT_DEPTH - 4;
   assign beat_last = (frame_beat_r == frame.beats - 1'b1);
   assign slot_last = (BURST_W'(drain_beat_r) == slot_beats_r[drain_slot_r] - 1'b1);
   assign read_beat = frame_valid && !frame.bad && slot_done_r[drain_slot_r] && out_room
@@ -310,7 +316,8 @@ module nk_host_tx
 
   // A bad descriptor finishes with nothing in the pipeline, so that two
   // frames never finish in one cycle
-  assign bad_done = frame_valid && frame.bad && !bubble_r && !c1_valid_r && !flush_r;
+  assign bad_done = frame_valid && frame.bad && !bubble_r && !c0_valid_r && !c1_valid_r
+                  && !flush_r;
   assign frame_pop = bad_done || (read_beat && beat_last);
   assign ram_re = read_beat;
   assign ram_raddr = {drain_slot_r, drain_beat_r};
@@ -325,9 +332,11 @@ module nk_host_tx
       drain_beat_r <= '0;
       frame_beat_r <= '0;
       bubble_r     <= 1'b0;
+      c0_valid_r   <= 1'b0;
       c1_valid_r   <= 1'b0;
     end else begin
-      c1_valid_r <= read_beat;
+      c0_valid_r <= read_beat;
+      c1_valid_r <= c0_valid_r;
       bubble_r   <= read_beat && beat_last && frame.flush;
       if (read_beat) begin
         if (slot_last) begin
@@ -343,12 +352,15 @@ module nk_host_tx
 
   always_ff @(posedge i_clk) begin
     if (read_beat) begin
-      tag_r <= '{
+      c0_tag_r <= '{
           first: (frame_beat_r == '0),
           last: beat_last,
           err: slot_err_r[drain_slot_r],
           frame: frame
       };
+    end
+    if (c0_valid_r) begin
+      tag_r <= c0_tag_r;
     end
   end
 

@@ -191,9 +191,10 @@ module nk_ingress_pipe
     end
   end
 
-  // Policing state read
-  assign o_police_read_valid = valid_r[1] && s1_r.police;
-  assign o_police_read_vl    = s1_r.rsp.vl[VL_IDX_W-1:0];
+  // Policing state read, issued with the lookup response so that its data
+  // comes with stage 3
+  assign o_police_read_valid = i_lk_rsp_valid && s1_nxt.police;
+  assign o_police_read_vl    = i_lk_rsp.vl[VL_IDX_W-1:0];
 
   // ==========================================================================
   // Policing arithmetic

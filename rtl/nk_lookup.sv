@@ -103,8 +103,8 @@ module nk_lookup
   logic                         host_vlan_we;
   logic                         host_vl_re;
   logic                         host_vlan_re;
-  logic         [ VL_IDX_W-1:0] host_vl_idx;
-  logic         [VID_IDX_W-1:0] host_vid_idx;
+  logic         [ VL_IDX_W-1:0] host_vl_idx_r;
+  logic         [VID_IDX_W-1:0] host_vid_idx_r;
   nk_vl_entry_t                 host_vl_entry;
   logic         [NUM_PORTS-1:0] host_vlan_members;
 
@@ -112,21 +112,24 @@ module nk_lookup
   nk_lkup_req_t                 l1_req_r;
   logic                         l1_in_range;
 
+  // Lookups present their addresses in even cycles and host reads in odd
+  // ones, so the address select is the phase flop
   assign vl_we      = (init_active_r && 32'(init_count_r) < NUM_VLS) || host_vl_we;
-  assign vl_waddr   = init_active_r ? init_count_r[VL_IDX_W-1:0] : host_vl_idx;
+  assign vl_waddr   = init_active_r ? init_count_r[VL_IDX_W-1:0] : host_vl_idx_r;
   assign vl_wdata   = init_active_r ? '0 : host_vl_entry;
   assign vl_re      = (l1_valid_r && l1_in_range) || host_vl_re;
-  assign vl_raddr   = l1_valid_r ? l1_req_r.vl[VL_IDX_W-1:0] : host_vl_idx;
+  assign vl_raddr   = phase_r ? host_vl_idx_r : l1_req_r.vl[VL_IDX_W-1:0];
 
   assign vlan_we    = init_active_r || host_vlan_we;
-  assign vlan_waddr = init_active_r ? init_count_r[VID_IDX_W-1:0] : host_vid_idx;
+  assign vlan_waddr = init_active_r ? init_count_r[VID_IDX_W-1:0] : host_vid_idx_r;
   assign vlan_wdata = init_active_r ? '1 : host_vlan_members;
   assign vlan_re    = l1_valid_r || host_vlan_re;
-  assign vlan_raddr = l1_valid_r ? l1_req_r.vid : host_vid_idx;
+  assign vlan_raddr = phase_r ? host_vid_idx_r : l1_req_r.vid;
 
   nk_ram_1r1w #(
-      .DEPTH(NUM_VLS),
-      .WIDTH(VL_ENTRY_W)
+      .DEPTH     (NUM_VLS),
+      .WIDTH     (VL_ENTRY_W),
+      .EARLY_READ(1'b1)
   ) u_vl_table (
       .i_clk  (i_clk),
       .i_we   (vl_we),
@@ -138,8 +141,9 @@ module nk_lookup
   );
 
   nk_ram_1r1w #(
-      .DEPTH(NUM_VIDS),
-      .WIDTH(NUM_PORTS)
+      .DEPTH     (NUM_VIDS),
+      .WIDTH     (NUM_PORTS),
+      .EARLY_READ(1'b1)
   ) u_vlan_table (
       .i_clk  (i_clk),
       .i_we   (vlan_we),
@@ -198,6 +202,8 @@ module nk_lookup
   // ==========================================================================
 
   logic                         accept;
+  logic                         l1_busy;
+  logic                         l1_held;
 
   logic                         l2_valid_r;
   nk_lkup_req_t                 l2_req_r;
@@ -206,43 +212,122 @@ module nk_lookup
   logic                         l3_valid_r;
   nk_lkup_req_t                 l3_req_r;
   logic                         l3_in_range_r;
-  nk_vl_entry_t                 l3_entry_r;
-  logic         [NUM_PORTS-1:0] l3_vlan_r;
-  nk_be_row_t                   l3_row_r;
-
-  logic         [  BE_WAYS-1:0] l3_hit;
-  logic         [   PORT_W-1:0] l3_hit_port;
-  logic         [NUM_PORTS-1:0] l3_in_bit;
 
   logic                         l4_valid_r;
+  nk_lkup_req_t                 l4_req_r;
+  nk_vl_entry_t                 l4_entry_r;
+  logic         [NUM_PORTS-1:0] l4_vlan_r;
+  nk_be_row_t                   l4_row_r;
+
+  logic         [  BE_WAYS-1:0] l4_hit;
+  logic         [   PORT_W-1:0] l4_hit_port;
+  logic         [NUM_PORTS-1:0] l4_in_bit;
+
+  logic                         l5_valid_r;
   // The addresses are not needed after the compare
   // verilator lint_off UNUSEDSIGNAL
-  nk_lkup_req_t                 l4_req_r;
+  nk_lkup_req_t                 l5_req_r;
   // verilator lint_on UNUSEDSIGNAL
-  nk_vl_entry_t                 l4_entry_r;
-  logic                         l4_vl_ok_r;
-  logic                         l4_member_r;
-  logic                         l4_unicast_hit_r;
-  logic         [NUM_PORTS-1:0] l4_hit_bit_r;
-  logic         [NUM_PORTS-1:0] l4_vlan_r;
-  logic         [NUM_PORTS-1:0] l4_in_bit_r;
+  nk_vl_entry_t                 l5_entry_r;
+  logic                         l5_vl_ok_r;
+  logic                         l5_member_r;
+  logic                         l5_unicast_hit_r;
+  logic         [NUM_PORTS-1:0] l5_hit_bit_r;
+  logic         [NUM_PORTS-1:0] l5_vlan_r;
+  logic         [NUM_PORTS-1:0] l5_in_bit_r;
 
   nk_lkup_rsp_t                 rsp;
-  logic                         req_port_busy;
 
-  // A request waits while a learning request of its port is not yet applied,
-  // so that it sees the station learned from that port's previous frame
+  // ==========================================================================
+  // Requests held behind a learn
+  // ==========================================================================
+
+  // A request whose port has a learning request not yet applied leaves the
+  // pipeline in its address cycle and waits in its port's hold register, so
+  // that it sees the station learned from that port's previous frame. Other
+  // ports' requests pass it. A held request is put back in the request slot
+  // once its port's learns are applied, and that slot takes no new request.
+  // Each port has at most one request in flight, so one register per port
+  // is enough.
+  logic         [NUM_PORTS-1:0] hold_valid_r;
+  nk_lkup_req_t [NUM_PORTS-1:0] hold_req_r;
+  logic         [NUM_PORTS-1:0] hold_ready;
+  logic         [NUM_PORTS-1:0] hold_first;
+  logic                         replay_r;
+  logic         [   PORT_W-1:0] replay_port_r;
+  logic         [   PORT_W-1:0] replay_pick;
+
+  assign hold_ready = hold_valid_r & ~be_learn_busy;
+
   always_comb begin
-    req_port_busy = 1'b0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (i_req.port == PORT_W'(port)) begin
-        req_port_busy = be_learn_busy[port];
+    hold_first  = '0;
+    replay_pick = '0;
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      if (hold_ready[port]) begin
+        hold_first  = NUM_PORTS'(1) << port;
+        replay_pick = PORT_W'(port);
       end
     end
   end
 
-  // Requests are taken in odd cycles so that their reads fall in even ones
-  assign o_req_ready = init_done_r && phase_r && !req_port_busy;
+  // The replay is chosen in the even cycle before the request slot, so that
+  // the ready signal comes from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_r <= 1'b0;
+    end else begin
+      replay_r <= !phase_r && |hold_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!phase_r) begin
+      replay_port_r <= replay_pick;
+    end
+  end
+
+  always_comb begin
+    l1_busy = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (l1_req_r.port == PORT_W'(port)) begin
+        l1_busy = be_learn_busy[port];
+      end
+    end
+  end
+
+  assign l1_held = l1_valid_r && l1_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (l1_held && l1_req_r.port == PORT_W'(port)) begin
+          hold_valid_r[port] <= 1'b1;
+        end else if (replay_r && phase_r && replay_port_r == PORT_W'(port)) begin
+          hold_valid_r[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Each address cycle stores its request, held or not, which keeps the busy
+  // compare off the load enables
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (l1_valid_r && l1_req_r.port == PORT_W'(port)) begin
+        hold_req_r[port] <= l1_req_r;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Request slot and table read
+  // ==========================================================================
+
+  // Requests are taken in odd cycles, so that their addresses reach the
+  // tables in even ones and the tables are read in odd ones
+  assign o_req_ready = init_done_r && phase_r && !replay_r;
   assign accept      = i_req_valid && o_req_ready;
 
   always_ff @(posedge i_clk) begin
@@ -251,97 +336,103 @@ module nk_lookup
       l2_valid_r  <= 1'b0;
       l3_valid_r  <= 1'b0;
       l4_valid_r  <= 1'b0;
+      l5_valid_r  <= 1'b0;
       o_rsp_valid <= 1'b0;
     end else begin
-      l1_valid_r  <= accept;
-      l2_valid_r  <= l1_valid_r;
+      l1_valid_r  <= accept || (replay_r && phase_r);
+      l2_valid_r  <= l1_valid_r && !l1_busy;
       l3_valid_r  <= l2_valid_r;
       l4_valid_r  <= l3_valid_r;
-      o_rsp_valid <= l4_valid_r;
+      l5_valid_r  <= l4_valid_r;
+      o_rsp_valid <= l5_valid_r;
     end
   end
 
-  // Table read
   assign l1_in_range = (32'(l1_req_r.vl) < NUM_VLS);
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (replay_r && phase_r) begin
+      l1_req_r <= hold_req_r[replay_port_r];
+    end else if (accept) begin
       l1_req_r <= i_req;
     end
     if (l1_valid_r) begin
       l2_req_r      <= l1_req_r;
       l2_in_range_r <= l1_in_range;
     end
+    if (l2_valid_r) begin
+      l3_req_r      <= l2_req_r;
+      l3_in_range_r <= l2_in_range_r;
+    end
   end
 
   // Registered RAM outputs
   always_ff @(posedge i_clk) begin
-    if (l2_valid_r) begin
-      l3_req_r      <= l2_req_r;
-      l3_in_range_r <= l2_in_range_r;
-      l3_entry_r    <= l2_in_range_r ? vl_rdata : '0;
-      l3_vlan_r     <= vlan_rdata;
-      l3_row_r      <= be_lk_row;
+    if (l3_valid_r) begin
+      l4_req_r   <= l3_req_r;
+      l4_entry_r <= l3_in_range_r ? vl_rdata : '0;
+      l4_vlan_r  <= vlan_rdata;
+      l4_row_r   <= be_lk_row;
     end
   end
 
   // Way compare and entry checks
   always_comb begin
-    l3_hit_port = '0;
+    l4_hit_port = '0;
     for (int way = 0; way < BE_WAYS; way++) begin
-      l3_hit[way] = l3_row_r[way].valid && l3_row_r[way].mac == l3_req_r.da
-                 && l3_row_r[way].vid == l3_req_r.vid;
-      l3_hit_port = l3_hit_port | (l3_hit[way] ? l3_row_r[way].port : '0);
+      l4_hit[way] = l4_row_r[way].valid && l4_row_r[way].mac == l4_req_r.da
+                 && l4_row_r[way].vid == l4_req_r.vid;
+      l4_hit_port = l4_hit_port | (l4_hit[way] ? l4_row_r[way].port : '0);
     end
-    l3_in_bit = NUM_PORTS'(1) << l3_req_r.port;
+    l4_in_bit = NUM_PORTS'(1) << l4_req_r.port;
   end
 
   always_ff @(posedge i_clk) begin
-    if (l3_valid_r) begin
-      l4_req_r <= l3_req_r;
-      l4_entry_r <= l3_entry_r;
-      l4_vl_ok_r       <= l3_in_range_r && l3_entry_r.valid && l3_entry_r.cls != CLASS_BE
-                       && l3_entry_r.in_port == l3_req_r.port && l3_req_r.da[15:12] == 4'd0;
-      l4_member_r <= |(l3_vlan_r & l3_in_bit);
-      l4_unicast_hit_r <= |l3_hit && !l3_req_r.da[40];
-      l4_hit_bit_r <= NUM_PORTS'(1) << l3_hit_port;
-      l4_vlan_r <= l3_vlan_r;
-      l4_in_bit_r <= l3_in_bit;
+    if (l4_valid_r) begin
+      l5_req_r <= l4_req_r;
+      l5_entry_r <= l4_entry_r;
+      l5_vl_ok_r       <= l4_entry_r.valid && l4_entry_r.cls != CLASS_BE
+                       && l4_entry_r.in_port == l4_req_r.port && l4_req_r.da[15:12] == 4'd0;
+      l5_member_r <= |(l4_vlan_r & l4_in_bit);
+      l5_unicast_hit_r <= |l4_hit && !l4_req_r.da[40];
+      l5_hit_bit_r <= NUM_PORTS'(1) << l4_hit_port;
+      l5_vlan_r <= l4_vlan_r;
+      l5_in_bit_r <= l4_in_bit;
     end
   end
 
   // Verdict
   always_comb begin
     rsp      = '0;
-    rsp.port = l4_req_r.port;
-    if (l4_req_r.critical) begin
-      rsp.vl    = l4_req_r.vl;
-      rsp.entry = l4_entry_r;
-      rsp.cls   = l4_entry_r.cls;
-      if (l4_vl_ok_r) begin
+    rsp.port = l5_req_r.port;
+    if (l5_req_r.critical) begin
+      rsp.vl    = l5_req_r.vl;
+      rsp.entry = l5_entry_r;
+      rsp.cls   = l5_entry_r.cls;
+      if (l5_vl_ok_r) begin
         rsp.verdict = VERDICT_FORWARD;
-        rsp.mask    = l4_entry_r.mask & ~l4_in_bit_r;
-        rsp.queue   = (l4_entry_r.cls == CLASS_RC) ? l4_entry_r.rc_queue : '0;
+        rsp.mask    = l5_entry_r.mask & ~l5_in_bit_r;
+        rsp.queue   = (l5_entry_r.cls == CLASS_RC) ? l5_entry_r.rc_queue : '0;
       end else begin
         rsp.verdict = VERDICT_VL_ERROR;
       end
     end else begin
       rsp.cls   = CLASS_BE;
-      rsp.queue = i_cfg.port[l4_req_r.port].pcp_map[l4_req_r.pcp];
-      if (!l4_member_r) begin
+      rsp.queue = i_cfg.port[l5_req_r.port].pcp_map[l5_req_r.pcp];
+      if (!l5_member_r) begin
         rsp.verdict = VERDICT_VLAN;
-      end else if (l4_unicast_hit_r) begin
+      end else if (l5_unicast_hit_r) begin
         rsp.verdict = VERDICT_FORWARD;
-        rsp.mask    = l4_hit_bit_r & ~l4_in_bit_r;
+        rsp.mask    = l5_hit_bit_r & ~l5_in_bit_r;
       end else begin
         rsp.verdict = VERDICT_FORWARD;
-        rsp.mask    = l4_vlan_r & ~l4_in_bit_r;
+        rsp.mask    = l5_vlan_r & ~l5_in_bit_r;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (l4_valid_r) begin
+    if (l5_valid_r) begin
       o_rsp <= rsp;
     end
   end
@@ -350,10 +441,12 @@ module nk_lookup
   // Register access
   // ==========================================================================
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CSR_IDLE,
+    CSR_ADDRESS,
     CSR_DECODE,
     CSR_TABLE_READ,
+    CSR_TABLE_WAIT,
     CSR_TABLE_DATA,
     CSR_BE_ISSUE,
     CSR_BE_WAIT,
@@ -383,6 +476,11 @@ module nk_lookup
   logic                               in_vl;
   logic                               in_vlan;
   logic                               in_be;
+  logic                               in_block_r;
+  logic                               in_vl_r;
+  logic                               in_vlan_r;
+  logic                               in_be_r;
+  logic        [     SET_W-1:0]       be_set_r;
   logic        [           2:0]       vl_word;
   logic        [           1:0]       be_word;
   logic        [           7:0]       reg_offset;
@@ -400,9 +498,6 @@ module nk_lookup
   assign in_be             = csr_req_r.addr >= TBL_BE && 32'(be_offset) < BE_TBL_BYTES;
   assign vl_word           = csr_req_r.addr[4:2];
   assign be_word           = csr_req_r.addr[3:2];
-
-  assign host_vl_idx       = vl_offset[VL_IDX_W+4:5];
-  assign host_vid_idx      = vlan_offset[VID_IDX_W+1:2];
 
   assign host_vl_entry     = {csr_req_r.wdata, stage_r};
   assign host_vlan_members = csr_req_r.wdata[NUM_PORTS-1:0];
@@ -424,16 +519,29 @@ module nk_lookup
     endcase
   end
 
-  assign o_csr_ready  = init_done_r && (csr_state_r == CSR_IDLE);
+  assign o_csr_ready = init_done_r && (csr_state_r == CSR_IDLE);
+
+  // Address decode, a cycle ahead of the table access
+  always_ff @(posedge i_clk) begin
+    if (csr_state_r == CSR_ADDRESS) begin
+      in_block_r     <= in_block;
+      in_vl_r        <= in_vl;
+      in_vlan_r      <= in_vlan;
+      in_be_r        <= in_be;
+      host_vl_idx_r  <= vl_offset[VL_IDX_W+4:5];
+      host_vid_idx_r <= vlan_offset[VID_IDX_W+1:2];
+      be_set_r       <= be_offset[SET_W+5:6];
+    end
+  end
 
   // Table accesses that need a read slot or the BE pipeline
-  assign host_vl_we   = (csr_state_r == CSR_DECODE) && in_vl && csr_req_r.write && vl_word == 3'd7;
-  assign host_vlan_we = (csr_state_r == CSR_DECODE) && !in_vl && in_vlan && csr_req_r.write;
-  assign host_vl_re   = (csr_state_r == CSR_TABLE_READ) && phase_r && !csr_is_vlan_r;
+  assign host_vl_we = (csr_state_r == CSR_DECODE) && in_vl_r && csr_req_r.write && vl_word == 3'd7;
+  assign host_vlan_we = (csr_state_r == CSR_DECODE) && !in_vl_r && in_vlan_r && csr_req_r.write;
+  assign host_vl_re = (csr_state_r == CSR_TABLE_READ) && phase_r && !csr_is_vlan_r;
   assign host_vlan_re = (csr_state_r == CSR_TABLE_READ) && phase_r && csr_is_vlan_r;
 
-  assign be_op_valid  = (csr_state_r == CSR_BE_ISSUE);
-  assign be_op        = be_op_r;
+  assign be_op_valid = (csr_state_r == CSR_BE_ISSUE);
+  assign be_op = be_op_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -469,15 +577,19 @@ module nk_lookup
       case (csr_state_r)
         CSR_IDLE: begin
           if (i_csr_valid && o_csr_ready) begin
-            csr_state_r <= CSR_DECODE;
+            csr_state_r <= CSR_ADDRESS;
           end
+        end
+
+        CSR_ADDRESS: begin
+          csr_state_r <= CSR_DECODE;
         end
 
         CSR_DECODE: begin
           csr_err_r   <= 1'b0;
           csr_rdata_r <= '0;
           csr_state_r <= CSR_RESPOND;
-          if (in_block) begin
+          if (in_block_r) begin
             if (!reg_known) begin
               csr_err_r <= 1'b1;
             end else if (!csr_req_r.write) begin
@@ -515,7 +627,7 @@ module nk_lookup
                 end
               endcase
             end
-          end else if (in_vl) begin
+          end else if (in_vl_r) begin
             if (csr_req_r.write) begin
               if (vl_word != 3'd7) begin
                 stage_r[vl_word] <= csr_req_r.wdata;
@@ -524,15 +636,15 @@ module nk_lookup
               csr_is_vlan_r <= 1'b0;
               csr_state_r   <= CSR_TABLE_READ;
             end
-          end else if (in_vlan) begin
+          end else if (in_vlan_r) begin
             if (!csr_req_r.write) begin
               csr_is_vlan_r <= 1'b1;
               csr_state_r   <= CSR_TABLE_READ;
             end
-          end else if (in_be && !csr_req_r.write) begin
+          end else if (in_be_r && !csr_req_r.write) begin
             be_op_r     <= '0;
             be_op_r.op  <= BE_OP_READ;
-            be_op_r.set <= BE_SET_MAX_W'(be_offset[SET_W+5:6]);
+            be_op_r.set <= BE_SET_MAX_W'(be_set_r);
             be_op_r.way <= be_offset[5:4];
             csr_state_r <= CSR_BE_ISSUE;
           end else begin
@@ -542,8 +654,12 @@ module nk_lookup
 
         CSR_TABLE_READ: begin
           if (phase_r) begin
-            csr_state_r <= CSR_TABLE_DATA;
+            csr_state_r <= CSR_TABLE_WAIT;
           end
+        end
+
+        CSR_TABLE_WAIT: begin
+          csr_state_r <= CSR_TABLE_DATA;
         end
 
         CSR_TABLE_DATA: begin
@@ -630,6 +746,14 @@ module nk_lookup
 
   a_lookup_even :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(l1_valid_r && phase_r));
+
+  // A port has at most one request in flight, so its hold register is free
+  a_hold_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept && hold_valid_r[i_req.port]));
+
+  a_replay_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(replay_r && phase_r && !hold_valid_r[replay_port_r]));
 
   a_write_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,7 +14,7 @@ module nk_lookup_be
     input logic i_rst_n,
     input logic i_rmw_slot,
 
-    // DA lookups, outside the update slot
+    // DA lookups, a cycle ahead of their read, outside the update slot
     input  logic                   i_lk_re,
     input  logic       [VID_W-1:0] i_lk_vid,
     input  logic       [     47:0] i_lk_mac,
@@ -225,14 +225,17 @@ module nk_lookup_be
   );
 
   assign ram_re    = i_lk_re || issue_valid;
-  assign ram_raddr = i_lk_re ? lk_set : issue_set;
+  assign ram_raddr = i_rmw_slot ? issue_set : lk_set;
   assign ram_we    = init_active_r || wr_valid_r;
   assign ram_waddr = init_active_r ? init_set_r : wr_set_r;
   assign ram_wdata = init_active_r ? '0 : wr_row_r;
 
+  // Read address, enable and forwarding compare are taken into the wrapper's
+  // register copies in the issue cycle, and the macros are read a cycle later
   nk_ram_1r1w #(
-      .DEPTH(BE_TABLE_SETS),
-      .WIDTH(ROW_W)
+      .DEPTH     (BE_TABLE_SETS),
+      .WIDTH     (ROW_W),
+      .EARLY_READ(1'b1)
   ) u_table (
       .i_clk  (i_clk),
       .i_we   (ram_we),
@@ -253,10 +256,17 @@ module nk_lookup_be
   nk_be_op_t                read_op_r;
   logic       [  SET_W-1:0] read_set_r;
 
+  logic                     data_valid_r;
+  nk_be_op_t                data_op_r;
+  logic       [  SET_W-1:0] data_set_r;
+
   logic                     row_valid_r;
   nk_be_op_t                row_op_r;
   logic       [  SET_W-1:0] row_set_r;
   nk_be_row_t               row_raw_r;
+  logic                     row_from_wr_r;
+  logic                     row_from_hist1_r;
+  logic                     row_from_hist2_r;
 
   logic                     cmp_valid_r;
   // The key and set of an operation are not needed after the compare
@@ -268,23 +278,26 @@ module nk_lookup_be
   logic       [BE_WAYS-1:0] cmp_hit_r;
   logic       [BE_WAYS-1:0] cmp_free_r;
 
+  logic                     wr_next;
   logic                     hist1_valid_r;
   logic       [  SET_W-1:0] hist1_set_r;
   nk_be_row_t               hist1_row_r;
-  logic                     hist2_valid_r;
-  logic       [  SET_W-1:0] hist2_set_r;
   nk_be_row_t               hist2_row_r;
 
   nk_be_row_t               row_current;
   logic       [BE_WAYS-1:0] row_hit;
   logic       [BE_WAYS-1:0] row_free;
 
-  // Read stage
+  // Address stage, the macros are read in the cycle after issue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
+      data_valid_r <= 1'b0;
+      row_valid_r  <= 1'b0;
     end else begin
       read_valid_r <= issue_valid;
+      data_valid_r <= read_valid_r;
+      row_valid_r  <= data_valid_r;
     end
   end
 
@@ -293,33 +306,35 @@ module nk_lookup_be
       read_op_r  <= issue_op;
       read_set_r <= issue_set;
     end
-  end
-
-  // Registered RAM data
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      row_valid_r <= 1'b0;
-    end else begin
-      row_valid_r <= read_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (read_valid_r) begin
-      row_op_r  <= read_op_r;
-      row_set_r <= read_set_r;
-      row_raw_r <= ram_rdata;
+      data_op_r  <= read_op_r;
+      data_set_r <= read_set_r;
     end
   end
 
-  // The read may have missed the writes of the last two cycles and the one
-  // in the write register now; the newest of them wins
+  // The read sees every write presented up to its issue cycle. The writes
+  // presented in the three cycles after it are forwarded, and the compares
+  // are made in the data cycle against the writes as they will stand in the
+  // row cycle: the decision in the compare stage, the write register and the
+  // first history register.
+  always_ff @(posedge i_clk) begin
+    if (data_valid_r) begin
+      row_op_r         <= data_op_r;
+      row_set_r        <= data_set_r;
+      row_raw_r        <= ram_rdata;
+      row_from_wr_r    <= wr_next && cmp_set_r == data_set_r;
+      row_from_hist1_r <= wr_valid_r && wr_set_r == data_set_r;
+      row_from_hist2_r <= hist1_valid_r && hist1_set_r == data_set_r;
+    end
+  end
+
+  // The newest pending write wins
   always_comb begin
-    if (wr_valid_r && wr_set_r == row_set_r) begin
+    if (row_from_wr_r) begin
       row_current = wr_row_r;
-    end else if (hist1_valid_r && hist1_set_r == row_set_r) begin
+    end else if (row_from_hist1_r) begin
       row_current = hist1_row_r;
-    end else if (hist2_valid_r && hist2_set_r == row_set_r) begin
+    end else if (row_from_hist2_r) begin
       row_current = hist2_row_r;
     end else begin
       row_current = row_raw_r;
@@ -454,18 +469,18 @@ module nk_lookup_be
   // Write and history
   // ==========================================================================
 
+  assign wr_next = cmp_valid_r && new_we;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r    <= 1'b0;
       hist1_valid_r <= 1'b0;
-      hist2_valid_r <= 1'b0;
       o_op_done     <= 1'b0;
       o_op_fail     <= 1'b0;
       o_learn_fail  <= 1'b0;
     end else begin
-      wr_valid_r    <= cmp_valid_r && new_we;
+      wr_valid_r    <= wr_next;
       hist1_valid_r <= wr_valid_r;
-      hist2_valid_r <= hist1_valid_r;
       o_op_done     <= cmp_valid_r && op_done;
       o_op_fail     <= cmp_valid_r && op_fail;
       o_learn_fail  <= cmp_valid_r && learn_fail;
@@ -480,7 +495,6 @@ module nk_lookup_be
     end
     hist1_set_r <= wr_set_r;
     hist1_row_r <= wr_row_r;
-    hist2_set_r <= hist1_set_r;
     hist2_row_r <= hist1_row_r;
   end
 

@@ -12,7 +12,7 @@ module nk_police
     input logic i_clk,
     input logic i_rst_n,
 
-    // Pipeline read, data two cycles later
+    // Pipeline read, data three cycles later
     input  logic                 i_read_valid,
     input  logic [ VL_IDX_W-1:0] i_read_vl,
     output logic                 o_read_data_valid,
@@ -74,9 +74,12 @@ module nk_police
     assign ram_waddr    = init_active_r ? init_vl_r : i_write_vl;
     assign ram_wdata    = init_active_r ? '0 : i_write_next;
 
+    // Reads are issued one cycle ahead of the RAM read, so the macro address
+    // and the write forwarding compare come from flops
     nk_ram_1r1w #(
-        .DEPTH(NUM_VLS),
-        .WIDTH(TIME_NS_W)
+        .DEPTH     (NUM_VLS),
+        .WIDTH     (TIME_NS_W),
+        .EARLY_READ(1'b1)
     ) u_state (
         .i_clk  (i_clk),
         .i_we   (ram_we),
@@ -91,8 +94,12 @@ module nk_police
     // Forwarding
     // ========================================================================
 
-    // The RAM returns old data for a write in the read cycle, and a write in
-    // the following cycle lands after the read, so both are forwarded
+    // The RAM forwards a write in the cycle that issues the read. It returns
+    // old data for a write in the read cycle, and a write in the following
+    // cycle lands after the read, so both are forwarded here.
+    logic                 issue_pipe_r;
+    logic                 issue_host_r;
+    logic [ VL_IDX_W-1:0] issue_vl_r;
     logic                 rd_pipe_r;
     logic                 rd_host_r;
     logic [ VL_IDX_W-1:0] rd_vl_r;
@@ -103,14 +110,18 @@ module nk_police
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
+        issue_pipe_r      <= 1'b0;
+        issue_host_r      <= 1'b0;
         rd_pipe_r         <= 1'b0;
         rd_host_r         <= 1'b0;
         wr_prev_r         <= 1'b0;
         o_read_data_valid <= 1'b0;
         o_host_data_valid <= 1'b0;
       end else begin
-        rd_pipe_r         <= i_read_valid;
-        rd_host_r         <= i_host_valid && o_host_ready;
+        issue_pipe_r      <= i_read_valid;
+        issue_host_r      <= i_host_valid && o_host_ready;
+        rd_pipe_r         <= issue_pipe_r;
+        rd_host_r         <= issue_host_r;
         wr_prev_r         <= i_write_valid && !init_active_r;
         o_read_data_valid <= rd_pipe_r;
         o_host_data_valid <= rd_host_r;
@@ -119,8 +130,9 @@ module nk_police
 
     always_ff @(posedge i_clk) begin
       if (ram_re) begin
-        rd_vl_r <= ram_raddr;
+        issue_vl_r <= ram_raddr;
       end
+      rd_vl_r        <= issue_vl_r;
       wr_prev_vl_r   <= i_write_vl;
       wr_prev_next_r <= i_write_next;
     end

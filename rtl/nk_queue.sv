@@ -84,15 +84,21 @@ module nk_queue
   logic                     e1_reg_r;
   frame_t                   e1_enq_r;
   logic   [REG_QUEUE_W-1:0] e1_qid_r;
+  logic                     e2_valid_r;
+  logic                     e2_reg_r;
+  frame_t                   e2_enq_r;
+  logic   [REG_QUEUE_W-1:0] e2_qid_r;
   logic   [REG_QUEUE_W-1:0] e0_qid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       e0_valid_r <= 1'b0;
       e1_valid_r <= 1'b0;
+      e2_valid_r <= 1'b0;
     end else begin
       e0_valid_r <= i_enq_valid && i_enq.mask[PORT_ID];
       e1_valid_r <= e0_valid_r;
+      e2_valid_r <= e1_valid_r;
     end
   end
 
@@ -105,6 +111,9 @@ module nk_queue
     e1_enq_r <= e0_enq_r.frame;
     e1_reg_r <= !e0_tt;
     e1_qid_r <= e0_qid;
+    e2_enq_r <= e1_enq_r;
+    e2_reg_r <= e1_reg_r;
+    e2_qid_r <= e1_qid_r;
   end
 
   assign e0_tt = (e0_enq_r.cls == CLASS_TT);
@@ -140,13 +149,17 @@ module nk_queue
   // One enqueue per cycle, so at most one of the two writers is active
   assign link_we    = reg_link_we || tt_link_we;
   assign link_waddr = reg_link_we ? reg_link_waddr : tt_link_waddr;
-  assign link_wdata = '{head: e1_enq_r.head, len: e1_enq_r.len};
+  assign link_wdata = '{head: e2_enq_r.head, len: e2_enq_r.len};
   assign link_re    = deq_link_re || tt_link_re;
   assign link_raddr = deq_link_re ? deq_link_raddr : tt_link_raddr;
 
+  // Reads are issued one cycle ahead of the RAM read, so the macro address
+  // and the write forwarding compare come from flops. Links are returned two
+  // cycles after the read is issued.
   nk_ram_1r1w #(
-      .DEPTH(NUM_CELLS),
-      .WIDTH(LINK_W)
+      .DEPTH     (NUM_CELLS),
+      .WIDTH     (LINK_W),
+      .EARLY_READ(1'b1)
   ) u_link_ram (
       .i_clk  (i_clk),
       .i_we   (link_we),
@@ -165,6 +178,7 @@ module nk_queue
   logic      [NUM_REG_QUEUES-1:0][  QCOUNT_W-1:0] rq_count_r;
   nk_qhead_t [NUM_REG_QUEUES-1:0]                 rq_head_r;
   logic      [NUM_REG_QUEUES-1:0]                 pend_r;
+  logic      [NUM_REG_QUEUES-1:0]                 fill_r;
   logic      [NUM_REG_QUEUES-1:0]                 many;
   logic      [NUM_REG_QUEUES-1:0]                 enq_hit;
   logic      [NUM_REG_QUEUES-1:0]                 deq_hit;
@@ -176,9 +190,9 @@ module nk_queue
     logic count_one;
     logic takes_head;
 
-    assign enq_hit[q]     = e1_valid_r && e1_reg_r && (e1_qid_r == REG_QUEUE_W'(q));
+    assign enq_hit[q]     = e2_valid_r && e2_reg_r && (e2_qid_r == REG_QUEUE_W'(q));
     assign deq_hit[q]     = i_deq_valid && (i_deq_qid == REG_QUEUE_W'(q));
-    assign pend_hit[q]    = pend_r[q];
+    assign pend_hit[q]    = fill_r[q];
     assign many[q]        = (rq_count_r[q] > QCOUNT_W'(1));
     assign count_zero     = (rq_count_r[q] == '0);
     assign count_one      = (rq_count_r[q] == QCOUNT_W'(1));
@@ -199,15 +213,15 @@ module nk_queue
       if (pend_hit[q]) begin
         rq_head_r[q] <= link_rdata;
       end else if (takes_head) begin
-        rq_head_r[q] <= '{head: e1_enq_r.head, len: e1_enq_r.len};
+        rq_head_r[q] <= '{head: e2_enq_r.head, len: e2_enq_r.len};
       end
       if (enq_hit[q]) begin
-        rq_tail_r[q] <= e1_enq_r.head;
+        rq_tail_r[q] <= e2_enq_r.head;
       end
     end
 
     assign o_rq_nonempty[q] = !count_zero;
-    assign o_rq_ready[q]    = !count_zero && !pend_hit[q];
+    assign o_rq_ready[q]    = !count_zero && !pend_r[q] && !fill_r[q];
   end
 
   assign o_rq_head = rq_head_r;
@@ -237,11 +251,14 @@ module nk_queue
     end
   end
 
+  // The successor reaches the head two cycles after the dequeue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_r <= '0;
+      fill_r <= '0;
     end else begin
       pend_r <= deq_hit & many;
+      fill_r <= pend_r;
     end
   end
 
@@ -307,7 +324,13 @@ module nk_queue
   logic      [ TT_INDEX_W-1:0] s1_index_r;
   logic      [       VL_W-1:0] s1_vl_r;
   logic      [ CELL_IDX_W-1:0] s1_pop_head_r;
-  logic                        s1_same_r;
+  logic                        s2_valid_r;
+  tt_op_e                      s2_op_r;
+  logic      [ TT_INDEX_W-1:0] s2_index_r;
+  logic      [       VL_W-1:0] s2_vl_r;
+  logic      [ CELL_IDX_W-1:0] s2_pop_head_r;
+  logic                        s2_same_r;
+  logic      [ TT_INDEX_W-1:0] table_waddr;
   tt_entry_t                   last_entry_r;
   logic                        last_link_valid_r;
   logic      [CELL_ADDR_W-1:0] last_link_addr_r;
@@ -324,37 +347,48 @@ module nk_queue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
     end else begin
       s1_valid_r <= s0_valid;
+      s2_valid_r <= s1_valid_r;
     end
   end
 
-  // The entry written in the cycle of the read is not in the RAM yet
+  // The RAM forwards the entry written in the cycle that issues the read.
+  // The entry written one cycle later is taken from the last result.
   always_ff @(posedge i_clk) begin
     s1_op_r       <= s0_op;
     s1_index_r    <= s0_index;
     s1_vl_r       <= (s0_op == OP_ENQ) ? e0_enq_r.frame.vl : i_tt_req.vl;
     s1_pop_head_r <= i_tt_req.head;
-    s1_same_r     <= s1_valid_r && (s1_index_r == s0_index);
+    s2_op_r       <= s1_op_r;
+    s2_index_r    <= s1_index_r;
+    s2_vl_r       <= s1_vl_r;
+    s2_pop_head_r <= s1_pop_head_r;
+    s2_same_r     <= s2_valid_r && (s2_index_r == s1_index_r);
     last_entry_r  <= entry_nxt;
   end
 
+  // Port 8 has one entry, and its index flops are not reset
+  assign table_waddr = IS_HOST ? '0 : s2_index_r;
+
   nk_ram_1r1w #(
-      .DEPTH(TT_QUEUES),
-      .WIDTH(ENTRY_W)
+      .DEPTH     (TT_QUEUES),
+      .WIDTH     (ENTRY_W),
+      .EARLY_READ(1'b1)
   ) u_table_ram (
       .i_clk  (i_clk),
-      .i_we   (s1_valid_r),
-      .i_waddr(s1_index_r),
+      .i_we   (s2_valid_r),
+      .i_waddr(table_waddr),
       .i_wdata(entry_nxt),
       .i_re   (s0_valid),
       .i_raddr(s0_index),
       .o_rdata(table_rdata)
   );
 
-  assign entry = s1_same_r ? last_entry_r : table_rdata;
+  assign entry = s2_same_r ? last_entry_r : table_rdata;
 
-  // Link written by the enqueue of the previous cycle
+  // Link written one cycle after the pop read it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_link_valid_r <= 1'b0;
@@ -368,31 +402,31 @@ module nk_queue
     last_link_data_r <= link_wdata;
   end
 
-  assign successor = (last_link_valid_r && (last_link_addr_r == CELL_ADDR_W'(s1_pop_head_r)))
+  assign successor = (last_link_valid_r && (last_link_addr_r == CELL_ADDR_W'(s2_pop_head_r)))
                    ? last_link_data_r : link_rdata;
 
   // A limit of zero admits one frame
-  assign limit = (e1_enq_r.tt_limit == '0) ? TT_LIMIT_W'(1) : e1_enq_r.tt_limit;
+  assign limit = (e2_enq_r.tt_limit == '0) ? TT_LIMIT_W'(1) : e2_enq_r.tt_limit;
   assign refuse = !IS_HOST && (QCOUNT_W'(entry.count) >= QCOUNT_W'(limit));
-  assign tt_accept = s1_valid_r && (s1_op_r == OP_ENQ) && !refuse;
+  assign tt_accept = s2_valid_r && (s2_op_r == OP_ENQ) && !refuse;
 
   always_comb begin
     entry_nxt     = entry;
     tt_link_we    = 1'b0;
     tt_link_waddr = CELL_ADDR_W'(entry.tail);
-    case (s1_op_r)
+    case (s2_op_r)
       OP_INIT: begin
         entry_nxt = '0;
       end
       OP_ENQ: begin
         if (!refuse) begin
-          entry_nxt.tail  = e1_enq_r.head;
+          entry_nxt.tail  = e2_enq_r.head;
           entry_nxt.count = entry.count + 1'b1;
           if (entry.count == '0) begin
-            entry_nxt.head = e1_enq_r.head;
-            entry_nxt.len  = e1_enq_r.len;
+            entry_nxt.head = e2_enq_r.head;
+            entry_nxt.len  = e2_enq_r.len;
           end else begin
-            tt_link_we = s1_valid_r;
+            tt_link_we = s2_valid_r;
           end
         end
       end
@@ -418,22 +452,22 @@ module nk_queue
       o_refuse_valid <= 1'b0;
       tt_total_r     <= '0;
     end else begin
-      o_tt_rsp_valid <= s1_valid_r && ((s1_op_r == OP_PEEK) || (s1_op_r == OP_POP));
-      o_refuse_valid <= s1_valid_r && (s1_op_r == OP_ENQ) && refuse;
+      o_tt_rsp_valid <= s2_valid_r && ((s2_op_r == OP_PEEK) || (s2_op_r == OP_POP));
+      o_refuse_valid <= s2_valid_r && (s2_op_r == OP_ENQ) && refuse;
       if (tt_accept) begin
         tt_total_r <= tt_total_r + 1'b1;
-      end else if (s1_valid_r && (s1_op_r == OP_POP)) begin
+      end else if (s2_valid_r && (s2_op_r == OP_POP)) begin
         tt_total_r <= tt_total_r - 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_tt_rsp.op    <= (s1_op_r == OP_POP) ? TT_POP : TT_PEEK;
-    o_tt_rsp.vl    <= s1_vl_r;
+    o_tt_rsp.op    <= (s2_op_r == OP_POP) ? TT_POP : TT_PEEK;
+    o_tt_rsp.vl    <= s2_vl_r;
     o_tt_rsp.count <= QCOUNT_W'(entry_nxt.count);
     o_tt_rsp.head  <= '{head: entry_nxt.head, len: entry_nxt.len};
-    o_refuse       <= '{head: e1_enq_r.head, vl: e1_enq_r.vl};
+    o_refuse       <= '{head: e2_enq_r.head, vl: e2_enq_r.vl};
   end
 
   assign o_tt_nonempty = (tt_total_r != '0);
@@ -448,10 +482,10 @@ module nk_queue
   // --------------------------------------------------------------------------
 
   // Every enqueue is followed from the port's input. It reaches the TT
-  // table one cycle later and the register-held queue two cycles later, and
-  // its queue is worked out again from its class and queue.
-  logic    [               1:0]               ref_valid_r;
-  nk_enq_t [               1:0]               ref_enq_r;
+  // table one cycle later and the register-held queue three cycles later,
+  // and its queue is worked out again from its class and queue.
+  logic    [               2:0]               ref_valid_r;
+  nk_enq_t [               2:0]               ref_enq_r;
   logic    [NUM_REG_QUEUES-1:0][QCOUNT_W-1:0] ref_count_r;
   logic    [     TT_QUEUES-1:0][QCOUNT_W-1:0] ref_tt_count_r;
   logic    [   REG_QUEUE_W-1:0]               ref_qid;
@@ -465,25 +499,22 @@ module nk_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ref_valid_r[0] <= 1'b0;
-      ref_valid_r[1] <= 1'b0;
+      ref_valid_r <= '0;
     end else begin
-      ref_valid_r[0] <= i_enq_valid && i_enq.mask[PORT_ID];
-      ref_valid_r[1] <= ref_valid_r[0];
+      ref_valid_r <= {ref_valid_r[1:0], i_enq_valid && i_enq.mask[PORT_ID]};
     end
-    ref_enq_r[0] <= i_enq;
-    ref_enq_r[1] <= ref_enq_r[0];
+    ref_enq_r <= {ref_enq_r[1:0], i_enq};
   end
 
   always_comb begin
-    case (ref_enq_r[1].cls)
-      CLASS_RC: ref_qid = QID_RC0 + REG_QUEUE_W'(ref_enq_r[1].queue);
-      CLASS_BE: ref_qid = QID_BE0 + REG_QUEUE_W'(ref_enq_r[1].queue);
+    case (ref_enq_r[2].cls)
+      CLASS_RC: ref_qid = QID_RC0 + REG_QUEUE_W'(ref_enq_r[2].queue);
+      CLASS_BE: ref_qid = QID_BE0 + REG_QUEUE_W'(ref_enq_r[2].queue);
       default:  ref_qid = QID_SYNC;
     endcase
   end
 
-  assign ref_reg_enq   = ref_valid_r[1] && (ref_enq_r[1].cls != CLASS_TT);
+  assign ref_reg_enq   = ref_valid_r[2] && (ref_enq_r[2].cls != CLASS_TT);
   assign ref_tt_enq    = ref_valid_r[0] && (ref_enq_r[0].cls == CLASS_TT);
   assign ref_tt_index  = IS_HOST ? '0 : TT_INDEX_W'(ref_enq_r[0].vl);
   assign ref_limit     = (ref_enq_r[0].tt_limit == '0) ? TT_LIMIT_W'(1) : ref_enq_r[0].tt_limit;
@@ -529,11 +560,11 @@ module nk_queue
   nk_qhead_t                                 ttrack_frame_r;
   logic      [   QCOUNT_W-1:0]               ttrack_ahead_r;
   logic                                      ttrack_pop;
-  logic      [            1:0]               expect_valid_r;
-  logic      [            1:0][QCOUNT_W-1:0] expect_count_r;
-  logic      [            1:0]               expect_head_r;
-  nk_qhead_t [            1:0]               expect_frame_r;
-  logic      [            1:0]               expect_refuse_r;
+  logic      [            2:0]               expect_valid_r;
+  logic      [            2:0][QCOUNT_W-1:0] expect_count_r;
+  logic      [            2:0]               expect_head_r;
+  nk_qhead_t [            2:0]               expect_frame_r;
+  logic      [            2:0]               expect_refuse_r;
   logic      [   QCOUNT_W-1:0]               expect_count;
   logic                                      expect_head;
 
@@ -565,7 +596,7 @@ module nk_queue
     end else if (!rtrack_on_r && ref_reg_enq && track_pick) begin
       rtrack_on_r    <= 1'b1;
       rtrack_qid_r   <= ref_qid;
-      rtrack_frame_r <= '{head: ref_enq_r[1].head, len: ref_enq_r[1].len};
+      rtrack_frame_r <= '{head: ref_enq_r[2].head, len: ref_enq_r[2].len};
       rtrack_ahead_r <= ref_count_r[ref_qid]
                       - QCOUNT_W'(i_deq_valid && (i_deq_qid == ref_qid));
     end else if (rtrack_deq) begin
@@ -588,29 +619,22 @@ module nk_queue
     end
   end
 
-  // Expected TT response and refusal, two cycles after the table access
+  // Expected TT response and refusal, three cycles after the table access
   assign expect_count = ref_tt_count_r[ref_req_index] - QCOUNT_W'(ref_tt_pop);
   assign expect_head  = ttrack_on_r && (ref_req_index == ttrack_index_r)
                       && (ttrack_ahead_r == QCOUNT_W'(ttrack_pop));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      expect_valid_r[0]  <= 1'b0;
-      expect_valid_r[1]  <= 1'b0;
-      expect_refuse_r[0] <= 1'b0;
-      expect_refuse_r[1] <= 1'b0;
+      expect_valid_r  <= '0;
+      expect_refuse_r <= '0;
     end else begin
-      expect_valid_r[0]  <= egress_take;
-      expect_valid_r[1]  <= expect_valid_r[0];
-      expect_refuse_r[0] <= ref_tt_enq && ref_refuse;
-      expect_refuse_r[1] <= expect_refuse_r[0];
+      expect_valid_r  <= {expect_valid_r[1:0], egress_take};
+      expect_refuse_r <= {expect_refuse_r[1:0], ref_tt_enq && ref_refuse};
     end
-    expect_count_r[0] <= expect_count;
-    expect_count_r[1] <= expect_count_r[0];
-    expect_head_r[0]  <= expect_head && !(ttrack_pop && (ttrack_ahead_r == '0));
-    expect_head_r[1]  <= expect_head_r[0];
-    expect_frame_r[0] <= ttrack_frame_r;
-    expect_frame_r[1] <= expect_frame_r[0];
+    expect_count_r <= {expect_count_r[1:0], expect_count};
+    expect_head_r  <= {expect_head_r[1:0], expect_head && !(ttrack_pop && (ttrack_ahead_r == '0))};
+    expect_frame_r <= {expect_frame_r[1:0], ttrack_frame_r};
   end
 
   // --------------------------------------------------------------------------
@@ -631,7 +655,7 @@ module nk_queue
 
   a_tt_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(expect_valid_r[1] && expect_head_r[1]) || (o_tt_rsp.head == expect_frame_r[1]))
+                   !(expect_valid_r[2] && expect_head_r[2]) || (o_tt_rsp.head == expect_frame_r[2]))
   else $error("nk_queue: TT queue head out of order");
 
   a_tt_pop_order :
@@ -646,12 +670,12 @@ module nk_queue
 
   a_tt_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_tt_rsp_valid == expect_valid_r[1])
-                   && (!o_tt_rsp_valid || (o_tt_rsp.count == expect_count_r[1])))
-  else $error("nk_queue: TT response count %0d, expected %0d", o_tt_rsp.count, expect_count_r[1]);
+                   (o_tt_rsp_valid == expect_valid_r[2])
+                   && (!o_tt_rsp_valid || (o_tt_rsp.count == expect_count_r[2])))
+  else $error("nk_queue: TT response count %0d, expected %0d", o_tt_rsp.count, expect_count_r[2]);
 
   a_tt_refuse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_refuse_valid == expect_refuse_r[1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_refuse_valid == expect_refuse_r[2])
   else $error("nk_queue: TT refusal not as the limit gives");
 
   for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_count_assert
@@ -688,12 +712,12 @@ module nk_queue
 
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(s1_valid_r && (s1_op_r == OP_POP)) || (entry.count != '0))
+                   !(s2_valid_r && (s2_op_r == OP_POP)) || (entry.count != '0))
   else $error("nk_queue: TT pop of an empty queue");
 
   a_pop_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(s1_valid_r && (s1_op_r == OP_POP)) || (entry.head == s1_pop_head_r))
+                   !(s2_valid_r && (s2_op_r == OP_POP)) || (entry.head == s2_pop_head_r))
   else $error("nk_queue: TT pop names a frame that is not the head");
 
   a_host_count_no_wrap :
@@ -702,7 +726,7 @@ module nk_queue
 
   a_tt_total_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(s1_valid_r && (s1_op_r == OP_POP)) || (tt_total_r != '0))
+                   !(s2_valid_r && (s2_op_r == OP_POP)) || (tt_total_r != '0))
   else $error("nk_queue: TT frame total underflows");
 
   a_one_link_writer :

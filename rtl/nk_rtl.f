@@ -23,6 +23,10 @@ rtl/nk_csr_stats.sv
 rtl/nk_csr_fault.sv
 rtl/nk_csr.sv
 rtl/nk_queue.sv
+rtl/nk_egress_margin.sv
+rtl/nk_egress_count.sv
+rtl/nk_egress_gen.sv
+rtl/nk_egress_step.sv
 rtl/nk_egress_select.sv
 rtl/nk_egress_fetch.sv
 rtl/nk_egress_guard.sv

@@ -84,6 +84,7 @@ module nk_sched
     CSR_IDLE,
     CSR_DECODE,
     CSR_TBL_READ,
+    CSR_TBL_WAIT,
     CSR_TBL_DATA,
     CSR_RESPOND
   } csr_state_e;
@@ -215,7 +216,9 @@ module nk_sched
           end
         end
 
-        CSR_TBL_READ: csr_state_r <= CSR_TBL_DATA;
+        CSR_TBL_READ: csr_state_r <= CSR_TBL_WAIT;
+
+        CSR_TBL_WAIT: csr_state_r <= CSR_TBL_DATA;
 
         CSR_TBL_DATA: begin
           case (tbl_word)

@@ -22,7 +22,7 @@ module nk_sched_banks
     input  logic            [IDX_W-1:0] i_tbl_ridx,
     output nk_sched_entry_t             o_tbl_rdata,
 
-    // Window walk reads, data one cycle after the read
+    // Window walk reads, data two cycles after the read
     input  logic                        i_walk_re,
     input  logic                        i_walk_bank,
     input  logic            [IDX_W-1:0] i_walk_idx,
@@ -48,9 +48,9 @@ module nk_sched_banks
   // the walk. Host reads go first, then the walk, then the scan.
   logic            [      IDX_W-1:0]            scan_idx;
   logic                                         scan_grant;
-  logic                                         host_bank_r;
-  logic                                         walk_bank_r;
-  logic                                         scan_bank_r;
+  logic            [                1:0]       host_bank_r;
+  logic            [                1:0]       walk_bank_r;
+  logic            [                1:0]       scan_bank_r;
   logic            [SCHED_BANKS-1:0]            ram_re;
   logic            [SCHED_BANKS-1:0]            ram_we;
   logic            [SCHED_BANKS-1:0][IDX_W-1:0] ram_raddr;
@@ -77,10 +77,13 @@ module nk_sched_banks
     end
   end
 
+  // Reads are issued one cycle ahead of the RAM read, so the macro address
+  // and the write forwarding compare come from flops
   for (genvar b = 0; b < SCHED_BANKS; b++) begin : g_bank
     nk_ram_1r1w #(
-        .DEPTH(SCHED_DEPTH),
-        .WIDTH($bits(nk_sched_entry_t))
+        .DEPTH     (SCHED_DEPTH),
+        .WIDTH     ($bits(nk_sched_entry_t)),
+        .EARLY_READ(1'b1)
     ) u_entries (
         .i_clk  (i_clk),
         .i_we   (ram_we[b]),
@@ -92,21 +95,25 @@ module nk_sched_banks
     );
   end
 
+  // Bank of each reader's last read, then one cycle older for its data
   always_ff @(posedge i_clk) begin
     if (i_tbl_re) begin
-      host_bank_r <= i_tbl_rbank;
+      host_bank_r[0] <= i_tbl_rbank;
     end
     if (i_walk_re) begin
-      walk_bank_r <= i_walk_bank;
+      walk_bank_r[0] <= i_walk_bank;
     end
     if (scan_grant) begin
-      scan_bank_r <= o_scan_bank;
+      scan_bank_r[0] <= o_scan_bank;
     end
+    host_bank_r[1] <= host_bank_r[0];
+    walk_bank_r[1] <= walk_bank_r[0];
+    scan_bank_r[1] <= scan_bank_r[0];
   end
 
-  assign o_tbl_rdata  = bank_rdata[host_bank_r];
-  assign o_walk_rdata = bank_rdata[walk_bank_r];
-  assign scan_rdata   = bank_rdata[scan_bank_r];
+  assign o_tbl_rdata  = bank_rdata[host_bank_r[1]];
+  assign o_walk_rdata = bank_rdata[walk_bank_r[1]];
+  assign scan_rdata   = bank_rdata[scan_bank_r[1]];
 
   // ==========================================================================
   // Longest gap

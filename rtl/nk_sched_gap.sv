@@ -17,7 +17,7 @@ module nk_sched_gap
     input logic [SCHED_BANKS-1:0][SCHED_CNT_W-1:0] i_entries,
     input logic [SCHED_BANKS-1:0][           31:0] i_cycle_len,
 
-    // Entry reads, data one cycle after the grant
+    // Entry reads, data two cycles after the grant
     output logic                        o_rd_valid,
     output logic                        o_rd_bank,
     output logic            [IDX_W-1:0] o_rd_idx,
@@ -60,6 +60,7 @@ module nk_sched_gap
   logic                   start_bank;
   logic                   issued;
   logic                   read_r;
+  logic                   data_r;
   logic                   fold_r;
   logic [            1:0] final_r;
   logic                   close;
@@ -68,7 +69,7 @@ module nk_sched_gap
   assign start_bank = !pend_r[0];
   assign start      = !active_r && (pend_r != '0) && (final_r == '0);
   assign issued     = (idx_r == count_r);
-  assign close      = active_r && issued && !read_r && !fold_r && !abort;
+  assign close      = active_r && issued && !read_r && !data_r && !fold_r && !abort;
 
   assign o_rd_valid = active_r && !issued && !abort;
   assign o_rd_bank  = bank_r;
@@ -83,9 +84,11 @@ module nk_sched_gap
       count_r  <= '0;
       len_r    <= CYCLE_LEN_RESET;
       read_r   <= 1'b0;
+      data_r   <= 1'b0;
       final_r  <= '0;
     end else begin
       read_r <= o_rd_valid && i_rd_grant;
+      data_r <= read_r;
 
       if (o_rd_valid && i_rd_grant) begin
         idx_r <= idx_r + 1'b1;
@@ -112,6 +115,7 @@ module nk_sched_gap
       if (abort) begin
         active_r <= 1'b0;
         read_r   <= 1'b0;
+        data_r   <= 1'b0;
       end
       pend_r <= (start ? (pend_r & ~(SCHED_BANKS'(1) << start_bank)) : pend_r) | i_changed;
     end
@@ -138,7 +142,7 @@ module nk_sched_gap
   logic [31:0] diff_sat;
   logic        in_order;
 
-  assign in_order = read_r && (first_r || (i_rd_data.offset > last_off_r))
+  assign in_order = data_r && (first_r || (i_rd_data.offset > last_off_r))
                  && (i_rd_data.offset < len_r);
   assign diff_sat = saturate_gap(diff_r);
   assign wrap_sat = saturate_gap(wrap_r);

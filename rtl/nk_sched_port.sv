@@ -361,8 +361,8 @@ module nk_sched_port
               rem_pend_r    <= 1'b0;
               state_r       <= TRACK_CATCH;
             end else begin
-              // A start ahead of local time is reached only by a backward
-              // step during a catch-up, and it is kept
+              // A start ahead of local time follows a backward step, and it
+              // is kept with the windows already spent
               from_enable_r <= 1'b0;
               cur_start_r   <= {shadow_hi_r, shadow_lo_r};
               cycle_count_r <= shadow_count_r;
@@ -405,6 +405,7 @@ module nk_sched_port
 
         TRACK_RUN, TRACK_WAIT: begin
           if (advance) begin
+            from_enable_r <= 1'b0;
             prev_valid_r  <= cyc_known_r;
             prev_start_r  <= cur_start_r;
             prev_bank_r   <= active_bank_r;
@@ -513,6 +514,55 @@ module nk_sched_port
       };
       default: ;
     endcase
+  end
+
+  // ==========================================================================
+  // Spent windows
+  // ==========================================================================
+
+  // The latest local time reached since the start follows now from halves
+  // compared a cycle earlier. A compare made while the mark moved is not
+  // used, because after a backward step it would lower the mark.
+  logic [TIME_NS_W-1:0] reached_r;
+  logic [TIME_NS_W-1:0] reached_now_r;
+  logic                 reached_age_r;
+  logic                 above_hi_gt_r;
+  logic                 above_hi_eq_r;
+  logic                 above_lo_gt_r;
+  logic [TIME_NS_W-1:0] floor_r;
+
+  always_ff @(posedge i_clk) begin
+    reached_now_r <= i_now.ns;
+    above_hi_gt_r <= i_now.ns[63:32] > reached_r[63:32];
+    above_hi_eq_r <= i_now.ns[63:32] == reached_r[63:32];
+    above_lo_gt_r <= i_now.ns[31:0] > reached_r[31:0];
+  end
+
+  // Every window at or before the floor has fired or been passed, so a walk
+  // reloaded after a step offers none of them. The mark taken at a step is
+  // the one from before it, so the windows that a forward step passes are
+  // still offered and skipped by the egress.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reached_r     <= '0;
+      reached_age_r <= 1'b0;
+      floor_r       <= '0;
+    end else begin
+      reached_age_r <= 1'b1;
+      if (start_run) begin
+        reached_r     <= '0;
+        reached_age_r <= 1'b0;
+      end else if (reached_age_r && (above_hi_gt_r || (above_hi_eq_r && above_lo_gt_r))) begin
+        reached_r     <= reached_now_r;
+        reached_age_r <= 1'b0;
+      end
+
+      if (start_run) begin
+        floor_r <= '0;
+      end else if (step_in || (commit_catch && diff_neg)) begin
+        floor_r <= reached_r;
+      end
+    end
   end
 
   always_comb begin
@@ -654,6 +704,7 @@ module nk_sched_port
       .i_load_len    (commit_walk_r ? cur_len_r : cycle_len_r[next_bank]),
       .i_load_count  (commit_walk_r ? entries_r[active_bank_r] : entries_r[next_bank]),
       .i_keep        (advance && gen_keep),
+      .i_floor       (floor_r),
       .i_host_read   (i_tbl_re),
       .o_active      (gen_active),
       .o_ahead       (gen_ahead),

@@ -22,13 +22,14 @@ module nk_sched_walk
     input  logic [           31:0] i_load_len,
     input  logic [SCHED_CNT_W-1:0] i_load_count,
     input  logic                   i_keep,
+    input  logic [  TIME_NS_W-1:0] i_floor,
     input  logic                   i_host_read,
     output logic                   o_active,
     output logic                   o_ahead,
     output logic                   o_bank,
     output logic                   o_idle,
 
-    // Entry reads, data one cycle after the read
+    // Entry reads, data two cycles after the read
     output logic                        o_rd_valid,
     output logic                        o_rd_bank,
     output logic            [IDX_W-1:0] o_rd_idx,
@@ -65,11 +66,12 @@ module nk_sched_walk
   logic [  SCHED_CNT_W-1:0] idx_r;
   logic                     issued;
   logic                     read_r;
+  logic                     data_r;
   logic [QUEUE_COUNT_W-1:0] queue_count;
   logic                     room;
 
   assign issued     = (idx_r == count_r);
-  assign room       = (32'(queue_count) + 32'(read_r)) < QUEUE_DEPTH;
+  assign room       = (32'(queue_count) + 32'(read_r) + 32'(data_r)) < QUEUE_DEPTH;
   assign o_rd_valid = active_r && !issued && room && !i_host_read && !i_flush && !i_load;
   assign o_rd_bank  = bank_r;
   assign o_rd_idx   = idx_r[IDX_W-1:0];
@@ -82,8 +84,10 @@ module nk_sched_walk
       idx_r    <= '0;
       count_r  <= '0;
       read_r   <= 1'b0;
+      data_r   <= 1'b0;
     end else begin
       read_r <= o_rd_valid;
+      data_r <= read_r && !i_flush;
       if (o_rd_valid) begin
         idx_r <= idx_r + 1'b1;
       end
@@ -130,6 +134,8 @@ module nk_sched_walk
   logic                       a_sync_r;
   logic                       a_free;
   logic                       out_free;
+  logic            [    31:0] a_hi;
+  logic                       a_fresh;
 
   nk_fifo #(
       .WIDTH($bits(nk_sched_entry_t)),
@@ -137,7 +143,7 @@ module nk_sched_walk
   ) u_entry_queue (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n && !i_flush),
-      .i_wr_valid(read_r && !i_flush),
+      .i_wr_valid(data_r && !i_flush),
       .i_wr_data (i_rd_data),
       // verilator lint_off PINCONNECTEMPTY
       .o_wr_ready(),
@@ -149,10 +155,14 @@ module nk_sched_walk
   );
 
   assign out_free = !o_win_valid || i_win_take;
-  assign a_free   = !a_valid_r || out_free;
+  assign a_free = !a_valid_r || out_free;
   assign in_order = (first_r || (head.offset > last_off_r)) && (head.offset < len_r);
-  assign pop      = queue_valid && (!in_order || a_free) && !i_flush;
-  assign o_idle   = !active_r || (issued && !read_r && !queue_valid);
+  assign pop = queue_valid && (!in_order || a_free) && !i_flush;
+  assign o_idle = !active_r || (issued && !read_r && !data_r && !queue_valid);
+
+  // A window at or before the floor is dropped here, one cycle each
+  assign a_hi = a_lo_r[32] ? a_hi_inc_r : a_hi_r;
+  assign a_fresh  = (a_hi > i_floor[63:32]) || ((a_hi == i_floor[63:32]) && (a_lo_r[31:0] > i_floor[31:0]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,7 +173,9 @@ module nk_sched_walk
       if (i_win_take) begin
         o_win_valid <= 1'b0;
       end
-      if (a_valid_r && out_free) begin
+      if (a_valid_r && !a_fresh) begin
+        a_valid_r <= 1'b0;
+      end else if (a_valid_r && out_free) begin
         a_valid_r   <= 1'b0;
         o_win_valid <= 1'b1;
       end
@@ -266,10 +278,13 @@ module nk_sched_walk
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_r |-> 32'(queue_count) < QUEUE_DEPTH);
+    data_r |-> 32'(queue_count) < QUEUE_DEPTH);
 
   a_idx_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> 32'(idx_r) < SCHED_DEPTH);
+
+  a_win_after_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_valid |-> o_win.start > i_floor);
 
   a_ahead_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -65,6 +65,7 @@ module nk_sync
   logic            [    COUNT_W-1:0] members;
   logic            [NUM_MASTERS-1:0] membership;
   logic            [           31:0] last_correction;
+  logic            [           31:0] bias;
   logic                              reintegration;
 
   // ==========================================================================
@@ -87,6 +88,7 @@ module nk_sync
       .i_last_correction(last_correction),
       .i_outside        (outside),
       .i_reintegration  (reintegration),
+      .i_bias           (bias),
       .o_cfg            (sync_cfg),
       .o_period_written (period_written),
       .o_ctrl_changed   (ctrl_changed)
@@ -177,7 +179,8 @@ module nk_sync
       .o_members        (members),
       .o_membership     (membership),
       .o_last_correction(last_correction),
-      .o_reintegration  (reintegration)
+      .o_reintegration  (reintegration),
+      .o_bias           (bias)
   );
 
   assign o_state       = state;

@@ -25,6 +25,7 @@ module nk_sync_regs
     input logic           [           31:0] i_last_correction,
     input logic                             i_outside,
     input logic                             i_reintegration,
+    input logic           [           31:0] i_bias,
 
     output nk_sync_cfg_t o_cfg,
     output logic         o_period_written,
@@ -52,10 +53,24 @@ module nk_sync_regs
   localparam logic [7:0] OFF_LAST_CORRECTION = 8'h38;
   localparam logic [7:0] OFF_OUTSIDE = 8'h3C;
   localparam logic [7:0] OFF_REINTEGRATIONS = 8'h40;
+  localparam logic [7:0] OFF_BIAS = 8'h44;
 
   // ==========================================================================
   // Write checks
   // ==========================================================================
+
+  logic [ 2:0] ctrl_r;
+  logic [31:0] period_r;
+  logic [ 1:0] k_r;
+  logic [11:0] thresh_r;
+  logic [31:0] max_tx_delay_r;
+  logic [31:0] acc_window_r;
+  logic [31:0] comp_delay_r;
+  logic [31:0] timers_r;
+  logic [ 7:0] ports_r;
+  logic [11:0] cp_vl_r;
+  logic [31:0] src_mac_lo_r;
+  logic [15:0] src_mac_hi_r;
 
   logic        accept;
   logic [ 7:0] offset;
@@ -73,8 +88,10 @@ module nk_sync_regs
     if (i_req.write) begin
       case (offset)
         OFF_PERIOD: refuse = wdata < MIN_PERIOD_NS;
-        OFF_K:      refuse = wdata[1:0] == 2'd3;
-        OFF_THRESH: refuse = (wdata[3:0] < 4'd2) || (wdata[7:4] < 4'd2);
+        OFF_K:      refuse = (wdata[1:0] == 2'd3) || (thresh_r[11:8] < {1'b0, wdata[1:0], 1'b1});
+        OFF_THRESH: begin
+          refuse = (wdata[3:0] < 4'd2) || (wdata[7:4] < 4'd2) || (wdata[11:8] < {1'b0, k_r, 1'b1});
+        end
         OFF_TIMERS: refuse = {1'b0, wdata[15:8]} < {1'b0, wdata[7:0]} + 9'd1;
         default:    refuse = 1'b0;
       endcase
@@ -86,19 +103,6 @@ module nk_sync_regs
   // ==========================================================================
   // Settings
   // ==========================================================================
-
-  logic [ 2:0] ctrl_r;
-  logic [31:0] period_r;
-  logic [ 1:0] k_r;
-  logic [11:0] thresh_r;
-  logic [31:0] max_tx_delay_r;
-  logic [31:0] acc_window_r;
-  logic [31:0] comp_delay_r;
-  logic [31:0] timers_r;
-  logic [ 7:0] ports_r;
-  logic [11:0] cp_vl_r;
-  logic [31:0] src_mac_lo_r;
-  logic [15:0] src_mac_hi_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -210,6 +214,7 @@ module nk_sync_regs
           OFF_LAST_CORRECTION: o_rsp.rdata <= i_last_correction;
           OFF_OUTSIDE:         o_rsp.rdata <= outside_r;
           OFF_REINTEGRATIONS:  o_rsp.rdata <= reintegrations_r;
+          OFF_BIAS:            o_rsp.rdata <= i_bias;
           default:             o_rsp.err <= 1'b1;
         endcase
         if (i_req.write) begin
@@ -230,7 +235,8 @@ module nk_sync_regs
   a_settings_keep_rules :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    period_r >= MIN_PERIOD_NS && k_r != 2'd3 && thresh_r[3:0] >= 4'd2
-                   && thresh_r[7:4] >= 4'd2 && {1'b0, timers_r[15:8]} > {1'b0, timers_r[7:0]});
+                   && thresh_r[7:4] >= 4'd2 && thresh_r[11:8] >= {1'b0, k_r, 1'b1}
+                   && {1'b0, timers_r[15:8]} > {1'b0, timers_r[7:0]});
 `endif
 
 endmodule

@@ -24,7 +24,9 @@ module nk_time
     output logic signed [INC_DEV_W-1:0] o_now_dev,
     output logic signed [INC_DEV_W-1:0] o_mono_dev,
     output logic                        o_step_valid,
-    output logic signed [TIME_NS_W-1:0] o_step_delta
+    output logic signed [TIME_NS_W-1:0] o_step_delta,
+    output logic                        o_step_pend,
+    output logic signed [TIME_NS_W-1:0] o_step_pend_ns
 );
 
   // ==========================================================================
@@ -33,6 +35,7 @@ module nk_time
 
   localparam int HALF_W = 48;
   localparam int BASE_W = 35;
+  localparam int STEP_AGE_W = 2;
 
   localparam logic [BASE_W-1:0] NOMINAL_INC = 35'h1_AAAA_AAAB;
   localparam logic signed [31:0] RATE_MAX = 32'sh0036_9D03;
@@ -152,13 +155,34 @@ module nk_time
   // Rate, slew limit and step requests
   // ==========================================================================
 
-  logic                        step_apply;
-  logic                        inject_inc_r;
-  logic                        inject_low_r;
-  logic signed [TIME_NS_W-1:0] step_live_r;
+  logic                         step_apply;
+  logic                         step_new;
+  logic                         step_settled;
+  logic        [STEP_AGE_W-1:0] step_age_r;
+  logic                         inject_inc_r;
+  logic                         inject_low_r;
+  logic signed [ TIME_NS_W-1:0] step_live_r;
 
-  // A step waits for the hold and for the previous step to leave the adder
-  assign step_apply = step_pend_r && !i_step_hold && !inject_inc_r && !inject_low_r;
+  // The egress ports check a forward step against their wire from its
+  // registered value, so a new forward request waits until their hold has
+  // followed it. A step also waits for the previous one to leave the adder.
+  // A request that arrives in the cycle a waiting one would be applied
+  // replaces it, so the older one is not applied as well.
+  assign step_new = (host_write && offset == OFF_STEP_HI) || i_cmd.step_valid;
+  assign step_settled = (step_age_r == '1) || (step_req_r <= 0);
+  assign step_apply = step_pend_r && step_settled && !step_new && !i_step_hold && !inject_inc_r
+                    && !inject_low_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || step_new) begin
+      step_age_r <= '0;
+    end else if (step_age_r != '1) begin
+      step_age_r <= step_age_r + 1'b1;
+    end
+  end
+
+  assign o_step_pend    = step_pend_r;
+  assign o_step_pend_ns = step_req_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -377,6 +401,9 @@ module nk_time
 
   a_step_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_apply |-> !i_step_hold);
+
+  a_step_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !step_new |=> $stable(step_req_r));
 
   a_time_monotonic_without_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

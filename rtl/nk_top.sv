@@ -146,6 +146,9 @@ module nk_top
   logic                                                synced;
   logic           [     NUM_PORTS-1:0]                 staged;
   logic                                                step_hold;
+  logic           [     NUM_PORTS-1:0]                 step_clear;
+  logic                                                step_pend;
+  logic signed    [     TIME_NS_W-1:0]                 step_pend_ns;
   nk_host_meta_t  [     NUM_PORTS-1:0]                 tx_meta;
   logic           [NUM_HOST_RINGS-1:0]                 ring_ok;
   logic                                                host_irq;
@@ -376,24 +379,26 @@ module nk_top
   // Time base
   // ==========================================================================
 
-  assign step_hold = |staged;
+  assign step_hold = (|staged) || !(&step_clear);
 
   nk_time u_time (
-      .i_clk       (i_core_clk),
-      .i_rst_n     (i_core_rst_n),
-      .i_req_valid (unit_req_valid[UNIT_TIME]),
-      .i_req       (unit_req),
-      .o_req_ready (unit_req_ready[UNIT_TIME]),
-      .o_rsp_valid (unit_rsp_valid[UNIT_TIME]),
-      .o_rsp       (unit_rsp[UNIT_TIME]),
-      .i_cmd       (time_cmd),
-      .i_step_hold (step_hold),
-      .o_now       (now),
-      .o_now_mono  (now_mono),
-      .o_now_dev   (now_dev),
-      .o_mono_dev  (mono_dev),
-      .o_step_valid(time_step_valid),
-      .o_step_delta(time_step_delta)
+      .i_clk         (i_core_clk),
+      .i_rst_n       (i_core_rst_n),
+      .i_req_valid   (unit_req_valid[UNIT_TIME]),
+      .i_req         (unit_req),
+      .o_req_ready   (unit_req_ready[UNIT_TIME]),
+      .o_rsp_valid   (unit_rsp_valid[UNIT_TIME]),
+      .o_rsp         (unit_rsp[UNIT_TIME]),
+      .i_cmd         (time_cmd),
+      .i_step_hold   (step_hold),
+      .o_now         (now),
+      .o_now_mono    (now_mono),
+      .o_now_dev     (now_dev),
+      .o_mono_dev    (mono_dev),
+      .o_step_valid  (time_step_valid),
+      .o_step_delta  (time_step_delta),
+      .o_step_pend   (step_pend),
+      .o_step_pend_ns(step_pend_ns)
   );
 
   // ==========================================================================
@@ -667,6 +672,9 @@ module nk_top
         .i_now_mono     (now_mono),
         .i_step_valid   (time_step_valid),
         .i_step_delta   (time_step_delta),
+        .i_step_pend    (step_pend),
+        .i_step_pend_ns (step_pend_ns),
+        .o_step_clear   (step_clear[p]),
         .i_synced       (synced),
         .i_sched_running(port_running),
         .i_win_valid    (port_win_valid),

@@ -26,8 +26,8 @@ module nk_tt_no_dest
     output logic [NUM_PORTS-1:0] o_no_dest
 );
 
-  // Enqueue to refusal in nk_queue: capture, table read, verdict
-  localparam int REFUSE_LATENCY = 3;
+  // Enqueue to refusal in nk_queue: capture, read issue, table read, verdict
+  localparam int REFUSE_LATENCY = 4;
 
   typedef struct packed {
     logic [NUM_PORTS-1:0]  mask;

@@ -72,9 +72,12 @@ module nk_vl_stats
     assign ram_waddr    = init_active_r ? init_vl_r : wr_vl_r;
     assign ram_wdata    = init_active_r ? '0 : wr_counts_r;
 
+    // Reads are issued one cycle ahead of the RAM read, so the macro address
+    // and the write forwarding compare come from flops
     nk_ram_1r1w #(
-        .DEPTH(NUM_VLS),
-        .WIDTH(3 * 32)
+        .DEPTH     (NUM_VLS),
+        .WIDTH     (3 * 32),
+        .EARLY_READ(1'b1)
     ) u_counts (
         .i_clk  (i_clk),
         .i_we   (ram_we),
@@ -89,6 +92,10 @@ module nk_vl_stats
     // Read-modify-write
     // ========================================================================
 
+    logic                      issue_event_r;
+    logic                      issue_host_r;
+    logic [VL_IDX_W-1:0]       issue_vl_r;
+    logic [         1:0]       issue_kind_r;
     logic                      rd_event_r;
     logic                      rd_host_r;
     logic [VL_IDX_W-1:0]       rd_vl_r;
@@ -105,6 +112,8 @@ module nk_vl_stats
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
+        issue_event_r     <= 1'b0;
+        issue_host_r      <= 1'b0;
         rd_event_r        <= 1'b0;
         rd_host_r         <= 1'b0;
         inc_valid_r       <= 1'b0;
@@ -112,8 +121,10 @@ module nk_vl_stats
         hist_valid_r      <= 1'b0;
         o_host_data_valid <= 1'b0;
       end else begin
-        rd_event_r        <= i_event_valid;
-        rd_host_r         <= i_host_valid && o_host_ready;
+        issue_event_r     <= i_event_valid;
+        issue_host_r      <= i_host_valid && o_host_ready;
+        rd_event_r        <= issue_event_r;
+        rd_host_r         <= issue_host_r;
         inc_valid_r       <= rd_event_r;
         wr_valid_r        <= inc_valid_r;
         hist_valid_r      <= wr_valid_r;
@@ -123,14 +134,17 @@ module nk_vl_stats
 
     always_ff @(posedge i_clk) begin
       if (ram_re) begin
-        rd_vl_r   <= ram_raddr;
-        rd_kind_r <= i_event_kind;
+        issue_vl_r   <= ram_raddr;
+        issue_kind_r <= i_event_kind;
       end
+      rd_vl_r   <= issue_vl_r;
+      rd_kind_r <= issue_kind_r;
       hist_vl_r     <= wr_vl_r;
       hist_counts_r <= wr_counts_r;
     end
 
-    // The write of the previous event lands in this cycle or the last one
+    // The RAM forwards a write in the cycle that issues the read. Writes of
+    // the two cycles after it are taken from the write and history registers.
     always_comb begin
       if (wr_valid_r && wr_vl_r == rd_vl_r) begin
         current = wr_counts_r;
@@ -172,7 +186,7 @@ module nk_vl_stats
 `ifndef SYNTHESIS
     // Events come with verdicts, at least two cycles apart
     a_event_spacing :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_event_valid && rd_event_r));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_event_valid && issue_event_r));
 
     a_no_event_in_init :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(init_active_r && i_event_valid));
