@@ -74,7 +74,7 @@ module nk_queue_fv
   logic [ NUM_CELLS-1:0]                 busy_r;
   logic                                  enq;
   logic [TT_INDEX_W-1:0]                 req_index;
-  logic [           1:0]                 open_r;
+  logic [           2:0]                 open_r;
   logic [ TT_QUEUES-1:0]                 known_r;
   logic [ TT_QUEUES-1:0][  QCOUNT_W-1:0] known_count_r;
   logic [ TT_QUEUES-1:0][CELL_IDX_W-1:0] known_head_r;
@@ -97,7 +97,8 @@ module nk_queue_fv
     // value in the one-entry table of port 8 would trip the RAM range check
     if (start_r) begin
       assume (!i_rst_n);
-      assume ((u_queue.init_index_r == '0) && (u_queue.s1_index_r == '0));
+      assume ((u_queue.init_index_r == '0) && (u_queue.s1_index_r == '0)
+              && (u_queue.s2_index_r == '0));
     end
     if (enq) begin
       assume (init_done);
@@ -139,7 +140,7 @@ module nk_queue_fv
           busy_r[c] <= 1'b0;
         end
       end
-      open_r <= {open_r[0], take};
+      open_r <= {open_r[1:0], take};
       if (take) begin
         known_r[req_index] <= 1'b0;
       end

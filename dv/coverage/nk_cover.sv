@@ -158,7 +158,7 @@ module nk_cover_egress (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_link_up,
-    input logic i_step_valid,
+    input logic i_step_pend,
     input logic o_staged,
     input logic o_tx_valid,
     input logic tx_eof,
@@ -183,9 +183,10 @@ module nk_cover_egress (
   c_link_down_staged : cover property (@(posedge i_clk) disable iff (!i_rst_n)
     o_staged && $fell(i_link_up));
 
-  // Clock step seen with a timed frame staged
+  // A step is never applied while any port has a timed frame staged, so the
+  // port sees it pending behind its staged frame
   c_step_staged : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_staged && i_step_valid);
+    o_staged && i_step_pend);
 
 endmodule
 
@@ -193,7 +194,7 @@ bind nk_egress nk_cover_egress u_cover_egress (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_link_up   (i_link_up),
-    .i_step_valid(i_step_valid),
+    .i_step_pend (i_step_pend),
     .o_staged    (o_staged),
     .o_tx_valid  (o_tx_valid),
     .tx_eof      (o_tx_word.eof),

@@ -213,3 +213,44 @@
       be_age.delete(key);
     endfunction
   endclass
+
+  // ==========================================================================
+  // Untimed look-ahead
+  // ==========================================================================
+
+  // The next untimed frame is chosen no earlier than D_AHEAD before the last
+  // byte of the frame ahead leaves the pins, so an RC head present T_RC
+  // before that byte goes before the next BE frame. No latest instant of the
+  // choice is given, only that back-to-back frames leave at line rate, so an
+  // RC head is known to go behind only once the next BE frame has begun on
+  // the pins, at most the largest gap after that byte.
+  localparam real D_AHEAD_XGMII_NS = 400.0;
+  localparam real D_AHEAD_GMII_NS  = 3700.0;
+  localparam real T_RC_XGMII_NS    = 450.0;
+  localparam real T_RC_GMII_NS     = 3750.0;
+
+  typedef enum int {
+    AHEAD_BEFORE = 0,
+    AHEAD_BEHIND = 1,
+    AHEAD_EITHER = 2
+  } nk_ahead_e;
+
+  function automatic real t_rc_ns(bit gmii);
+    return gmii ? T_RC_GMII_NS : T_RC_XGMII_NS;
+  endfunction
+
+  function automatic real d_ahead_ns(bit gmii);
+    return gmii ? D_AHEAD_GMII_NS : D_AHEAD_XGMII_NS;
+  endfunction
+
+  // Order of an RC frame against the BE frame that follows the one on the
+  // wire, from the earliest and latest instants at which the RC frame can
+  // have reached the head of its queue and the instant at which the last
+  // byte of the frame on the wire leaves the pins
+  function automatic nk_ahead_e ahead_order(bit gmii, real head_earliest, real head_latest,
+                                            real last_byte_at);
+    real largest_gap_ns = gmii ? 12.0 * 8.0 : 15.0 * 0.8;
+    if (head_latest <= last_byte_at - t_rc_ns(gmii)) return AHEAD_BEFORE;
+    if (head_earliest > last_byte_at + largest_gap_ns) return AHEAD_BEHIND;
+    return AHEAD_EITHER;
+  endfunction

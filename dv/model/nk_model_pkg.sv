@@ -731,6 +731,8 @@ package nk_model_pkg;
                                       (NUM_CNT'(model.backlog_uncertain[p]) << CNT_DROP_BACKLOG) |
                                       (NUM_CNT'(copy.frame.cls == CLASS_TT) << CNT_DROP_TT_LATE),
                                 1, 1);
+            // A TT copy dropped at staging as over a cycle old is also logged
+            if (copy.frame.cls == CLASS_TT) model.faults_may++;
           end else begin
             check(0, $sformatf("port %0d never sent %s", p, copy.frame.describe()));
           end

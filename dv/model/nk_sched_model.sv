@@ -19,6 +19,7 @@ package nk_sched_model_pkg;
   localparam int  XGMII_GAP      = 15;
   localparam int  GMII_GAP       = 12;
   localparam real XGMII_CLOCK_NS = 6.4;
+  localparam real NOMINAL_NS     = 1000.0 / 600.0;
   localparam real GMII_CLOCK_NS  = 8.0;
 
   // Fixed dispatch latency per port type, from the launch latency section of
@@ -54,9 +55,11 @@ package nk_sched_model_pkg;
     bit      staged;
     bit      started;
     bit      skipped;
+    bit      late;
     realtime t_start;
     nk_frame frame;
     bit      maybe;
+    bit      either;
   endclass
 
   // A TT copy waiting in the queue of its VL on one egress port
@@ -90,8 +93,15 @@ package nk_sched_model_pkg;
     real       gen_cycle;
     int        gen_bank;
     int        gen_entry;
+    longint    gen_count;
     real       cycles[$];
     int        cycle_bank[$];
+    longint    cycle_count[$];
+
+    // Cycle the scheduler is in, which a backward step leaves in place
+    real       current_start;
+    longint    current_count;
+    bit        current_known;
     nk_window  upcoming[$];
     nk_window  past[$];
     nk_window  staged[$];
@@ -154,6 +164,19 @@ package nk_sched_model_pkg;
       return duration + real'(whole >> 10);
     endfunction
 
+    // W in whole ns rounded up, as the guard band counts it, in integers so
+    // that no product such as 100 x 0.8 rounds up by a float error
+    function longint guard_wire(int len);
+      longint bytes = longint'(8 + len + (gmii ? GMII_GAP : XGMII_GAP));
+      return gmii ? bytes * 8 : (bytes * 4 + 4) / 5;
+    endfunction
+
+    // W + (W >> 10), what the guard band reserves for a frame
+    function real guard_needed(int len);
+      longint whole = guard_wire(len);
+      return real'(whole + (whole >> 10));
+    endfunction
+
     function real max_wire();
       return wire_time(MAX_FRAME_BYTES);
     endfunction
@@ -171,15 +194,31 @@ package nk_sched_model_pkg;
       return -1;
     endfunction
 
-    function void start_cycle(real at, int bank);
+    function void start_cycle(real at, int bank, longint number);
       gen_cycle = at;
       gen_bank  = bank;
       gen_entry = 0;
+      gen_count = number;
       cycles.push_back(at);
       cycle_bank.push_back(bank);
+      cycle_count.push_back(number);
       if (cycles.size() > 8) begin
         void'(cycles.pop_front());
         void'(cycle_bank.pop_front());
+        void'(cycle_count.pop_front());
+      end
+    endfunction
+
+    // The latest cycle that local time t has reached, never an earlier one
+    function void follow(real t);
+      for (int i = cycles.size() - 1; i >= 0; i--) begin
+        if (cycles[i] > t) continue;
+        if (!current_known || cycles[i] > current_start) begin
+          current_start = cycles[i];
+          current_count = cycle_count[i];
+          current_known = 1;
+        end
+        return;
       end
     endfunction
 
@@ -199,7 +238,7 @@ package nk_sched_model_pkg;
             active       = bank;
             swaps++;
           end
-          start_cycle(next, bank);
+          start_cycle(next, bank, gen_count + 1);
           continue;
         end
         begin
@@ -257,7 +296,20 @@ package nk_sched_model_pkg;
     int unsigned  window_misses;
     int unsigned  port_violations[NUM_NET_PORTS];
     int unsigned  steps_seen;
+    int unsigned  windows_skipped;
+    int unsigned  either_waited;
+    real          last_step_ns;
+
+    // Windows whose staging instant a forward step passed are taken late,
+    // with less than L_TT for the frame to reach the MAC. Their launches are
+    // measured apart from the others.
+    int unsigned  late_launches_step;
+    real          late_error_worst;
     real          tolerance_scale = 1.0;
+
+    // A change of local time per core cycle this far from the nominal
+    // increment counts as a step. Tests of small steps lower it.
+    real          step_seen_ns = 100.0;
 
     function new(nk_model model, nk_scoreboard board, logic [NUM_NET_PORTS-1:0] port_gmii);
       this.model = model;
@@ -338,15 +390,19 @@ package nk_sched_model_pkg;
     function void enable(int port, real start_ns);
       nk_sched_port sched = ports[port];
       real          at = start_ns;
-      sched.start_ns = start_ns;
-      sched.enabled  = 1;
-      sched.running  = 1;
+      longint       number = 0;
+      sched.start_ns      = start_ns;
+      sched.enabled       = 1;
+      sched.running       = 1;
+      sched.current_known = 0;
       sched.cycles.delete();
       sched.cycle_bank.delete();
+      sched.cycle_count.delete();
       while (at + real'(sched.cycle_len[sched.active]) <= local_now) begin
         at += real'(sched.cycle_len[sched.active]);
+        number++;
       end
-      sched.start_cycle(at, sched.active);
+      sched.start_cycle(at, sched.active, number);
       sched.generate_to(local_now + 3.0 * L_TT_NS);
       while (sched.upcoming.size() != 0 && sched.upcoming[0].start < local_now) begin
         void'(sched.upcoming.pop_front());
@@ -436,7 +492,7 @@ package nk_sched_model_pkg;
       real          usable;
       if (frame.cls == CLASS_TT || !sched.running) return 0;
       usable = sched.longest_gap(sched.active) - $ceil(t_fix(port)) - GAP_START_LOSS_NS;
-      return sched.with_margin(sched.wire_time(frame.len())) > usable;
+      return sched.guard_needed(frame.len()) > usable;
     endfunction
 
     virtual function void committed(nk_frame frame, int port);
@@ -526,29 +582,31 @@ package nk_sched_model_pkg;
       real          instant = window.start - L_TT_NS;
       nk_tt_queue   list;
       window.staged = 1;
-      if (window.sync || !sched.queue.exists(window.vl)) return;
+      if (window.sync) return;
+      requeue_missed(window.port, window.vl);
+      if (!sched.queue.exists(window.vl)) return;
       list = sched.queue[window.vl];
       while (list.items.size() != 0) begin
         nk_tt_wait waiting = list.items[0];
         nk_frame   frame = waiting.frame;
-        real       needed = sched.with_margin(sched.wire_time(frame.len()));
+        real       needed = sched.guard_needed(frame.len());
         real       age = window.start - frame.ts_local;
-        bit        close = waiting.t_end_local > instant - COMMIT_BOUND_NS ||
-                           (age > real'(sched.cycle_len[sched.active]) - TS_BOUND_NS &&
-                            age < real'(sched.cycle_len[sched.active]) + TS_BOUND_NS);
-
-        // A frame committed after the staging instant waits for the next window
-        if (waiting.t_end_local > instant) return;
+        bit        age_close = age > real'(sched.cycle_len[sched.active]) - TS_BOUND_NS &&
+                               age < real'(sched.cycle_len[sched.active]) + TS_BOUND_NS;
+        bit        commit_after = waiting.t_end_local > instant;
+        bit        commit_close = !commit_after && waiting.t_end_local > instant - COMMIT_BOUND_NS;
         void'(list.items.pop_front());
 
         // A copy the model cannot decide may be sent here or later, or lost
-        if (waiting.maybe || close) begin
+        if (waiting.maybe || age_close || commit_close) begin
           may_lose(frame, window.port);
           window.maybe = 1;
           window.frame = frame;
           sched.staged.push_back(window);
           return;
         end
+
+        // A stale or long head is dropped at this window or at the next
         if (age > real'(sched.cycle_len[sched.active])) begin
           model.count(window.port, CNT_DROP_TT_LATE);
           model.add_fault(FAULT_TT_STALE, window.port, frame.vl);
@@ -561,9 +619,49 @@ package nk_sched_model_pkg;
           retract(frame, window.port);
           continue;
         end
+
+        // A frame committed less than L_TT before the window start goes in
+        // this window or waits for the next one
+        if (commit_after) begin
+          if (instant < local_now - 20.0) begin
+            note($sformatf("port %0d: window %.1f of VL %03h taken late at %.1f, frame %0d received at %.1f may wait",
+                           window.port, window.start, window.vl, local_now, frame.id,
+                           waiting.t_end_local));
+          end
+          window.either = 1;
+        end
         window.frame = frame;
         sched.staged.push_back(window);
         return;
+      end
+    endfunction
+
+    // A frame that could go in its window or the next goes back to the head
+    // of its queue once that window has passed without it
+    function void give_back(nk_window window);
+      nk_sched_port sched = ports[window.port];
+      nk_tt_wait    waiting;
+      if (window.frame == null) return;
+      waiting             = new();
+      waiting.frame       = window.frame;
+      waiting.t_end_local = 0;
+      waiting.maybe       = 0;
+      if (!sched.queue.exists(window.vl)) sched.queue[window.vl] = new();
+      sched.queue[window.vl].items.push_front(waiting);
+      either_waited++;
+    endfunction
+
+    // Either-way windows of a VL that started long enough ago for their
+    // launch to have shown on the pins
+    function void requeue_missed(int port, int vl);
+      nk_sched_port sched = ports[port];
+      for (int i = 0; i < sched.staged.size(); i++) begin
+        nk_window window = sched.staged[i];
+        if (window.vl != vl || !window.either || !window.started) continue;
+        if (local_now < window.start + window.length + t_fix(port) + 300.0) continue;
+        sched.staged.delete(i);
+        i--;
+        give_back(window);
       end
     endfunction
 
@@ -577,8 +675,15 @@ package nk_sched_model_pkg;
       local_prev = local_now;
       edge_now   = edge_time;
       local_now  = value;
-      jumped     = tracking && (local_now - local_prev > 100.0 || local_now < local_prev);
-      if (jumped) steps_seen++;
+      jumped     = tracking && (local_now - local_prev > NOMINAL_NS + step_seen_ns ||
+                                local_now - local_prev < NOMINAL_NS - step_seen_ns ||
+                                local_now < local_prev);
+      if (jumped) begin
+        steps_seen++;
+        last_step_ns = local_now - local_prev - NOMINAL_NS;
+        note($sformatf("local time stepped from %.3f to %.3f ns (%.3f ns)", local_prev, local_now,
+                       last_step_ns));
+      end
       tracking   = 1;
 
       for (int p = 0; p < NUM_NET_PORTS; p++) begin
@@ -597,25 +702,54 @@ package nk_sched_model_pkg;
           continue;
         end
         sched.generate_to(local_now + 2.0 * L_TT_NS + 100.0);
-        foreach (sched.upcoming[i]) begin
-          nk_window window = sched.upcoming[i];
-          if (window.start - L_TT_NS > local_now) break;
-          if (!window.staged) stage(window);
+        sched.follow(local_now);
+
+        // Held commit instants move with a step, as the egress moves its own
+        if (jumped) begin
+          foreach (sched.queue[vl]) begin
+            foreach (sched.queue[vl].items[i]) sched.queue[vl].items[i].t_end_local += last_step_ns;
+          end
         end
+
+        // Windows that fire, or that a forward step passes, before staging,
+        // so that a skipped window examines no head
         while (sched.upcoming.size() != 0 && sched.upcoming[0].start <= local_now) begin
           nk_window window = sched.upcoming.pop_front();
 
-          // A forward step that passes over a window start skips the window
+          // A forward step that passes over a window start skips the window.
+          // A start that the nominal increment would also have reached may go
+          // either way. An empty window there is left unchecked, and the
+          // frame of a staged one is sent there or at the VL's next window.
           if (jumped && local_prev < window.start - 2.0) begin
             window.skipped = 1;
-            unstage(window);
+            windows_skipped++;
+            if (window.staged && window.frame != null) begin
+              note($sformatf("port %0d: window %.1f of VL %03h skipped by the step, frame %0d back at the head",
+                             p, window.start, window.vl, window.frame.id));
+            end
+            if (window.staged) unstage(window);
             continue;
+          end
+          if (jumped && local_prev < window.start && window.frame == null) begin
+            window.skipped = 1;
+            continue;
+          end
+          if (!window.staged) stage(window);
+          if (jumped && local_prev < window.start && window.frame != null && !window.maybe) begin
+            window.either = 1;
           end
           window.started = 1;
           window.t_start = edge_prev + (window.start - local_prev) /
                            (local_now - local_prev) * (edge_now - edge_prev);
           sched.past.push_back(window);
           if (sched.past.size() > 256) void'(sched.past.pop_front());
+        end
+        foreach (sched.upcoming[i]) begin
+          nk_window window = sched.upcoming[i];
+          if (window.start - L_TT_NS > local_now) break;
+          if (window.staged) continue;
+          stage(window);
+          if (jumped && last_step_ns > 0.0 && window.start - L_TT_NS > local_prev) window.late = 1;
         end
       end
     endfunction
@@ -654,12 +788,22 @@ package nk_sched_model_pkg;
         if (!window.started) break;
         void'(sched.staged.pop_front());
         if (window.vl != vl) begin
+          if (window.either) begin
+            give_back(window);
+            continue;
+          end
           check(window.maybe, $sformatf("port %0d: no TT frame of VL %03h at its window %.1f ns",
                                         port, window.vl, window.start));
           continue;
         end
         offset = (t_first - window.t_start) / 1ns;
         error  = offset - t_fix(port);
+        if (window.late) begin
+          late_launches_step++;
+          if (error > late_error_worst) late_error_worst = error;
+          if (-error > late_error_worst) late_error_worst = -error;
+          return;
+        end
         launches[kind]++;
         offset_sum[kind] += offset;
         if (offset < offset_min[kind]) offset_min[kind] = offset;
@@ -675,6 +819,13 @@ package nk_sched_model_pkg;
         return;
       end
       check(0, $sformatf("port %0d: TT frame of VL %03h launched with none staged", port, vl));
+      if (sched.queue.exists(vl)) begin
+        foreach (sched.queue[vl].items[i]) begin
+          note($sformatf("  waiting %0d: frame %0d, reception end %.1f, SFD %.1f, local time %.1f",
+                         i, sched.queue[vl].items[i].frame.id, sched.queue[vl].items[i].t_end_local,
+                         sched.queue[vl].items[i].frame.ts_local, local_now));
+        end
+      end
     endfunction
 
     // Every frame on the wire against the TT windows of its port
@@ -720,7 +871,7 @@ package nk_sched_model_pkg;
       for (int p = 0; p < NUM_NET_PORTS; p++) begin
         foreach (ports[p].staged[i]) begin
           nk_window window = ports[p].staged[i];
-          if (window.maybe || !window.started) continue;
+          if (window.maybe || window.either || !window.started) continue;
           missed++;
           if (missed <= 20) begin
             check(0, $sformatf("port %0d: TT frame of VL %03h never launched at %.1f ns", p,
@@ -752,6 +903,14 @@ package nk_sched_model_pkg;
                 model.cnt[p][CNT_DROP_TT_LATE]);
       end
       $fwrite(fd, "\n");
+      if (late_launches_step != 0) begin
+        $fwrite(fd, "TT frames of windows staged late by a forward step %0d, worst error %.3f ns (not in the figures above)\n",
+                late_launches_step, late_error_worst);
+      end
+      if (either_waited != 0) begin
+        $fwrite(fd, "TT frames committed less than L_TT before their window that waited for the next %0d\n",
+                either_waited);
+      end
       $fwrite(fd, "window violations %0d (per port", window_violations);
       for (int p = 0; p < NUM_NET_PORTS; p++) $fwrite(fd, " %0d", port_violations[p]);
       $fwrite(fd, ")\n");

@@ -28,7 +28,7 @@ module nk_net_es
   localparam real E_CP     = real'(2 * MAX_TX_DELAY + COMP_DELAY);
 
   localparam real SLEW_RATE = 244.0e-6;
-  localparam real RATE_GAIN = 0.5;
+  localparam real RATE_GAIN = 0.125;
   localparam real RATE_MAX  = 500.0e-6;
 
   localparam logic [7:0] XG_IDLE  = 8'h07;

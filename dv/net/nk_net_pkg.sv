@@ -74,6 +74,13 @@ package nk_net_pkg;
     endcase
   endfunction
 
+  // CABLE_DELAY holds no negative value, so a register that would be short
+  // of 0 is written as 0
+  function automatic int cable_register_ns(int sw, int port, int short_ns);
+    int value = cable_ns(sw, port) - short_ns;
+    return (value < 0) ? 0 : value;
+  endfunction
+
   function automatic nk_peer_t peer_of(int sw, int port);
     nk_peer_t peer;
     case (sw * 4 + port)
@@ -219,6 +226,8 @@ package nk_net_pkg;
 
   // SFD instants of the compression master's CA frames
   bit          check_ca_instant;
+  // CABLE_DELAY registers written this far below the real cable
+  int          cable_register_short_ns;
   int unsigned ca_instant_checked;
   real         ca_instant_worst_ns;
   real         ca_instant_last_ns;
@@ -305,7 +314,8 @@ package nk_net_pkg;
     end
 
     residence = (t_sfd - match.t_sfd) / 1ns;
-    expected  = real'(match.f.tc) / 65536.0 + real'(peer_of(sw, match.port).delay_ns) +
+    expected  = real'(match.f.tc) / 65536.0 +
+                real'(cable_register_ns(sw, match.port, cable_register_short_ns)) +
                 residence * (1.0 + switch_ppm[sw] * 1.0e-6);
     seen      = real'(f.tc) / 65536.0;
     error     = seen - expected;

@@ -33,6 +33,7 @@ module nk_net_test
   localparam logic [CSR_ADDR_W-1:0] REG_SRC_MAC_LO   = BLK_SYNC + 24'h2C;
   localparam logic [CSR_ADDR_W-1:0] REG_SRC_MAC_HI   = BLK_SYNC + 24'h30;
   localparam logic [CSR_ADDR_W-1:0] REG_REINTEGRATE  = BLK_SYNC + 24'h40;
+  localparam logic [CSR_ADDR_W-1:0] REG_SYNC_BIAS    = BLK_SYNC + 24'h44;
 
   localparam logic [CSR_ADDR_W-1:0] SCHED_CTRL    = 24'h00;
   localparam logic [CSR_ADDR_W-1:0] SCHED_SWAP    = 24'h04;
@@ -54,9 +55,19 @@ module nk_net_test
   // Nominal increment of local time per core cycle, 2^-32 ns
   localparam longint NOMINAL_INCREMENT = 64'h1_AAAA_AAAB;
 
+  // The largest rate correction of the chips (section 8.1) and of the end
+  // systems, and the oscillators' own range for the mean rate
+  localparam int  RATE_LIMIT        = 'h369D03;
+  localparam real ES_RATE_LIMIT     = 500.0e-6;
+  localparam real MEAN_RATE_PPM_MAX = 100.0;
+  localparam int  DRIFT_ROUNDS      = 10;
+
   string test_name;
   string out_folder;
   int    results_fd;
+
+  // Every cable-delay register is written this many ns below the real delay
+  int    cable_short_ns = 0;
 
   // The C library exit gives the run its status without a trailing report
   import "DPI-C" function void exit(input int code);
@@ -164,7 +175,7 @@ module nk_net_test
     wr(sw, REG_CT_MARKER, CT_MARKER);
     for (int p = USED_PORTS; p < NUM_PORTS; p++) wr(sw, port_reg(p, PREG_CTRL), 0);
     for (int p = 0; p < USED_PORTS; p++) begin
-      wr(sw, port_reg(p, PREG_CABLE_DELAY), peer_of(sw, p).delay_ns);
+      wr(sw, port_reg(p, PREG_CABLE_DELAY), cable_register_ns(sw, p, cable_short_ns));
     end
 
     // Each master's VL runs from its end system to the compression master,
@@ -182,9 +193,11 @@ module nk_net_test
 
     for (int p = 0; p < USED_PORTS; p++) schedule_write(sw, p);
 
+    // SYNC_THRESH goes ahead of SYNC_K, because a SYNC_THRESH below 2k + 1
+    // is refused; the chips come from reset with k = 0
     wr(sw, REG_SYNC_PERIOD, SYNC_PERIOD_NS);
-    wr(sw, REG_SYNC_K, k);
     wr(sw, REG_SYNC_THRESH, thresh);
+    wr(sw, REG_SYNC_K, k);
     wr(sw, REG_MAX_TX_DELAY, MAX_TX_DELAY);
     wr(sw, REG_ACC_WINDOW, ACC_WINDOW);
     wr(sw, REG_COMP_DELAY, COMP_DELAY);
@@ -196,12 +209,18 @@ module nk_net_test
     wr(sw, REG_SYNC_CTRL, 32'h5 | ((sw == CM_SWITCH) ? 32'h2 : 32'h0));
   endtask
 
+  // SYNC_THRESH of the reset value raised to 2k + 1
+  function automatic logic [31:0] thresh_for(int k);
+    int sync_thresh = (2 * k + 1 > 2) ? 2 * k + 1 : 2;
+    return {THRESH_DEFAULT[31:12], 4'(sync_thresh), THRESH_DEFAULT[7:0]};
+  endfunction
+
   task automatic start_network(int k);
     reset_all();
     fork
-      configure(0, k, THRESH_DEFAULT, TIMERS_DEFAULT);
-      configure(1, k, THRESH_DEFAULT, TIMERS_DEFAULT);
-      configure(2, k, THRESH_DEFAULT, TIMERS_DEFAULT);
+      configure(0, k, thresh_for(k), TIMERS_DEFAULT);
+      configure(1, k, thresh_for(k), TIMERS_DEFAULT);
+      configure(2, k, thresh_for(k), TIMERS_DEFAULT);
     join
   endtask
 
@@ -365,17 +384,49 @@ module nk_net_test
     endcase
   endfunction
 
+  function automatic real es_rate_value(int es);
+    case (es)
+      0:       return nk_net_top.u_es0.rate_corr;
+      1:       return nk_net_top.u_es1.rate_corr;
+      2:       return nk_net_top.u_es2.rate_corr;
+      3:       return nk_net_top.u_es3.rate_corr;
+      default: return nk_net_top.u_es4.rate_corr;
+    endcase
+  endfunction
+
   // Rate of every node against true time in ppm. A chip's rate is its
   // oscillator with RATE applied, and the slew is left out.
-  task automatic node_rates(output real rates[NUM_NODES]);
+  task automatic node_rates(output real rates[NUM_NODES], output int chip_rates[NUM_SWITCHES]);
     for (int sw = 0; sw < NUM_SWITCHES; sw++) begin
       logic [31:0] rate;
       rd(sw, REG_RATE, rate);
+      chip_rates[sw] = $signed(rate);
       rates[sw] = ((1.0 + switch_ppm[sw] * 1.0e-6) *
                    (1.0 + real'($signed(rate)) / real'(NOMINAL_INCREMENT)) - 1.0) * 1.0e6;
     end
     for (int e = 0; e < NUM_ES; e++) rates[NUM_SWITCHES+e] = (es_rate(e) - 1.0) * 1.0e6;
   endtask
+
+  // Common rate of one round: the mean of the node rates stays within the
+  // oscillators' range, and no rate correction sits at its limit
+  function automatic void check_rates(int round, real rates[NUM_NODES],
+                                      int chip_rates[NUM_SWITCHES], output real mean_rate);
+    mean_rate = 0.0;
+    foreach (rates[n]) mean_rate += rates[n] / NUM_NODES;
+    check(mean_rate <= MEAN_RATE_PPM_MAX && mean_rate >= -MEAN_RATE_PPM_MAX,
+          $sformatf("round %0d: mean rate of the nodes %.3f ppm against true time", round,
+                    mean_rate));
+    for (int sw = 0; sw < NUM_SWITCHES; sw++) begin
+      check(chip_rates[sw] < RATE_LIMIT && chip_rates[sw] > -RATE_LIMIT,
+            $sformatf("round %0d: SW%0d RATE %0d at its limit", round, sw, chip_rates[sw]));
+    end
+    for (int e = 0; e < NUM_ES; e++) begin
+      real value = es_rate_value(e);
+      check(value < ES_RATE_LIMIT && value > -ES_RATE_LIMIT,
+            $sformatf("round %0d: ES%0d rate correction %.3f ppm at its limit", round, e,
+                      value * 1.0e6));
+    end
+  endfunction
 
   // ==========================================================================
   // Precision target
@@ -391,8 +442,20 @@ module nk_net_test
     int  reint_after[NUM_SWITCHES];
     int  es_reint_before[NUM_ES];
     realtime sample_at;
+    real mean_rate_low  = 1.0e9;
+    real mean_rate_high = -1.0e9;
+    real bias_low       = 1.0e9;
+    real bias_high      = -1.0e9;
+    real drift_low      = 1.0e9;
+    real drift_high     = -1.0e9;
+    real mean_times[$];
+    realtime sampled_at[$];
 
     void'($value$plusargs("ROUNDS=%d", rounds));
+    if (cable_short_ns != 0) begin
+      $fwrite(results_fd, "every CABLE_DELAY written %0d ns below the real cable delay\n",
+              cable_short_ns);
+    end
     start_network(1);
 
     // Listen timers out of phase: the masters power up across five cycles
@@ -417,9 +480,10 @@ module nk_net_test
 
     // Each row also gives every node's offset from the mean of the eight
     // local times and its rate against true time, RATE and oscillator
-    // together, so that a common-rate walk shows in the last column
+    // together, so that a common-rate walk shows in the mean rate, the CM's
+    // bias estimate B from SYNC_BIAS and the drift of the mean local time
     $fwrite(results_fd,
-            "round  spread_ns  earliest  latest  offset_ns[%s]  rate_ppm[%s]  mean_rate_ppm\n",
+            "round  spread_ns  earliest  latest  offset_ns[%s]  rate_ppm[%s]  mean_rate_ppm  cm_bias_ns  drift_ppm\n",
             node_list(), node_list());
     sample_at = $realtime + SYNC_PERIOD_NS * 1ns / 2 + 0.37ns;
     for (int r = 0; r < rounds; r++) begin
@@ -429,7 +493,11 @@ module nk_net_test
       real times[NUM_NODES];
       real mean_time = 0.0;
       real rates[NUM_NODES];
-      real mean_rate = 0.0;
+      int  chip_rates[NUM_SWITCHES];
+      real mean_rate;
+      real drift;
+      logic [31:0] bias;
+      real bias_ns;
 
       #(sample_at - $realtime);
       value = spread('1, low, high);
@@ -442,12 +510,35 @@ module nk_net_test
         worst_round = r;
       end
 
-      node_rates(rates);
-      foreach (rates[n]) mean_rate += rates[n] / NUM_NODES;
+      // Drift of the mean local time against true time over the last
+      // DRIFT_ROUNDS rounds, which takes in slews and steps as well as rates
+      mean_times.push_back(mean_time);
+      sampled_at.push_back($realtime);
+      drift = 0.0;
+      if (mean_times.size() > DRIFT_ROUNDS) begin
+        real elapsed = (sampled_at[DRIFT_ROUNDS] - sampled_at[0]) / 1ns;
+        drift = ((mean_times[DRIFT_ROUNDS] - mean_times[0]) - elapsed) / elapsed * 1.0e6;
+        void'(mean_times.pop_front());
+        void'(sampled_at.pop_front());
+        if (drift > drift_high) drift_high = drift;
+        if (drift < drift_low) drift_low = drift;
+        check(drift <= MEAN_RATE_PPM_MAX && drift >= -MEAN_RATE_PPM_MAX,
+              $sformatf("round %0d: mean local time drifted %.3f ppm against true time over %0d rounds",
+                        r, drift, DRIFT_ROUNDS));
+      end
+
+      node_rates(rates, chip_rates);
+      check_rates(r, rates, chip_rates, mean_rate);
+      if (mean_rate > mean_rate_high) mean_rate_high = mean_rate;
+      if (mean_rate < mean_rate_low) mean_rate_low = mean_rate;
+      rd(CM_SWITCH, REG_SYNC_BIAS, bias);
+      bias_ns = real'($signed(bias)) / 65536.0;
+      if (bias_ns > bias_high) bias_high = bias_ns;
+      if (bias_ns < bias_low) bias_low = bias_ns;
       $fwrite(results_fd, "%5d  %9.3f  %-8s  %-6s", r, value, node_name(low), node_name(high));
       foreach (times[n]) $fwrite(results_fd, " %8.3f", times[n] - mean_time);
       foreach (rates[n]) $fwrite(results_fd, " %8.3f", rates[n]);
-      $fwrite(results_fd, " %8.3f\n", mean_rate);
+      $fwrite(results_fd, " %8.3f %10.4f %8.3f\n", mean_rate, bias_ns, drift);
       $fflush(results_fd);
       sample_at += SYNC_PERIOD_NS * 1ns;
     end
@@ -473,6 +564,14 @@ module nk_net_test
     check(worst <= 100.0, $sformatf("worst pairwise difference %.3f ns in round %0d", worst,
                                     worst_round));
     $fwrite(results_fd, "worst %.3f ns in round %0d of %0d\n", worst, worst_round, rounds);
+    $fwrite(results_fd, "mean rate of the nodes from %.3f to %.3f ppm (limit +/-%.0f ppm)\n",
+            mean_rate_low, mean_rate_high, MEAN_RATE_PPM_MAX);
+    $fwrite(results_fd, "bias estimate of the CM (SYNC_BIAS) from %.4f to %.4f ns\n", bias_low,
+            bias_high);
+    if (rounds > DRIFT_ROUNDS) begin
+      $fwrite(results_fd, "drift of the mean local time over %0d rounds from %.3f to %.3f ppm\n",
+              DRIFT_ROUNDS, drift_low, drift_high);
+    end
     $fwrite(results_fd, "forwarded sync frames checked %0d, worst residence error %.3f ns\n",
             residence_checked, residence_worst_ns);
     note($sformatf("worst pairwise difference %.3f ns over %0d rounds", worst, rounds));
@@ -523,7 +622,13 @@ module nk_net_test
       expect_taken(sw, REG_SYNC_TIMERS, 32'h0302_0605, "CS_WINDOW of LISTEN_TIMEOUT + 1");
       expect_refused(sw, REG_SYNC_TIMERS, 32'h0302_0505, 32'h0302_0605,
                      "CS_WINDOW equal to LISTEN_TIMEOUT after a legal write");
-      expect_taken(sw, REG_SYNC_K, 32'h2, "k of 2");
+      expect_refused(sw, REG_SYNC_K, 32'h2, 32'h0, "k of 2 with SYNC_THRESH 2");
+      expect_refused(sw, REG_SYNC_THRESH, 32'h0000_0032, 32'h0000_0232, "SYNC_THRESH 0 with k of 0");
+      expect_taken(sw, REG_SYNC_THRESH, 32'h0000_0532, "SYNC_THRESH 5");
+      expect_taken(sw, REG_SYNC_K, 32'h2, "k of 2 with SYNC_THRESH 5");
+      expect_refused(sw, REG_SYNC_THRESH, 32'h0000_0432, 32'h0000_0532, "SYNC_THRESH 4 with k of 2");
+      expect_taken(sw, REG_SYNC_K, 32'h1, "k of 1 with SYNC_THRESH 5");
+      expect_taken(sw, REG_SYNC_THRESH, 32'h0000_0332, "SYNC_THRESH 3 with k of 1");
     end
   endtask
 
@@ -596,8 +701,9 @@ module nk_net_test
   // Too few masters for k
   // ==========================================================================
 
-  // Without 2k + 1 masters the CM forms no midpoint, so it never corrects its
-  // own clock and never reports itself synchronized
+  // Without 2k + 1 masters no collection of the CM is full, so it never
+  // reports itself synchronized. SYNC_THRESH is 2k + 1, the least that the
+  // register rules allow, and the CM never writes RATE.
   task automatic short_of_masters(int k, logic [NUM_ES-1:0] masters, int cycles);
     logic [31:0] rate;
     start_network(k);
@@ -958,6 +1064,8 @@ module nk_net_test
     net_init();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "precision";
     if (!$value$plusargs("OUT=%s", out_folder)) out_folder = ".";
+    void'($value$plusargs("CABLE_SHORT=%d", cable_short_ns));
+    cable_register_short_ns = cable_short_ns;
     results_fd = $fopen({out_folder, "/results.txt"}, "w");
     if (results_fd == 0) check(0, $sformatf("cannot write results.txt in %s", out_folder));
     $fwrite(results_fd, "test %s\n", test_name);

@@ -28,7 +28,11 @@ module nk_tb_axil
   input  logic [1:0]            i_rresp
 );
 
-  localparam int TIMEOUT_CYCLES = 20000;
+  // Longer than the register slave's own limit of 65,536 core cycles, so
+  // that its SLVERR decides. A handshake past this limit fails the test and
+  // is still held until it completes, so that a late answer is never taken
+  // for the next access.
+  localparam int TIMEOUT_CYCLES = 70000;
 
   int unsigned max_delay = 3;
   int unsigned address_wait;
@@ -61,7 +65,7 @@ module nk_tb_axil
     repeat (count) @(negedge i_clk);
   endtask
 
-  task automatic send_aw(logic [CSR_ADDR_W-1:0] addr, int unsigned delay, output bit ok);
+  task automatic send_aw(logic [CSR_ADDR_W-1:0] addr, int unsigned delay);
     int unsigned cycles = 0;
     idle_cycles(delay);
     @(negedge i_clk);
@@ -72,15 +76,14 @@ module nk_tb_axil
       settle();
       if (i_awready) break;
       @(negedge i_clk);
-      if (++cycles > TIMEOUT_CYCLES) break;
+      if (++cycles == TIMEOUT_CYCLES + 1) overdue("write address", addr);
     end
-    ok = cycles <= TIMEOUT_CYCLES;
     @(negedge i_clk);
     o_awvalid = 1'b0;
     o_awaddr  = CSR_ADDR_W'($urandom);
   endtask
 
-  task automatic send_w(logic [31:0] data, int unsigned delay, output bit ok);
+  task automatic send_w(logic [CSR_ADDR_W-1:0] addr, logic [31:0] data, int unsigned delay);
     int unsigned cycles = 0;
     idle_cycles(delay);
     @(negedge i_clk);
@@ -91,13 +94,18 @@ module nk_tb_axil
       settle();
       if (i_wready) break;
       @(negedge i_clk);
-      if (++cycles > TIMEOUT_CYCLES) break;
+      if (++cycles == TIMEOUT_CYCLES + 1) overdue("write data", addr);
     end
-    ok = cycles <= TIMEOUT_CYCLES;
     @(negedge i_clk);
     o_wvalid = 1'b0;
     o_wdata  = $urandom;
   endtask
+
+  function automatic void overdue(string phase, logic [CSR_ADDR_W-1:0] addr);
+    timeouts++;
+    check(0, $sformatf("AXI4-Lite %s of %06h not answered in %0d core cycles", phase, addr,
+                       TIMEOUT_CYCLES));
+  endfunction
 
   task automatic acquire();
     while (busy) @(negedge i_clk);
@@ -109,32 +117,32 @@ module nk_tb_axil
   // ==========================================================================
 
   task automatic write(logic [CSR_ADDR_W-1:0] addr, logic [31:0] data, output logic [1:0] resp);
+    acquire();
+    write_held(addr, data, resp);
+  endtask
+
+  // Kept apart from write() so that a caller parked in acquire() never
+  // enters it. In this Verilator version a second call of a task whose body
+  // holds a fork can reset the locals of the call in progress.
+  task automatic write_held(logic [CSR_ADDR_W-1:0] addr, logic [31:0] data,
+                            output logic [1:0] resp);
     int unsigned aw_delay = $urandom_range(0, max_delay);
     int unsigned w_delay = $urandom_range(0, max_delay);
     int unsigned cycles = 0;
-    bit          aw_ok;
-    bit          w_ok;
 
-    acquire();
     fork
-      send_aw(addr, aw_delay, aw_ok);
-      send_w(data, w_delay, w_ok);
+      send_aw(addr, aw_delay);
+      send_w(addr, data, w_delay);
     join
-    resp = 2'b11;
     idle_cycles($urandom_range(0, max_delay));
     o_bready = 1'b1;
     forever begin
       settle();
       if (i_bvalid) break;
       @(negedge i_clk);
-      if (++cycles > TIMEOUT_CYCLES) break;
+      if (++cycles == TIMEOUT_CYCLES + 1) overdue("write response", addr);
     end
-    if (aw_ok && w_ok && cycles <= TIMEOUT_CYCLES) begin
-      resp = i_bresp;
-    end else begin
-      timeouts++;
-      check(0, $sformatf("AXI4-Lite write to %06h timed out", addr));
-    end
+    resp = i_bresp;
     @(negedge i_clk);
     o_bready = 1'b0;
     busy = 1'b0;
@@ -167,7 +175,7 @@ module nk_tb_axil
       settle();
       if (i_arready) break;
       @(negedge i_clk);
-      if (++cycles > TIMEOUT_CYCLES) break;
+      if (++cycles == TIMEOUT_CYCLES + 1) overdue("read address", addr);
     end
     address_wait = cycles;
     @(negedge i_clk);
@@ -175,21 +183,15 @@ module nk_tb_axil
     o_araddr  = CSR_ADDR_W'($urandom);
     idle_cycles($urandom_range(0, max_delay));
     o_rready = 1'b1;
+    cycles   = 0;
     forever begin
       settle();
       if (i_rvalid) break;
       @(negedge i_clk);
-      if (++cycles > TIMEOUT_CYCLES) break;
+      if (++cycles == TIMEOUT_CYCLES + 1) overdue("read data", addr);
     end
-    data = 'x;
-    resp = 2'b11;
-    if (cycles <= TIMEOUT_CYCLES) begin
-      data = i_rdata;
-      resp = i_rresp;
-    end else begin
-      timeouts++;
-      check(0, $sformatf("AXI4-Lite read of %06h timed out", addr));
-    end
+    data = i_rdata;
+    resp = i_rresp;
     @(negedge i_clk);
     o_rready = 1'b0;
     busy = 1'b0;

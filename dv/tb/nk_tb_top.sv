@@ -10,6 +10,10 @@ module nk_tb_top
   import nk_tb_pkg::*;
 #(
   parameter logic [NUM_NET_PORTS-1:0] PORT_GMII      = DEFAULT_PORT_GMII,
+  parameter int                       NUM_CELLS      = DEFAULT_NUM_CELLS,
+  parameter int                       NUM_VLS        = DEFAULT_NUM_VLS,
+  parameter int                       BE_TABLE_SETS  = DEFAULT_BE_TABLE_SETS,
+  parameter int                       SCHED_DEPTH    = DEFAULT_SCHED_DEPTH,
   parameter bit                       EN_LEARNING    = 1'b1,
   parameter bit                       EN_HOSTPORT    = 1'b1,
   parameter bit                       EN_RC_POLICING = 1'b1,
@@ -127,6 +131,10 @@ module nk_tb_top
 
   nk_top #(
     .PORT_GMII      (PORT_GMII),
+    .NUM_CELLS      (NUM_CELLS),
+    .NUM_VLS        (NUM_VLS),
+    .BE_TABLE_SETS  (BE_TABLE_SETS),
+    .SCHED_DEPTH    (SCHED_DEPTH),
     .EN_LEARNING    (EN_LEARNING),
     .EN_HOSTPORT    (EN_HOSTPORT),
     .EN_RC_POLICING (EN_RC_POLICING),
@@ -336,12 +344,25 @@ module nk_tb_top
     time_origin = $realtime + CORE_PERIOD_NS * 0.5ns;
   endtask
 
+  // The vector event wakes on every port's clock, so each wake compares the
+  // port's own bit with its value before and goes on until that bit changes
+  // to the level asked for
   task automatic wait_rx_edge(int port, bit rising);
-    do @(rx_clk); while (rx_clk[port] !== rising);
+    logic previous = rx_clk[port];
+    forever begin
+      @(rx_clk);
+      if (rx_clk[port] !== previous && rx_clk[port] === rising) break;
+      previous = rx_clk[port];
+    end
   endtask
 
   task automatic wait_tx_edge(int port, bit rising);
-    do @(tx_clk); while (tx_clk[port] !== rising);
+    logic previous = tx_clk[port];
+    forever begin
+      @(tx_clk);
+      if (tx_clk[port] !== previous && tx_clk[port] === rising) break;
+      previous = tx_clk[port];
+    end
   endtask
 
   task automatic reset_rx(int port, int unsigned cycles);
@@ -371,6 +392,10 @@ module nk_tb_top
 
   nk_tb_test #(
     .PORT_GMII      (PORT_GMII),
+    .NUM_CELLS      (NUM_CELLS),
+    .NUM_VLS        (NUM_VLS),
+    .BE_TABLE_SETS  (BE_TABLE_SETS),
+    .SCHED_DEPTH    (SCHED_DEPTH),
     .EN_LEARNING    (EN_LEARNING),
     .EN_HOSTPORT    (EN_HOSTPORT),
     .EN_RC_POLICING (EN_RC_POLICING),

@@ -8,16 +8,19 @@
   // Schedule helpers
   // ==========================================================================
 
-  localparam logic [CSR_ADDR_W-1:0] SREG_CTRL     = 24'h00;
-  localparam logic [CSR_ADDR_W-1:0] SREG_SWAP     = 24'h04;
-  localparam logic [CSR_ADDR_W-1:0] SREG_STATUS   = 24'h08;
-  localparam logic [CSR_ADDR_W-1:0] SREG_START_LO = 24'h0C;
-  localparam logic [CSR_ADDR_W-1:0] SREG_START_HI = 24'h10;
-  localparam logic [CSR_ADDR_W-1:0] SREG_CYCLE0   = 24'h14;
-  localparam logic [CSR_ADDR_W-1:0] SREG_ENTRIES0 = 24'h1C;
-  localparam logic [CSR_ADDR_W-1:0] SREG_ORDER    = 24'h30;
-  localparam int                    SCHED_STRIDE  = 'h80;
-  localparam int                    SCHED_BANK_ENTRIES = 4096;
+  localparam logic [CSR_ADDR_W-1:0] SREG_CTRL           = 24'h00;
+  localparam logic [CSR_ADDR_W-1:0] SREG_SWAP           = 24'h04;
+  localparam logic [CSR_ADDR_W-1:0] SREG_STATUS         = 24'h08;
+  localparam logic [CSR_ADDR_W-1:0] SREG_START_LO       = 24'h0C;
+  localparam logic [CSR_ADDR_W-1:0] SREG_START_HI       = 24'h10;
+  localparam logic [CSR_ADDR_W-1:0] SREG_CYCLE0         = 24'h14;
+  localparam logic [CSR_ADDR_W-1:0] SREG_ENTRIES0       = 24'h1C;
+  localparam logic [CSR_ADDR_W-1:0] SREG_CYCLE_COUNT    = 24'h24;
+  localparam logic [CSR_ADDR_W-1:0] SREG_CYCLE_START_LO = 24'h28;
+  localparam logic [CSR_ADDR_W-1:0] SREG_CYCLE_START_HI = 24'h2C;
+  localparam logic [CSR_ADDR_W-1:0] SREG_ORDER          = 24'h30;
+  localparam int                    SCHED_STRIDE        = 'h80;
+  localparam int                    SCHED_BANK_ENTRIES  = 4096;
 
   localparam logic [CSR_ADDR_W-1:0] REG_ADJUST = BLK_TIME + 24'h1C;
 
@@ -261,9 +264,11 @@
 
     static task check_dispatch(int min_launches);
       check(T_FIX_SPECIFIED, "T_FIX of both port types taken from the specification");
-      check(sm.launches[0] + sm.launches[1] >= min_launches,
+      // Windows staged late by a forward step are launched too, and are only
+      // left out of the latency figures
+      check(sm.launches[0] + sm.launches[1] + sm.late_launches_step >= min_launches,
             $sformatf("%0d TT frames launched, at least %0d expected",
-                      sm.launches[0] + sm.launches[1], min_launches));
+                      sm.launches[0] + sm.launches[1] + sm.late_launches_step, min_launches));
       check(sm.window_violations == 0, $sformatf("%0d TT window violations",
                                                   sm.window_violations));
       sm.finish();
@@ -287,12 +292,17 @@
   // Dispatch target
   // ==========================================================================
 
-  // Every port both receives and sends at full load. The untimed traffic of
-  // port p and the TT frames for the windows of port p go to its partner, so
-  // each egress port carries TT in its windows and RC and BE in its gaps. Each
-  // TT frame reaches its ingress 4.2 us before its window, inside an
-  // acceptance window of 600 ns, which keeps every acceptance window inside
-  // one ingress cycle.
+  // Every port receives at full load, and every egress port is offered more
+  // RC and BE than its line rate beside its TT frames. The TT frames for the
+  // windows of port q come from its partner, each 4.2 us ahead of its window
+  // inside an acceptance window of 600 ns, which keeps every acceptance
+  // window inside one ingress cycle. XGMII port p sends RC on a link to
+  // ports p+1 and p+2 (mod 6), BE flooded in a VLAN of its own that holds
+  // those ports, and short BE frames to one GMII port. The GMII ports send RC
+  // and BE to each other, and the host floods short BE frames to every
+  // network port. The overload run widens each VLAN to all six XGMII ports
+  // and raises the host's share from 1.5 to 3 Gb/s, so that every XGMII port
+  // gets flooded BE from five others and BE alone is offered at 150% or more.
   class dispatch_test extends sched_bench;
 
     localparam longint CYCLE_NS      = 10000;
@@ -302,6 +312,13 @@
     localparam longint SPAN_NS       = 5400;
     localparam real    TT_LEAD_NS    = 4200.0;
     localparam int     TT_TARGET     = 10000;
+    localparam int     FLOOD_VID     = 100;
+    localparam int     HOST_LONGEST  = 400;
+
+    static bit      overload;
+    static int      rc_percent;
+    static real     host_gbps;
+    static bit      feeding;
 
     static function int windows_of(int port);
       return gmii(port) ? GMII_WINDOWS : XGMII_WINDOWS;
@@ -319,19 +336,39 @@
       return 'h200 + port * 32 + index;
     endfunction
 
+    static function logic [NUM_PORTS-1:0] rc_mask(int port);
+      return (NUM_PORTS'(1) << ((port + 1) % 6)) | (NUM_PORTS'(1) << ((port + 2) % 6));
+    endfunction
+
+    static function logic [NUM_PORTS-1:0] flood_mask(int port);
+      logic [NUM_PORTS-1:0] mask = rc_mask(port);
+      if (overload) mask = NUM_PORTS'(6'h3F) & ~(NUM_PORTS'(1) << port);
+      return mask;
+    endfunction
+
     // TT frame lengths that fit their windows with the margin
     static function int tt_len(int port);
       return gmii(port) ? $urandom_range(64, 90) : $urandom_range(64, 160);
     endfunction
 
     // Mostly short RC and BE frames, some up to the largest that fits
-    static function int background_len(int port, real room);
-      int longest = gmii(port) ? 400 : 1518;
+    static function int background_len(int port, real room, int longest);
       int fits = gmii(port) ? int'($floor(room / 8.0)) - 21 : int'($floor(room / 0.8)) - 32;
       if (fits < longest) longest = fits;
       if (longest < 64) return 0;
       if ($urandom_range(0, 3) == 0) return $urandom_range(64, longest);
       return $urandom_range(64, (longest < 256) ? longest : 256);
+    endfunction
+
+    // A tagged BE frame of len bytes with the FCS
+    static function nk_frame make_tagged(int in_port, logic [47:0] da, int vid, int len);
+      nk_frame frame = make_frame(in_port, da, len);
+      frame.data.insert(12, 8'(vid));
+      frame.data.insert(12, {4'h0, 4'(vid >> 8)});
+      frame.data.insert(12, 8'h00);
+      frame.data.insert(12, 8'h81);
+      while (frame.data.size() > len - FCS_BYTES) void'(frame.data.pop_back());
+      return frame;
     endfunction
 
     static task configure();
@@ -347,8 +384,42 @@
         set_port(q, PREG_BACKLOG_BE, 32'd256);
         ref_model.backlog_uncertain[q] = 1'b1;
       end
+      for (int p = 0; p < 6; p++) begin
+        set_vlan(FLOOD_VID + p, flood_mask(p) | (NUM_PORTS'(1) << p));
+        set_vl(rc_vl(p), rc_entry(p, rc_mask(p), p % 8, 0, 0));
+      end
+      if (EN_HOSTPORT) begin
+        set_vlan(HOST_VID, 9'h1FF);
+        set_port(HOST_PORT, PREG_VLAN, 32'(HOST_VID));
+      end
+      ref_model.quota_uncertain[QCLASS_BE] = 1'b1;
       set_free_run(1'b1);
     endtask
+
+    // One untimed frame of an ingress port that fits in room ns, or null
+    static function nk_frame background(int port, real room);
+      int pick = $urandom_range(0, 99);
+      int len;
+      if (gmii(port)) begin
+        len = background_len(port, room, 400);
+        if (len == 0) return null;
+        return make_frame(port, (pick < rc_percent) ? critical_da(rc_vl(port)) :
+                                                      station(partner(port), 1), len);
+      end
+      if (pick < rc_percent) begin
+        len = background_len(port, room, 1518);
+        if (len == 0) return null;
+        return make_frame(port, critical_da(rc_vl(port)), len);
+      end
+      if (pick < rc_percent + 10) begin
+        len = background_len(port, room, 256);
+        if (len == 0) return null;
+        return make_frame(port, station(6 + port % 2, 1), len);
+      end
+      len = background_len(port, room, 1518);
+      if (len < 68) return null;
+      return make_tagged(port, station(9, port), FLOOD_VID + port, len);
+    endfunction
 
     // Ingress timeline of one port, in time order
     static task feed(int port, longint start_ns, int cycles);
@@ -361,12 +432,10 @@
           int      len = tt_len(target);
           nk_frame frame;
           forever begin
-            int room_len = background_len(port, send - 30.0 - cursor);
-            if (room_len == 0) break;
-            frame = make_frame(port, ($urandom_range(0, 3) == 0) ?
-                                     critical_da(rc_vl(port)) : station(target, 1), room_len);
+            frame = background(port, send - 30.0 - cursor);
+            if (frame == null) break;
             send_local(frame, cursor);
-            cursor += rx_wire(port, room_len);
+            cursor += rx_wire(port, frame.len());
           end
           frame = make_frame(port, critical_da(tt_vl(target, i)), len);
           send_local(frame, send);
@@ -375,50 +444,106 @@
       end
     endtask
 
-    static task run();
+    // Broadcast BE frames from the host at host_gbps while the ports are fed
+    static task host_feed();
+      while (feeding) begin
+        int      len = $urandom_range(64, HOST_LONGEST);
+        nk_frame frame = host_bench::make_frame(HOST_PORT, 48'hFFFF_FFFF_FFFF, len - FCS_BYTES);
+        host_bench::tx_send(RING_TX_BE, frame);
+        #(real'(len + 20) * 8.0 / host_gbps * 1ns);
+      end
+    endtask
+
+    static task run(bit heavy);
       longint start_ns;
       int     cycles;
-      start_sched();
-      cycles   = TT_TARGET / (6 * XGMII_WINDOWS + 2 * GMII_WINDOWS) + 1;
+      bit     up = 1'b1;
+      overload   = heavy;
+      rc_percent = heavy ? 10 : 20;
+      host_gbps  = heavy ? 3.0 : 1.5;
+
+      // The host bench's start-up, with the schedule model attached as in
+      // start_sched
+      host_bench::host_start();
+      configure_standard();
+      sm = new(ref_model, scoreboard, PORT_GMII);
+      sched_model = sm;
+      ref_model.tt_hook = sm;
+      scoreboard.check_priority = 0;
+      serial = 0;
+      nk_tb_top.u_axil.idle_cycles(4);
+      cycles = TT_TARGET / (6 * XGMII_WINDOWS + 2 * GMII_WINDOWS) + 1;
       configure();
+      if (EN_HOSTPORT) begin
+        host_bench::ring_setup(RING_TX_BE, 512);
+        host_bench::host_enable(up);
+        check(up, "host port up for its share of the load");
+      end
 
       // The start is taken after the tables are written, which takes tens of us
       start_ns = start_after(20000.0);
       for (int q = 0; q < NUM_NET_PORTS; q++) enable_sched(q, start_ns);
       for (int p = 0; p < NUM_NET_PORTS; p++) feed(p, start_ns, cycles);
+      if (EN_HOSTPORT && up) begin
+        feeding = 1'b1;
+        fork
+          host_feed();
+        join_none
+        wait_local(real'(start_ns) + 100.0);
+        wait_local(real'(start_ns + longint'(cycles + 1) * CYCLE_NS));
+        feeding = 1'b0;
+      end
       wait_done(cycles * 10 + 300);
 
       // The GMII ports still send their untimed backlog, and the counters are
       // read only once the chip is idle
       wait_idle();
       check_dispatch(TT_TARGET);
-      write_results($sformatf("test-dispatch: %0d cycles of %0d ns, every port at full load",
-                              cycles + 1, CYCLE_NS));
-      write_load();
+      write_results($sformatf("%s: %0d cycles of %0d ns, every egress port offered RC and BE over its line rate%s",
+                              heavy ? "test-dispatch-overload" : "test-dispatch", cycles + 1,
+                              CYCLE_NS, heavy ? ", BE at 150% or more" : ""));
+      write_load(heavy);
     endtask
 
-    // Offered load per ingress port, preamble and 12-byte gap included
-    static task write_load();
+    // Offered load per egress port, measured from the frames as the PHYs and
+    // the host sent them, with the destinations the model gives each frame.
+    // Each frame counts its preamble, SFD and a 12-byte gap.
+    static task write_load(bit heavy);
       int              fd = $fopen({out_folder, "/results.txt"}, "a");
-      realtime         first[NUM_NET_PORTS];
-      realtime         last[NUM_NET_PORTS];
-      longint unsigned bytes[NUM_NET_PORTS];
-      for (int p = 0; p < NUM_NET_PORTS; p++) begin
-        first[p] = -1;
-        last[p]  = 0;
-        bytes[p] = 0;
-      end
+      realtime         first = -1;
+      realtime         last = 0;
+      real             span;
+      real             bytes[NUM_NET_PORTS][3];
+      for (int q = 0; q < NUM_NET_PORTS; q++) for (int c = 0; c < 3; c++) bytes[q][c] = 0.0;
       foreach (scoreboard.frames[i]) begin
         nk_frame frame = scoreboard.frames[i];
-        if (first[frame.in_port] < 0) first[frame.in_port] = frame.t_start;
-        if (frame.t_end > last[frame.in_port]) last[frame.in_port] = frame.t_end;
-        bytes[frame.in_port] += frame.len() + 20;
+        int      kind = (frame.cls == CLASS_TT) ? 0 : (frame.cls == CLASS_RC) ? 1 : 2;
+        if (frame.in_port < NUM_NET_PORTS) begin
+          if (first < 0 || frame.t_start < first) first = frame.t_start;
+          if (frame.t_end > last) last = frame.t_end;
+        end
+        if (frame.dropped) continue;
+        for (int q = 0; q < NUM_NET_PORTS; q++) begin
+          if (frame.mask[q]) bytes[q][kind] += real'(frame.len() + 20);
+        end
       end
-      $fwrite(fd, "port  offered_gbps  line_gbps  sent_frames\n");
-      for (int p = 0; p < NUM_NET_PORTS; p++) begin
-        real rate = real'(bytes[p]) * 8.0 / ((last[p] - first[p]) / 1ns);
-        $fwrite(fd, "%4d  %12.3f  %9.1f  %11d\n", p, rate, gmii(p) ? 1.0 : 10.0,
-                scoreboard.received[p]);
+      span = (last - first) / 1ns;
+      $fwrite(fd, "offered load per egress port over %.1f us, Gb/s with preamble and 12-byte gap\n",
+              span / 1000.0);
+      $fwrite(fd, "port  line_gbps  tt_gbps  rc_gbps  be_gbps  rc_be_percent  be_percent  sent_gbps  sent_frames\n");
+      for (int q = 0; q < NUM_NET_PORTS; q++) begin
+        real line = gmii(q) ? 1.0 : 10.0;
+        real tt = bytes[q][0] * 8.0 / span;
+        real rc = bytes[q][1] * 8.0 / span;
+        real be = bytes[q][2] * 8.0 / span;
+        real sent = real'(scoreboard.wire_bytes[q] + 20 * scoreboard.received[q]) * 8.0 /
+                    ((scoreboard.last_end[q] - scoreboard.first_start[q]) / 1ns);
+        $fwrite(fd, "%4d  %9.1f  %7.3f  %7.3f  %7.3f  %13.1f  %10.1f  %9.3f  %11d\n", q, line, tt,
+                rc, be, 100.0 * (rc + be) / line, 100.0 * be / line, sent, scoreboard.received[q]);
+        check((rc + be) >= line, $sformatf("port %0d offered RC and BE at %.3f Gb/s, line rate %.1f",
+                                           q, rc + be, line));
+        if (heavy) check(be >= 1.5 * line, $sformatf("port %0d offered BE at %.3f Gb/s, 150%% of %.1f",
+                                                     q, be, line));
       end
       $fclose(fd);
     endtask
@@ -1023,7 +1148,8 @@
   task automatic run_sched_test(string name, output bit found);
     found = 1;
     case (name)
-      "dispatch":              dispatch_test::run();
+      "dispatch":              dispatch_test::run(1'b0);
+      "dispatch_overload":     dispatch_test::run(1'b1);
       "window_edge":           window_edge_test::run();
       "sched_swap":            sched_swap_test::run();
       "sched_swap_long_frame": sched_swap_long_frame_test::run();

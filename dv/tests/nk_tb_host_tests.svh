@@ -37,6 +37,9 @@
   localparam int          HOST_VID        = 40;
   localparam int          CORE_CYCLES_PER_US = 600;
 
+  // Worst answer to a register of nk_csr or of BLK_HOST, in core cycles
+  localparam int REG_ANSWER_CYCLES = 8;
+
   localparam logic [1:0] AXI_SLVERR = 2'b10;
   localparam logic [1:0] AXI_DECERR = 2'b11;
 
@@ -98,6 +101,12 @@
     static nk_frame     optional_frames[$];
     static int unsigned frames_built;
 
+    // Register answer times
+    static bit          answer_watch_on;
+    static int unsigned answers_timed;
+    static int unsigned answers_loaded;
+    static int unsigned answer_worst;
+
     // ========================================================================
     // Start-up and plan
     // ========================================================================
@@ -127,6 +136,15 @@
       fork
         service_loop();
       join_none
+      if (!answer_watch_on) begin
+        answer_watch_on = 1;
+        answers_timed   = 0;
+        answers_loaded  = 0;
+        answer_worst    = 0;
+        fork
+          answer_watch();
+        join_none
+      end
     endtask
 
     static function nk_vl_entry_t tt_entry(int in_port, logic [NUM_PORTS-1:0] mask);
@@ -448,6 +466,101 @@
         end
       end
     endtask
+
+    // ========================================================================
+    // Register answer times
+    // ========================================================================
+
+    static function bit answer_bounded(logic [CSR_ADDR_W-1:0] addr);
+      return addr < BLK_TIME || (addr >= BLK_HOST && addr < BLK_HOST + BLK_REGS_SIZE)
+          || (addr >= BLK_PORT && addr < BLK_PORT + NUM_PORTS * PORT_STRIDE);
+    endfunction
+
+    // The pins are sampled 20 ps after the falling edge, once the driver has
+    // set them up for the next rising edge, so each sample is one core cycle.
+    static task answer_watch();
+      longint unsigned       cycle = 0;
+      longint unsigned       aw_cycle;
+      longint unsigned       w_cycle;
+      longint unsigned       ar_cycle;
+      longint unsigned       free_cycle = 0;
+      bit                    aw_held = 0;
+      bit                    w_held = 0;
+      bit                    ar_held = 0;
+      bit                    aw_loaded;
+      bit                    ar_loaded;
+      logic [CSR_ADDR_W-1:0] aw_addr;
+      logic [CSR_ADDR_W-1:0] ar_addr;
+      int                    reads_open = 0;
+
+      forever begin
+        @(negedge nk_tb_top.core_clk);
+        #20ps;
+        cycle++;
+        if (!nk_tb_top.core_rst_n) begin
+          aw_held    = 0;
+          w_held     = 0;
+          ar_held    = 0;
+          reads_open = 0;
+          free_cycle = cycle;
+          continue;
+        end
+
+        // Write
+        if (aw_held && w_held && nk_tb_top.axil_bvalid) begin
+          longint unsigned from = aw_cycle > w_cycle ? aw_cycle : w_cycle;
+          if (free_cycle > from) from = free_cycle;
+          answer_timed(aw_addr, 1'b1, aw_loaded, cycle - from);
+          aw_held = 0;
+          w_held  = 0;
+        end
+        if (nk_tb_top.axil_awvalid && nk_tb_top.axil_awready) begin
+          aw_held   = 1;
+          aw_cycle  = cycle;
+          aw_addr   = nk_tb_top.axil_awaddr;
+          aw_loaded = reads_open != 0;
+        end
+        if (nk_tb_top.axil_wvalid && nk_tb_top.axil_wready) begin
+          w_held  = 1;
+          w_cycle = cycle;
+        end
+        if (nk_tb_top.axil_bvalid && nk_tb_top.axil_bready) free_cycle = cycle + 1;
+
+        // Read
+        if (ar_held && nk_tb_top.axil_rvalid) begin
+          longint unsigned from = free_cycle > ar_cycle ? free_cycle : ar_cycle;
+          answer_timed(ar_addr, 1'b0, ar_loaded, cycle - from);
+          ar_held = 0;
+        end
+        if (nk_tb_top.axil_arvalid && nk_tb_top.axil_arready) begin
+          ar_held   = 1;
+          ar_cycle  = cycle;
+          ar_addr   = nk_tb_top.axil_araddr;
+          ar_loaded = reads_open != 0;
+        end
+        if (nk_tb_top.axil_rvalid && nk_tb_top.axil_rready) free_cycle = cycle + 1;
+
+        // DMA reads in flight
+        if (nk_tb_top.axi_arvalid && nk_tb_top.axi_arready) reads_open++;
+        if (nk_tb_top.axi_rvalid && nk_tb_top.axi_rready && nk_tb_top.axi_rlast) reads_open--;
+      end
+    endtask
+
+    static function void answer_timed(logic [CSR_ADDR_W-1:0] addr, bit write, bit loaded,
+                                      longint unsigned cycles);
+      if (!answer_bounded(addr)) return;
+      answers_timed++;
+      if (loaded) answers_loaded++;
+      if (cycles > answer_worst) begin
+        answer_worst = int'(cycles);
+        note($sformatf("worst register answer now %0d core cycles (%s of %06h)", cycles,
+                       write ? "write" : "read", addr));
+      end
+      if (cycles > REG_ANSWER_CYCLES) begin
+        check(0, $sformatf("%s of %06h answered after %0d core cycles, bound %0d",
+                           write ? "write" : "read", addr, cycles, REG_ANSWER_CYCLES));
+      end
+    endfunction
 
     // ========================================================================
     // Frames left open by injected errors
@@ -1130,9 +1243,18 @@
               300.0 * 1000.0 / 600.0, nk_tb_top.u_host_mem.max_outstanding_reads,
               nk_tb_top.u_host_mem.max_outstanding_writes);
       $fwrite(fd, "gbps counts each frame with its preamble, SFD and a 12-byte gap, as on a wire.\n");
+      $fwrite(fd, "register answers  %0d timed, %0d with DMA reads open, worst %0d core cycles, bound %0d\n",
+              answers_timed, answers_loaded, answer_worst, REG_ANSWER_CYCLES);
       $fclose(fd);
       check(tx_gbps >= 10.0, $sformatf("host to network %.3f Gb/s with 500 ns reads", tx_gbps));
       check(rx_gbps >= 10.0, $sformatf("network to host %.3f Gb/s with 500 ns reads", rx_gbps));
+
+      // PROD writes and CONS reads meet the transmit DMA at full rate
+      check(answers_loaded >= 200, $sformatf("%0d register accesses timed with DMA reads open",
+                                             answers_loaded));
+      check(answer_worst <= REG_ANSWER_CYCLES,
+            $sformatf("worst register answer %0d core cycles under host load, bound %0d",
+                      answer_worst, REG_ANSWER_CYCLES));
       host_checks();
     endtask
 

@@ -10,6 +10,10 @@ module nk_tb_test
   import nk_tb_pkg::*;
 #(
   parameter logic [NUM_NET_PORTS-1:0] PORT_GMII      = DEFAULT_PORT_GMII,
+  parameter int                       NUM_CELLS      = DEFAULT_NUM_CELLS,
+  parameter int                       NUM_VLS        = DEFAULT_NUM_VLS,
+  parameter int                       BE_TABLE_SETS  = DEFAULT_BE_TABLE_SETS,
+  parameter int                       SCHED_DEPTH    = DEFAULT_SCHED_DEPTH,
   parameter bit                       EN_LEARNING    = 1'b1,
   parameter bit                       EN_HOSTPORT    = 1'b1,
   parameter bit                       EN_RC_POLICING = 1'b1,
@@ -26,7 +30,6 @@ module nk_tb_test
   localparam int          VID_FAST   = 20;
   localparam int          VID_SLOW   = 21;
   localparam int          VID_CLOSED = 30;
-  localparam int          NUM_CELLS  = DEFAULT_NUM_CELLS;
 
   localparam logic [CSR_ADDR_W-1:0] REG_BE_CMD     = BLK_LOOKUP + 24'h00;
   localparam logic [CSR_ADDR_W-1:0] REG_BE_MAC_LO  = BLK_LOOKUP + 24'h04;
@@ -243,7 +246,7 @@ module nk_tb_test
     static task start(nk_model custom = null);
       if (custom != null) ref_model = custom;
       else ref_model = new(EN_LEARNING, EN_HOSTPORT, EN_RC_POLICING, EN_RESIDENCE, EN_STATISTICS,
-                           PORT_GMII, NUM_CELLS, DEFAULT_BE_TABLE_SETS);
+                           PORT_GMII, NUM_CELLS, BE_TABLE_SETS);
       env_init(ref_model);
       for (int p = 0; p < NUM_NET_PORTS; p++) ref_model.link_up[p] = 1'b1;
       ref_model.link_up[HOST_PORT] = 1'b0;
@@ -468,7 +471,8 @@ module nk_tb_test
           expected.delete(found);
           check(1, "fault record expected");
         end else begin
-          check(ref_model.faults_may > 0 && fault.code inside {FAULT_QUOTA_RC, FAULT_QUOTA_TT},
+          check(ref_model.faults_may > 0 &&
+                fault.code inside {FAULT_QUOTA_RC, FAULT_QUOTA_TT, FAULT_TT_STALE},
                 $sformatf("unexpected fault record: code %02h port %0d VL %03h", fault.code,
                           fault.port, fault.vl));
         end
@@ -1221,6 +1225,7 @@ module nk_tb_test
 `include "dv/tests/nk_tb_plan_tests.svh"
 `include "dv/tests/nk_tb_mac_tests.svh"
 `include "dv/tests/nk_tb_mutant_tests.svh"
+`include "dv/tests/nk_tb_step_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1263,6 +1268,7 @@ module nk_tb_test
         if (!found) run_mac_test(test_name, found);
         if (!found) run_mutant_test(test_name, found);
         if (!found) run_guard_test(test_name, found);
+        if (!found) run_step_test(test_name, found);
         if (!found) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase

@@ -11,8 +11,14 @@ module nk_lookup_tb #(
 
   localparam int NUM_VLS = 256;
   localparam int SETS = 64;
-  localparam int LATENCY = 5;
+  localparam int LATENCY = 6;
   localparam int SLACK = 24;
+  // A request of a port with a learning request made in the last LEARN_WINDOW
+  // cycles may wait for it, up to HOLD_MAX cycles: the 16 queued requests at
+  // one every two cycles, a few host commands between them, and the BE
+  // pipeline
+  localparam int LEARN_WINDOW = 128;
+  localparam int HOLD_MAX = 64;
   localparam int INIT_MIN = 4096;
 
   // ==========================================================================
@@ -86,6 +92,7 @@ module nk_lookup_tb #(
   class pending_c;
     nk_lkup_req_t req;
     bit           strict;
+    bit           may_wait;
     longint       accepted;
     bit           answered;
     longint       answered_at;
@@ -98,13 +105,15 @@ module nk_lookup_tb #(
     endfunction
   endclass
 
-  pending_c            pending                 [$];
+  pending_c            pending                 [        $];
   bit                  traffic_on = 1'b0;
   int                  traffic_rate = 100;
   bit                  accepted_at_edge = 1'b0;
   nk_lkup_rsp_t        presented_expect;
-  bit           [47:0] mac_pool                [$];
-  bit           [11:0] vid_pool                [$];
+  longint              last_learn              [NUM_PORTS];
+  longint              last_answer             [NUM_PORTS];
+  bit           [47:0] mac_pool                [        $];
+  bit           [11:0] vid_pool                [        $];
   int                  lookups_checked = 0;
 
   // Scripted steps, one per cycle, for tests that need exact order. A step
@@ -149,19 +158,55 @@ module nk_lookup_tb #(
     foreach (item.expected[i]) if (item.expected[i] == item.rsp) found = 1'b1;
     lookups_checked++;
     check(found, $sformatf(
-          "lookup port %0d crit %0d vl %0d vid %0d da %012h: rsp %p",
+          "lookup port %0d crit %0d vl %0d vid %0d da %012h: verdict %0d mask %03h queue %0d",
           item.req.port,
           item.req.critical,
           item.req.vl,
           item.req.vid,
           item.req.da,
-          item.rsp
+          item.rsp.verdict,
+          item.rsp.mask,
+          item.rsp.queue
           ));
     if (!found && item.expected.size() > 0) begin
-      $display("      expected %p", item.expected[0]);
+      $display("      expected verdict %0d mask %03h queue %0d, accepted %0d answered %0d",
+               item.expected[0].verdict, item.expected[0].mask, item.expected[0].queue,
+               item.accepted, item.answered_at);
     end
-    check(item.answered_at - item.accepted == LATENCY, $sformatf(
-          "lookup latency %0d", item.answered_at - item.accepted));
+    if (item.may_wait) begin
+      check(
+          item.answered_at - item.accepted >= LATENCY
+            && item.answered_at - item.accepted <= LATENCY + HOLD_MAX,
+          $sformatf(
+          "lookup latency %0d after a learn of port %0d",
+          item.answered_at - item.accepted,
+          item.req.port
+          ));
+    end else begin
+      check(item.answered_at - item.accepted == LATENCY, $sformatf(
+            "lookup latency %0d of port %0d", item.answered_at - item.accepted, item.req.port));
+    end
+  endfunction
+
+  // Requests are answered in order for each port, and a port has at most one
+  // request in flight
+  function automatic bit port_busy(int port);
+    foreach (pending[i]) if (!pending[i].answered && pending[i].req.port == port) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic nk_lkup_req_t random_free_req(output bit found);
+    nk_lkup_req_t r;
+    int           free_ports[$];
+    for (int port = 0; port < NUM_PORTS; port++) if (!port_busy(port)) free_ports.push_back(port);
+    r     = random_req();
+    found = free_ports.size() > 0;
+    if (found) r.port = 4'(free_ports[$urandom_range(0, free_ports.size()-1)]);
+    return r;
+  endfunction
+
+  function automatic int latency_limit(pending_c item);
+    return item.may_wait ? LATENCY + HOLD_MAX : LATENCY;
   endfunction
 
   always @(negedge clk) begin
@@ -175,11 +220,12 @@ module nk_lookup_tb #(
         bit matched;
         matched = 1'b0;
         foreach (pending[i]) begin
-          if (!matched && !pending[i].answered) begin
+          if (!matched && !pending[i].answered && pending[i].req.port == rsp.port) begin
             pending[i].answered    = 1'b1;
             pending[i].answered_at = cycle;
             pending[i].rsp         = rsp;
             matched                = 1'b1;
+            last_answer[rsp.port]  = cycle;
           end
         end
         check(matched, "response without request");
@@ -188,15 +234,21 @@ module nk_lookup_tb #(
       // A lookup may see any table state between its request and a little
       // after its response, because host updates land a few cycles before
       // the model learns of them. A scripted lookup must see the table as the
-      // model holds it when the lookup is accepted.
-      foreach (pending[i]) if (!pending[i].strict) pending[i].add(model.lookup(pending[i].req));
+      // model holds it from its acceptance to its response: a lookup held
+      // for its own port's learn may also see a later learn of another port.
+      foreach (pending[i]) begin
+        if (!pending[i].strict || !pending[i].answered)
+          pending[i].add(model.lookup(pending[i].req));
+      end
       while (pending.size() > 0 && pending[0].answered
              && cycle > pending[0].answered_at + SLACK) begin
         finish_pending(pending.pop_front());
       end
-      if (pending.size() > 0 && !pending[0].answered) begin
-        check(cycle - pending[0].accepted <= LATENCY, "response missing");
-        if (cycle - pending[0].accepted > LATENCY) void'(pending.pop_front());
+      for (int i = pending.size() - 1; i >= 0; i--) begin
+        if (!pending[i].answered && cycle - pending[i].accepted > latency_limit(pending[i])) begin
+          check(1'b0, $sformatf("response missing for port %0d", pending[i].req.port));
+          pending.delete(i);
+        end
       end
 
       // Request taken at the last edge. Ready can fall in the cycle that a
@@ -208,6 +260,7 @@ module nk_lookup_tb #(
         item.req      = req;
         item.strict   = scripted;
         item.accepted = cycle - 1;
+        item.may_wait = last_learn[req.port] >= 0 && cycle - last_learn[req.port] <= LEARN_WINDOW;
         if (!scripted) item.add(presented_expect);
         item.add(model.lookup(req));
         pending.push_back(item);
@@ -220,7 +273,10 @@ module nk_lookup_tb #(
           script_learn_r = 1'b0;
         end
         if (accepted_at_edge) req_valid = 1'b0;
-        if (script.size() > 0 && !req_valid) begin
+        // A request waits for the answer to its port's previous one
+        if (script.size() > 0 && !req_valid && !(script[0].req_valid && port_busy(
+                script[0].req.port
+            ))) begin
           script_step_t step;
           step = script.pop_front();
           if (step.learn_valid) begin
@@ -233,18 +289,22 @@ module nk_lookup_tb #(
           if (step.req_valid) req = step.req;
         end
       end else if (!req_valid || accepted_at_edge) begin
-        req_valid = traffic_on && ($urandom_range(1, 100) <= traffic_rate);
-        req       = random_req();
+        bit found;
+        req       = random_free_req(found);
+        req_valid = found && traffic_on && ($urandom_range(1, 100) <= traffic_rate);
       end
       if (req_valid) presented_expect = model.lookup(req);
     end
   end
 
-  always @(posedge clk) accepted_at_edge = rst_n && req_valid && req_ready;
+  always @(posedge clk) begin
+    accepted_at_edge = rst_n && req_valid && req_ready;
+    if (learn_valid) last_learn[learn.port] = cycle;
+  end
 
   task automatic drain();
     traffic_on = 1'b0;
-    repeat (LATENCY + SLACK + 8) @(negedge clk);
+    repeat (LATENCY + HOLD_MAX + SLACK + 8) @(negedge clk);
     check(pending.size() == 0, "lookups left after drain");
   endtask
 
@@ -408,6 +468,7 @@ module nk_lookup_tb #(
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     model.reset();
+    foreach (last_learn[i]) last_learn[i] = -1;
     model.learn_enable = EN_LEARNING;
     foreach (stage[i]) stage[i] = '0;
     ready_seen  = 1'b0;
@@ -718,7 +779,7 @@ module nk_lookup_tb #(
     end
     check(script.size() == 0 && !req_valid, $sformatf(
           "script stuck with %0d steps left", script.size()));
-    repeat (LATENCY + SLACK + 8) @(negedge clk);
+    repeat (LATENCY + HOLD_MAX + SLACK + 8) @(negedge clk);
     scripted = 1'b0;
     check(pending.size() == 0, "scripted lookups left unanswered");
   endtask
@@ -782,6 +843,49 @@ module nk_lookup_tb #(
         join
       end else begin
         run_script(400);
+      end
+    end
+  endtask
+
+  // A request held behind its port's learns lets the requests of other ports
+  // pass, and then sees the station learned with it
+  task automatic test_hold_passes();
+    localparam int HELD_PORT = 3;
+    bit     [47:0] macs    [$];
+    bit     [11:0] vid;
+    longint        held_at;
+    vid = 12'd81;
+    repeat (LEARN_WINDOW) @(negedge clk);
+    colliding_macs(vid, 9, 1, macs);
+    for (int k = 0; k < 12; k++) begin
+      script.push_back(learn_step(HELD_PORT, 12'd82, {16'h02BB, 32'(k)}));
+    end
+    begin
+      script_step_t step;
+      step           = learn_step(HELD_PORT, vid, macs[0]);
+      step.req_valid = 1'b1;
+      step.req       = be_req(HELD_PORT, vid, macs[0]);
+      script.push_back(step);
+      for (int port = 4; port < 7; port++) begin
+        step           = '{default: 0};
+        step.req_valid = 1'b1;
+        step.req       = be_req(port, vid, 48'h0200_0000_0777);
+        script.push_back(step);
+      end
+    end
+    foreach (last_answer[i]) last_answer[i] = -1;
+    run_script(400);
+    held_at = last_answer[HELD_PORT];
+    for (int port = 4; port < 7; port++) begin
+      check(last_answer[port] > 0, $sformatf("port %0d answered", port));
+      if (EN_LEARNING) begin
+        check(last_answer[port] < held_at, $sformatf(
+              "port %0d answered at %0d, after the held port %0d at %0d",
+              port,
+              last_answer[port],
+              HELD_PORT,
+              held_at
+              ));
       end
     end
   endtask
@@ -897,6 +1001,7 @@ module nk_lookup_tb #(
     do_reset(2);
     test_learn_order(64);
     test_learn_lost();
+    test_hold_passes();
 
     $display("lookups checked: %0d", lookups_checked);
     $display("%0d passed, %0d failed", passed, failed);

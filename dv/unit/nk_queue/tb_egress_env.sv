@@ -662,13 +662,15 @@ module tb_egress_env
       cfg.port[PORT_ID].be_quantum[q] = 16'(quantum[q]);
     end
 
-    // Strict BE frames hold the fetch and the pick while the rest is queued,
-    // and the third waits at the head of its queue
+    // The first strict BE frame holds the fetch while the rest is queued. No
+    // word of it reaches the MAC, so the late choice leaves the other two at
+    // the head of their queue, where they compete with everything behind.
     for (int b = 0; b < 3; b++) begin
       blockers[b] = commit(CLASS_BE, 7, 0, 100, 0, 0);
       step();
       step();
     end
+    st_q[7].push_back(blockers[1]);
     st_q[7].push_back(blockers[2]);
     repeat (12) step();
 
@@ -703,7 +705,6 @@ module tb_egress_env
 
     // Expected order from the rules
     expect_seq.push_back(blockers[0]);
-    expect_seq.push_back(blockers[1]);
     if (PORT_ID == HOST_PORT) begin
       foreach (sync_q[i]) expect_seq.push_back(sync_q[i]);
     end

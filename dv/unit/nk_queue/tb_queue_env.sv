@@ -98,6 +98,9 @@ module tb_queue_env
   bit         deq_prev_valid;
   int         deq_prev_qid;
   int         deq_prev_count;
+  bit         deq_prev2_valid;
+  int         deq_prev2_qid;
+  int         deq_prev2_count;
   exp_rsp_t   exp_rsp                 [        3];
   bit         exp_refuse_valid        [        4];
   nk_refuse_t exp_refuse              [        4];
@@ -172,8 +175,9 @@ module tb_queue_env
       exp_rsp[i].valid = 0;
       exp_nonempty[i]  = 0;
     end
-    tt_total       = 0;
-    deq_prev_valid = 0;
+    tt_total        = 0;
+    deq_prev_valid  = 0;
+    deq_prev2_valid = 0;
   endtask
 
   // ==========================================================================
@@ -185,8 +189,10 @@ module tb_queue_env
       bit want_ready;
       check(rq_nonempty[q] == (rq_model[q].size() != 0), $sformatf(
             "queue %0d nonempty %0b, model holds %0d", q, rq_nonempty[q], rq_model[q].size()));
+      // The successor of a dequeued head is shown two cycles later
       want_ready = (rq_model[q].size() != 0)
-                 && !(deq_prev_valid && (deq_prev_qid == q) && (deq_prev_count >= 2));
+                 && !(deq_prev_valid && (deq_prev_qid == q) && (deq_prev_count >= 2))
+                 && !(deq_prev2_valid && (deq_prev2_qid == q) && (deq_prev2_count >= 2));
       check(rq_ready[q] == want_ready, $sformatf(
             "queue %0d ready %0b, expected %0b", q, rq_ready[q], want_ready));
       if (rq_ready[q] && want_ready) begin
@@ -370,7 +376,7 @@ module tb_queue_env
       end
     end
 
-    // Register-held queues: the dequeue of this cycle, the enqueue of two
+    // Register-held queues: the dequeue of this cycle, the enqueue of three
     // cycles ago
     if (deq_valid) begin
       int q = int'(deq_qid);
@@ -381,32 +387,40 @@ module tb_queue_env
       end
       if (count_prev[q] == 0 && old_counts[q] != 0) cov_deq_first_cycle++;
     end
-    if (bcast[1].valid && bcast[1].mine && bcast[1].enq.cls != CLASS_TT) begin
-      int q = qid_of(bcast[1].enq);
+    if (bcast[2].valid && bcast[2].mine && bcast[2].enq.cls != CLASS_TT) begin
+      int q = qid_of(bcast[2].enq);
       if (deq_valid && int'(deq_qid) == q) begin
         if (old_counts[q] == 1) cov_meet_single++;
         else cov_meet_many++;
       end
       if (deq_prev_valid && deq_prev_qid == q && old_counts[q] == 0) cov_enq_after_empty++;
-      rq_model[q].push_back('{head: int'(bcast[1].enq.head), len: int'(bcast[1].enq.len)});
+      rq_model[q].push_back('{head: int'(bcast[2].enq.head), len: int'(bcast[2].enq.len)});
     end
 
-    deq_prev_valid = deq_valid;
-    deq_prev_qid   = int'(deq_qid);
-    deq_prev_count = deq_valid ? old_counts[int'(deq_qid)] : 0;
+    deq_prev2_valid = deq_prev_valid;
+    deq_prev2_qid   = deq_prev_qid;
+    deq_prev2_count = deq_prev_count;
+    deq_prev_valid  = deq_valid;
+    deq_prev_qid    = int'(deq_qid);
+    deq_prev_count  = deq_valid ? old_counts[int'(deq_qid)] : 0;
     for (int q = 0; q < NRQ; q++) count_prev[q] = old_counts[q];
 
     // Expected outputs move one cycle closer
     exp_rsp[0]          = exp_rsp[1];
-    exp_rsp[1]          = rsp_next;
+    exp_rsp[1]          = exp_rsp[2];
+    exp_rsp[2]          = rsp_next;
     exp_refuse_valid[0] = exp_refuse_valid[1];
     exp_refuse[0]       = exp_refuse[1];
-    exp_refuse_valid[1] = refuse_next;
-    exp_refuse[1]       = refuse_data;
+    exp_refuse_valid[1] = exp_refuse_valid[2];
+    exp_refuse[1]       = exp_refuse[2];
+    exp_refuse_valid[2] = refuse_next;
+    exp_refuse[2]       = refuse_data;
     exp_nonempty[0]     = exp_nonempty[1];
-    exp_nonempty[1]     = (tt_total != 0);
+    exp_nonempty[1]     = exp_nonempty[2];
+    exp_nonempty[2]     = (tt_total != 0);
 
     // Broadcast history
+    bcast[2]            = bcast[1];
     bcast[1]            = bcast[0];
     bcast[0]            = '{valid: enq_valid, mine: enq_valid && enq.mask[PORT_ID], enq: enq};
 

@@ -44,7 +44,8 @@ package nk_sync_model_pkg;
   localparam int R_LAST_CORR = 'h38;
   localparam int R_OUTSIDE = 'h3C;
   localparam int R_REINT = 'h40;
-  localparam int R_LAST = 'h40;
+  localparam int R_BIAS = 'h44;
+  localparam int R_LAST = 'h44;
 
   // ==========================================================================
   // Records and expectations
@@ -125,6 +126,7 @@ package nk_sync_model_pkg;
     int                 state;
     int                 members;
     int                 membership;
+    bit                 full;
     int                 fails;
     int                 timer;
     int                 cs_seen;
@@ -134,6 +136,9 @@ package nk_sync_model_pkg;
     int unsigned        reintegrations;
     int                 last_correction;
     int                 rate_value;
+    // Bias estimate of the CM at 2^-16 ns, and its count of full collections
+    longint             bias;
+    int                 bias_count;
 
     function new();
       reset();
@@ -162,6 +167,7 @@ package nk_sync_model_pkg;
       state             = ST_INTEGRATE;
       members           = 0;
       membership        = 0;
+      full              = 0;
       fails             = 0;
       timer             = listen_timeout;
       cs_seen           = 0;
@@ -171,10 +177,20 @@ package nk_sync_model_pkg;
       reintegrations    = 0;
       last_correction   = 0;
       rate_value        = 0;
+      bias              = 0;
+      bias_count        = 0;
     endfunction
 
+    // SYNCED follows the last collection in SYNC that was full
     function bit synced();
-      return state == ST_SYNC && members >= sync_thresh;
+      return state == ST_SYNC && full;
+    endfunction
+
+    // A count that can carry a midpoint: 2k + 1 and SYNC_THRESH masters on
+    // the CM, SYNC_THRESH CP members on a client
+    function bit is_full(int count);
+      if (cm) return count >= 2 * k + 1 && count >= sync_thresh;
+      return count >= sync_thresh;
     endfunction
 
     function bit [47:0] src_mac();
@@ -191,6 +207,7 @@ package nk_sync_model_pkg;
         R_CTRL: begin
           if (data[0] != enable || data[1] != cm) begin
             enter_integrate();
+            clear_bias();
             cs_seen = 0;
             cs_left = 0;
             fails   = 0;
@@ -203,10 +220,12 @@ package nk_sync_model_pkg;
         end
         R_K: begin
           if (data[1:0] == 2'd3) return 1;
+          if (sync_thresh < 2 * int'(data[1:0]) + 1) return 1;
           k = data[1:0];
         end
         R_THRESH: begin
           if (data[3:0] < 2 || data[7:4] < 2) return 1;
+          if (int'(data[11:8]) < 2 * k + 1) return 1;
           int_thresh  = data[3:0];
           cs_thresh   = data[7:4];
           sync_thresh = data[11:8];
@@ -225,7 +244,7 @@ package nk_sync_model_pkg;
         R_CP_VL:                                                  cp_vl = data[11:0];
         R_SRC_MAC_LO:                                             src_mac_lo = data;
         R_SRC_MAC_HI:                                             src_mac_hi = data[15:0];
-        R_STATUS, R_INTEG_CYCLE, R_LAST_CORR, R_OUTSIDE, R_REINT: ;
+        R_STATUS, R_INTEG_CYCLE, R_LAST_CORR, R_OUTSIDE, R_REINT, R_BIAS: ;
         default:                                                  return 1;
       endcase
       return 0;
@@ -254,9 +273,17 @@ package nk_sync_model_pkg;
         R_LAST_CORR: data = last_correction;
         R_OUTSIDE: data = outside_count;
         R_REINT: data = reintegrations;
+        R_BIAS: data = bias_register();
         default: return 1;
       endcase
       return 0;
+    endfunction
+
+    // SYNC_BIAS, saturated to 32 bits
+    function bit [31:0] bias_register();
+      if (bias > 64'sh7FFF_FFFF) return 32'h7FFF_FFFF;
+      if (bias < -64'sh8000_0000) return 32'h8000_0000;
+      return 32'(bias);
     endfunction
 
     function bit [31:0] status();
@@ -380,6 +407,13 @@ package nk_sync_model_pkg;
       timer = listen_timeout;
     endfunction
 
+    // Every step of local time, every change of state and every join clear
+    // the bias estimate and its count
+    function void clear_bias();
+      bias       = 0;
+      bias_count = 0;
+    endfunction
+
     function void add_rate(longint correction_q16, inout sm_expect_t expected);
       int     log2_period;
       longint increment;
@@ -387,7 +421,7 @@ package nk_sync_model_pkg;
       if (!rate_en) return;
       log2_period = 0;
       for (int b = 0; b < 32; b++) if (period[b]) log2_period = b;
-      increment = (correction_q16 <<< 15) >>> log2_period;
+      increment = (correction_q16 <<< 13) >>> log2_period;
       if (increment > RATE_STEP_LIMIT) increment = RATE_STEP_LIMIT;
       if (increment < -RATE_STEP_LIMIT) increment = -RATE_STEP_LIMIT;
       sum = longint'(rate_value) + increment;
@@ -417,8 +451,11 @@ package nk_sync_model_pkg;
       expected.outside         = 0;
       collection               = c;
       if (enable) begin
+        int state_before;
+        state_before = state;
         if (cm) cm_cycle(recs, c, expected);
         else client_cycle(recs, c, expected);
+        if (state != state_before) clear_bias();
       end
       expect_out = expected;
     endfunction
@@ -466,10 +503,12 @@ package nk_sync_model_pkg;
           count_outside(others, expected);
           members    = own.size();
           membership = own_mask;
-          if (own.size() >= sync_thresh) begin
+          full       = is_full(own.size());
+          if (full) begin
             state = ST_SYNC;
             fails = 0;
-            midpoint_cycle(own, own_mask, c, 0, expected);
+            clear_bias();
+            midpoint_cycle(own, own_mask, c, 1'b1, expected);
           end else if (timer == 0) begin
             state   = ST_COLDSTART;
             cs_seen = 0;
@@ -487,13 +526,14 @@ package nk_sync_model_pkg;
           end else begin
             members    = own.size();
             membership = own_mask;
-            if (own.size() >= sync_thresh) fails = 0;
+            full       = is_full(own.size());
+            if (full) fails = 0;
             else fails++;
             if (fails >= clique_cycles) begin
               enter_integrate();
               reintegrations++;
             end else begin
-              midpoint_cycle(own, own_mask, c, 1, expected);
+              midpoint_cycle(own, own_mask, c, 1'b0, expected);
             end
           end
         end
@@ -501,11 +541,16 @@ package nk_sync_model_pkg;
       endcase
     endfunction
 
-    // CP of one collection with its midpoint, correction and rate
-    function void midpoint_cycle(sm_rec_t own[$], int own_mask, longint c, bit in_sync,
+    // CP of one collection and its midpoint. The CM's clock is the network's
+    // reference, so it makes no correction in SYNC and its CP goes at
+    // E + COMP_DELAY. B is loaded and updated only by full collections in
+    // SYNC after the one that enters.
+    function void midpoint_cycle(sm_rec_t own[$], int own_mask, longint c, bit entering,
                                  inout sm_expect_t expected);
       longint  deviations[$];
-      longint  sum;
+      longint  midpoint;
+      longint  limit;
+      bit      formed;
       sm_gen_t frame;
       int      n;
       n = own.size();
@@ -519,19 +564,30 @@ package nk_sync_model_pkg;
         while (place < deviations.size() && deviations[place] <= value) place++;
         deviations.insert(place, value);
       end
-      sum = (n >= 2 * k + 1 && n > 0) ? deviations[k] + deviations[n-1-k] : 0;
+      formed     = n >= 2 * k + 1 && n > 0;
+      // Kept at 2^-16 ns, a half unit rounded up
+      midpoint   = formed ? (deviations[k] + deviations[n-1-k] + 1) >>> 1 : 0;
+
       frame = '{default: 0};
       frame.ftype = SYNC_TYPE_CP;
       frame.cycle = int'(c % 65536);
       frame.membership = own_mask;
-      frame.launch = floor_div(2 * expected_point(c, SYNC_TYPE_IN) + sum + Q16, 2 * Q16) +
-          longint'(comp_delay);
+      frame.launch = expected_point(c, SYNC_TYPE_IN) / Q16 + longint'(comp_delay);
       expected.frames.push_back(frame);
-      if (n >= 2 * k + 1 && n > 0) begin
-        expected.offset_expected = 1;
-        expected.offset          = floor_div(-sum + Q16, 2 * Q16);
-        last_correction          = int'(expected.offset);
-        if (in_sync) add_rate(-sum / 2, expected);
+
+      // Bias estimate after the collection
+      if (formed && full && !entering) begin
+        limit = longint'(acc_window) * Q16;
+        case (bias_count)
+          0: bias_count = 1;
+          1: begin
+            bias       = midpoint;
+            bias_count = 2;
+          end
+          default: bias = bias + ((midpoint - bias) >>> 6);
+        endcase
+        if (bias > limit) bias = limit;
+        if (bias < -limit) bias = -limit;
       end
     endfunction
 
@@ -539,6 +595,7 @@ package nk_sync_model_pkg;
     function void take_group(int count, int group_mask, longint step, longint group_cycle,
                              inout sm_expect_t expected);
       sm_gen_t frame;
+      clear_bias();
       expected.step_expected = 1;
       expected.step          = step;
       last_correction        = int'(step);
@@ -546,6 +603,7 @@ package nk_sync_model_pkg;
       fails                  = 0;
       members                = count;
       membership             = group_mask;
+      full                   = is_full(count);
       frame                  = '{default: 0};
       frame.ftype            = SYNC_TYPE_CP;
       frame.cycle            = int'(group_cycle % 65536);
@@ -630,7 +688,8 @@ package nk_sync_model_pkg;
           if (!joined) begin
             members    = count;
             membership = (own.size() > 0) ? own[0].membership : 0;
-            if (count >= sync_thresh) fails = 0;
+            full       = is_full(count);
+            if (full) fails = 0;
             else fails++;
 
             // The collection that returns the client to INTEGRATE corrects nothing
@@ -662,6 +721,7 @@ package nk_sync_model_pkg;
       fails                  = 0;
       members                = popcount8(cp.membership);
       membership             = cp.membership;
+      full                   = is_full(members);
     endfunction
 
   endclass

@@ -130,6 +130,8 @@ module tb_nk_sync;
 
   // Commands of the current integration cycle, collected for the compare
   longint             seen_offsets       [$];
+  // Every offset command of a run with the collection open when it came
+  longint             offset_log         [$];
   longint             seen_steps         [$];
   int                 seen_rates         [$];
 
@@ -167,6 +169,7 @@ module tb_nk_sync;
     if (time_cmd.offset_valid) begin
       slew_rem = 96'($signed(time_cmd.offset)) <<< 32;
       seen_offsets.push_back(longint'($signed(time_cmd.offset)));
+      offset_log.push_back(longint'($signed(time_cmd.offset)));
     end
     if ($test$plusargs("dbg") && (time_cmd.step_valid || time_cmd.offset_valid))
       $display(
@@ -205,6 +208,12 @@ module tb_nk_sync;
     real    ppm;
     real    offset;
     real    tc_ns;
+    // Delay on the path that the transparent clock does not carry
+    real    late_ns;
+    // A master that slews its CP corrections in SYNC at the unit's own
+    // SLEW_LIMIT instead of stepping
+    bit     slews;
+    real    slew_left;
     real    jitter_ns;
     // Send instant in the master's own cycle
     real    phase_ns;
@@ -229,6 +238,9 @@ module tb_nk_sync;
       ppm          = 0.0;
       offset       = 0.0;
       tc_ns        = 0.0;
+      late_ns      = 0.0;
+      slews        = 0;
+      slew_left    = 0.0;
       jitter_ns    = 0.0;
       phase_ns     = 0.0;
       next_k       = 0;
@@ -311,7 +323,7 @@ module tb_nk_sync;
     real      sent_mono;
     real      ts_local;
     real      ts_mono;
-    path_ns = real'(cfg.port[m.port].cable_delay) + m.tc_ns;
+    path_ns = real'(cfg.port[m.port].cable_delay) + m.tc_ns + m.late_ns;
     sent_local = local_real() - overshoot;
     sent_mono = mono_real() - overshoot;
     ts_local = sent_local + path_ns;
@@ -326,6 +338,7 @@ module tb_nk_sync;
     arrival.rec.membership   = (ftype == SYNC_TYPE_CP || ftype == SYNC_TYPE_CA) ? 8'(m.membership) :
         8'd0;
     arrival.rec.tc = 64'(longint'(m.tc_ns * 65536.0));
+    // The transparent clock leaves out late_ns, so the permanence point is late by it
     arrival.rec.ts = TS_W'(longint'(ts_local * 65536.0));
     arrival.rec.ts_mono = TS_W'(longint'(ts_mono * 65536.0));
     arrivals.push_back(arrival);
@@ -371,6 +384,15 @@ module tb_nk_sync;
     int  ftype;
     int  cycle_number;
     if (m == null || !m.active) return;
+    if (m.slew_left != 0.0) begin
+      real moved;
+      moved = real'(SLEW_LIMIT) / 4294967296.0;
+      if (moved > m.slew_left && moved > -m.slew_left)
+        moved = (m.slew_left > 0.0) ? m.slew_left : -m.slew_left;
+      if (m.slew_left < 0.0) moved = -moved;
+      m.offset += moved;
+      m.slew_left -= moved;
+    end
     local_now = m.local_time(true_ns());
     if (local_now < m.next_send) return;
     cycle_number = int'(m.next_k % 65536);
@@ -437,7 +459,8 @@ module tb_nk_sync;
       end
       ST_TENTATIVE, ST_SYNC: begin
         if (in_base && (m.state == ST_SYNC || count >= bench_thresh_sync)) begin
-          m.step(-deviation, true_ns());
+          if (m.slews && m.state == ST_SYNC) m.slew_left = -deviation;
+          else m.step(-deviation, true_ns());
           m.state = ST_SYNC;
           if (count >= bench_thresh_sync) m.fails = 0;
           else m.fails++;
@@ -562,6 +585,8 @@ module tb_nk_sync;
   int unsigned         snap_outside;
   int unsigned         snap_reint;
   int                  snap_correction;
+  bit           [31:0] snap_bias;
+  bit                  bias_clear_due = 1'b0;
 
   function automatic void model_reset();
     model = new();
@@ -688,6 +713,10 @@ module tb_nk_sync;
           batch[i].port
       );
     model.cycle_end(batch, collection, expected);
+    if (bias_clear_due) begin
+      model.clear_bias();
+      bias_clear_due = 1'b0;
+    end
     compare(expected, diffs);
     foreach (diffs[i]) check(0, $sformatf("collection %0d: %s", collection, diffs[i]));
     if (diffs.size() == 0) passed++;
@@ -701,6 +730,7 @@ module tb_nk_sync;
     snap_outside    = model.outside_count;
     snap_reint      = model.reintegrations;
     snap_correction = model.last_correction;
+    snap_bias       = model.bias_register();
 
     batch           = next_batch;
     next_batch.delete();
@@ -758,6 +788,10 @@ module tb_nk_sync;
         if (step_wait == 0) begin
           now_r[95:32] = now_r[95:32] + 64'(step_value);
           step_valid   = 1'b1;
+          // The step clears the bias estimate, after the collection whose
+          // close it follows
+          if (close_seen == (next_eval - EVAL_PHASE) + close_offset()) bias_clear_due = 1'b1;
+          else model.clear_bias();
           step_delta   = step_value;
           step_pending = 1'b0;
           // Frames held over the step were received in the old time base
@@ -905,6 +939,9 @@ module tb_nk_sync;
     reg_read(R_LAST_CORR, data);
     check($signed(data) == snap_correction, $sformatf(
           "LAST_CORRECTION %0d, expected %0d", $signed(data), snap_correction));
+    reg_read(R_BIAS, data);
+    check(data == snap_bias, $sformatf(
+          "SYNC_BIAS %0d, expected %0d", $signed(data), $signed(snap_bias)));
   endtask
 
   // ==========================================================================
@@ -959,6 +996,8 @@ module tb_nk_sync;
     seen_faults.delete();
     next_faults.delete();
     deliveries.delete();
+    offset_log.delete();
+    bias_clear_due = 1'b0;
     model_reset();
     bench_ports = 0;
   endtask
@@ -1004,6 +1043,9 @@ module tb_nk_sync;
     reg_write(R_MAX_TX_DELAY, MAX_TX);
     reg_write(R_ACC_WINDOW, ACC);
     reg_write(R_COMP_DELAY, COMP);
+    // SYNC_THRESH is raised to 2k + 1 first, or the SYNC_K write is refused
+    if (model.sync_thresh < 2 * k + 1)
+      reg_write(R_THRESH, {20'd0, 4'(2 * k + 1), 4'(model.cs_thresh), 4'(model.int_thresh)});
     reg_write(R_K, k);
     reg_write(R_PORTS, ports);
     reg_write(R_CP_VL, CP_VL);

@@ -8,7 +8,7 @@
 
 task automatic test_regs();
   int offsets  [$];
-  int read_only[5] = '{R_STATUS, R_INTEG_CYCLE, R_LAST_CORR, R_OUTSIDE, R_REINT};
+  int read_only[6] = '{R_STATUS, R_INTEG_CYCLE, R_LAST_CORR, R_OUTSIDE, R_REINT, R_BIAS};
   for (int offset = 0; offset <= 'hFC; offset += 4) offsets.push_back(offset);
 
   // Reset values and unmapped offsets
@@ -324,18 +324,166 @@ task automatic segment_restart();
   release_reset();
 endtask
 
-// k from 0 to 2 with exactly 2k + 1 masters and with one fewer
+// k from 0 to 2 with exactly 2k + 1 masters and with one fewer, which never
+// makes a full collection
 task automatic test_k();
   int cases[5][2] = '{'{0, 2}, '{1, 2}, '{1, 3}, '{2, 4}, '{2, 5}};
   foreach (cases[i]) begin
+    bit enough;
+    enough = cases[i][1] >= 2 * cases[i][0] + 1;
     segment_restart();
     configure(1, cases[i][0], 'h0F);
     cluster(cases[i][1], 1000.0, 0, 40.0);
     start_nodes();
-    run_cycles(10);
-    check(dut_synced, $sformatf("k %0d with %0d masters not synchronized", cases[i][0], cases[i][1]
-          ));
+    repeat (10) begin
+      run_cycles(1);
+      if (!enough)
+        check(!dut_synced, $sformatf(
+              "k %0d with %0d masters synchronized", cases[i][0], cases[i][1]));
+    end
+    if (enough)
+      check(dut_synced, $sformatf(
+            "k %0d with %0d masters not synchronized", cases[i][0], cases[i][1]));
   end
+endtask
+
+// ==========================================================================
+// Full collections and the SYNC_THRESH rule
+// ==========================================================================
+
+// A write answered as the rules say, then read back
+task automatic rule_write(int offset, bit [31:0] data, bit refused, bit [31:0] reads, string what);
+  bit [31:0] rdata;
+  bit        err;
+  bit        model_err;
+  reg_access(1'b1, offset, data, rdata, err);
+  model_write(offset, data, model_err);
+  check(err == refused && model_err == refused, $sformatf(
+        "%s: write of %08h to %03h answered %s", what, data, offset, err ? "SLVERR" : "OKAY"));
+  reg_read(offset, rdata);
+  check(rdata == reads, $sformatf("%s: %03h reads %08h, expected %08h", what, offset, rdata, reads
+        ));
+endtask
+
+// SYNC_THRESH is at least 2 x SYNC_K + 1, checked on writes of either
+// register; a refused write leaves every field of the register as it was
+task automatic test_thresh_k();
+  rule_write(R_K, 1, 1, 0, "k of 1 with SYNC_THRESH 2");
+  rule_write(R_K, 2, 1, 0, "k of 2 with SYNC_THRESH 2");
+  rule_write(R_THRESH, 'h0022, 1, 'h0222, "SYNC_THRESH 0 with k of 0");
+  rule_write(R_THRESH, 'h0133, 0, 'h0133, "SYNC_THRESH 1 with k of 0");
+  rule_write(R_K, 1, 1, 0, "k of 1 with SYNC_THRESH 1");
+  rule_write(R_THRESH, 'h0322, 0, 'h0322, "SYNC_THRESH 3 with k of 0");
+  rule_write(R_K, 1, 0, 1, "k of 1 with SYNC_THRESH 3");
+  rule_write(R_THRESH, 'h0222, 1, 'h0322, "SYNC_THRESH 2 with k of 1");
+  rule_write(R_THRESH, 'h02FF, 1, 'h0322, "SYNC_THRESH 2 with k of 1 and other fields");
+  rule_write(R_THRESH, 'h0345, 0, 'h0345, "SYNC_THRESH 3 with k of 1 and other fields");
+  rule_write(R_K, 2, 1, 1, "k of 2 with SYNC_THRESH 3");
+  rule_write(R_THRESH, 'h0522, 0, 'h0522, "SYNC_THRESH 5 with k of 1");
+  rule_write(R_K, 2, 0, 2, "k of 2 with SYNC_THRESH 5");
+  rule_write(R_THRESH, 'h0422, 1, 'h0522, "SYNC_THRESH 4 with k of 2");
+  rule_write(R_THRESH, 'h0F22, 0, 'h0F22, "SYNC_THRESH 15 with k of 2");
+  rule_write(R_K, 3, 1, 2, "k of 3");
+  rule_write(R_K, 0, 0, 0, "k of 0 with SYNC_THRESH 15");
+  rule_write(R_THRESH, 'h0222, 0, 'h0222, "SYNC_THRESH 2 with k of 0");
+
+  // Every pair of values, each write checked against the model
+  for (int k = 0; k < 4; k++) begin
+    for (int sync_thresh = 0; sync_thresh < 16; sync_thresh++) begin
+      reg_write(R_THRESH, {20'd0, 4'(sync_thresh), 8'h22});
+      reg_expect(R_THRESH);
+      reg_write(R_K, k);
+      reg_expect(R_K);
+    end
+  end
+
+  // The rule holds while the unit runs, with no change to its state
+  reg_write(R_K, 0);
+  reg_write(R_THRESH, 'h0222);
+  configure(1, 1, 'h0F);
+  cluster(3, 1000.0);
+  start_nodes();
+  run_cycles(5);
+  check(dut_synced, "CM with k of 1 not synchronized on three masters");
+  rule_write(R_THRESH, 'h0222, 1, 'h0322, "SYNC_THRESH 2 while synchronized with k of 1");
+  rule_write(R_K, 2, 1, 1, "k of 2 while synchronized with SYNC_THRESH 3");
+  run_cycles(3);
+  check(dut_synced, "CM lost synchronization over refused writes");
+endtask
+
+// Collections short of 2k + 1 masters neither report SYNCED nor clear the
+// failure count. CLIQUE_CYCLES is 3 here, so two short collections between
+// full ones never reintegrate the CM, and three do.
+task automatic short_pattern(int k, int count);
+  int reint_before;
+  configure(1, k, 'h0F, 1'b1);
+  cluster(count, 1000.0, 0, 40.0);
+  start_nodes();
+  run_cycles(6);
+  check(dut_synced, $sformatf("k %0d: CM not synchronized on %0d masters", k, count));
+  reint_before = model.reintegrations;
+
+  repeat (2) begin
+    masters[count-1].active = 0;
+    repeat (2) begin
+      run_cycles(1);
+      check(dut_state == ST_SYNC && !dut_synced, $sformatf(
+            "k %0d with %0d masters: state %0d SYNCED %0d", k, count - 1, dut_state, dut_synced));
+    end
+    masters[count-1].start(true_ns());
+    run_cycles(1);
+    check(dut_state == ST_SYNC && dut_synced, $sformatf(
+          "k %0d: CM not synchronized again on %0d masters", k, count));
+  end
+  check(model.reintegrations == reint_before, "CM reintegrated with two short collections");
+
+  masters[count-1].active = 0;
+  run_cycles(3);
+  check(dut_state == ST_INTEGRATE && !dut_synced, $sformatf(
+        "k %0d: CM in state %0d after three short collections", k, dut_state));
+  check(model.reintegrations == reint_before + 1, "three short collections did not reintegrate");
+
+  // The group rule still takes the masters left, never to SYNCED
+  repeat (8) begin
+    run_cycles(1);
+    check(!dut_synced, $sformatf("k %0d: CM synchronized on %0d masters", k, count - 1));
+  end
+  check(total_rates == 0, $sformatf("CM sent %0d rate commands", total_rates));
+endtask
+
+task automatic test_short_collection();
+  reg_write(R_TIMERS, 32'h0302_0302);
+  short_pattern(1, 3);
+  segment_restart();
+  reg_write(R_TIMERS, 32'h0302_0302);
+  short_pattern(2, 5);
+
+  // Cold start on two masters with k of 1: the CA is sent, and TENTATIVE
+  // never finds a full collection
+  segment_restart();
+  configure(1, 1, 'h0F);
+  for (int m = 0; m < 2; m++) begin
+    master_c node;
+    node       = add_master(m, MODE_PROTOCOL, (-0.3 - 0.15 * m) * PERIOD, 25.0 * m, 40.0 * m);
+    node.timer = m;
+  end
+  start_nodes();
+  repeat (30) begin
+    run_cycles(1);
+    check(!dut_synced, "CM synchronized on two masters with k of 1");
+  end
+  check(frames_taken > 0, "no CA sent on the CS frames of two masters");
+
+  // A client keeps its rate correction
+  segment_restart();
+  configure(0, 0, 'h0F, 1'b1);
+  vcm = new(0);
+  vcm.ppm = 60.0;
+  vcm_start(vcm, 1500.0, 'h07);
+  start_nodes();
+  run_cycles(8);
+  check(dut_synced, "client not synchronized");
+  check(total_rates > 0, "client with RATE_EN made no rate correction");
 endtask
 
 task automatic test_midpoint();
@@ -352,6 +500,99 @@ task automatic test_midpoint();
     start_nodes();
     run_cycles(15);
   end
+endtask
+
+// ==========================================================================
+// Bias estimate of the compression master
+// ==========================================================================
+
+// Three masters start a cluster by cold start and then follow the CM's CP.
+// Their IN frames reach the CM late by a delay that no transparent clock
+// carries, so each midpoint repeats it once they follow the CM. They slew
+// their corrections, as the end systems of the test network do.
+task automatic bias_cluster(real late);
+  real phases[3] = '{-0.25, -0.45, -0.6};
+  for (int m = 0; m < 3; m++) begin
+    master_c node;
+    node         = add_master(m, MODE_PROTOCOL, phases[m] * PERIOD, 0.0, 40.0 * m);
+    node.timer   = m;
+    node.late_ns = late;
+    node.slews   = 1;
+  end
+endtask
+
+task automatic bias_expect(real value_ns, real tolerance_ns, string what);
+  bit [31:0] data;
+  real       error;
+  reg_read(R_BIAS, data);
+  error = real'($signed(data)) / 65536.0 - value_ns;
+  check(error <= tolerance_ns && error >= -tolerance_ns, $sformatf(
+        "SYNC_BIAS %0.4f ns %s, expected %0.4f ns", real'($signed(data)) / 65536.0, what, value_ns));
+endtask
+
+task automatic test_bias();
+  localparam real FIRST_LATE = 40.0;
+  localparam real SECOND_LATE = 100.0;
+  localparam int FOLLOW_CYCLES = 40;
+  int  waited;
+  int  load_mark;
+  real bias_ns;
+
+  reg_write(R_TIMERS, 32'h0202_0202);
+  configure(1, 0, 'h0F);
+  bias_cluster(FIRST_LATE);
+  start_nodes();
+
+  // Cold start, SYNC, then the collection that loads B
+  waited = 0;
+  while (!(model.state == ST_SYNC && model.bias_count == 2) && waited < 40) begin
+    run_cycles(1);
+    waited++;
+  end
+  check(model.state == ST_SYNC && model.bias_count == 2, "CM did not load its bias estimate");
+  check(total_offsets == 0, $sformatf(
+        "%0d offset commands before the bias estimate was loaded", total_offsets));
+  bias_expect(FIRST_LATE, 0.01, "after the load");
+
+  // The CM never slews, whatever its midpoint
+  load_mark = offset_log.size();
+  run_cycles(10);
+  check(offset_log.size() == load_mark, $sformatf(
+        "%0d offset commands in 10 collections after the load", offset_log.size() - load_mark));
+  bias_expect(FIRST_LATE, 0.01, "10 collections after the load");
+  for (int m = 0; m < 3; m++)
+    check(masters[m].state == ST_SYNC, $sformatf("master %0d not synchronized", m));
+
+  // A step of the delay: B follows it at a gain of 1/64 per collection, and
+  // the CM still does not slew
+  for (int m = 0; m < 3; m++) masters[m].late_ns = SECOND_LATE;
+  load_mark = offset_log.size();
+  run_cycles(FOLLOW_CYCLES);
+  check(offset_log.size() == load_mark, $sformatf(
+        "%0d offset commands in %0d collections after the step of the delay",
+        offset_log.size() - load_mark, FOLLOW_CYCLES));
+  bias_ns = SECOND_LATE - (SECOND_LATE - FIRST_LATE) * ((63.0 / 64.0) ** FOLLOW_CYCLES);
+  bias_expect(bias_ns, 0.05, $sformatf("%0d collections after the step of the delay",
+              FOLLOW_CYCLES));
+  check(dut_synced, "CM not synchronized while B follows the step");
+  for (int m = 0; m < 3; m++)
+    check(masters[m].state == ST_SYNC, $sformatf("master %0d not synchronized", m));
+
+  // A host step clears B, and the CM joins its masters again and reloads it.
+  // The masters lose the CM's CP meanwhile and integrate again, so the value
+  // loaded depends on where they are then, and each collection's B is
+  // checked against the model only.
+  host_step(-400);
+  wait_cycles(20);
+  bias_expect(0.0, 0.0, "after a host step");
+  waited = 0;
+  while (!(model.state == ST_SYNC && model.bias_count == 2) && waited < 12) begin
+    run_cycles(1);
+    waited++;
+  end
+  check(model.state == ST_SYNC && model.bias_count == 2,
+        "CM did not load its bias estimate again after a host step");
+  check(dut_synced, "CM not synchronized after the reload");
 endtask
 
 // ==========================================================================
@@ -566,7 +807,10 @@ task automatic run_test(string name);
     "loss": test_loss();
     "loss_client": test_loss_client();
     "k": test_k();
+    "thresh_k": test_thresh_k();
+    "short_collection": test_short_collection();
     "midpoint": test_midpoint();
+    "bias": test_bias();
     "ctrl": test_ctrl();
     "host_step": test_host_step();
     "tentative_count": test_tentative_count();

@@ -1,0 +1,451 @@
+// ============================================================================
+// tb_nk_sched.sv : schedule windows across clock steps
+// ============================================================================
+
+module tb_nk_sched;
+  import nk_pkg::*;
+  import nk_sched_pkg::*;
+
+  localparam logic [95:0] TIME_INC = 96'h1_AAAA_AAAB;
+  localparam longint L_TT = 1000;
+  localparam int NUM_USED = 2;
+  localparam int USED_PORT[NUM_USED] = '{0, 6};
+
+  // ==========================================================================
+  // Expected windows of one port
+  // ==========================================================================
+
+  // The schedule is unrolled into absolute starts. A pointer marks the next
+  // window not yet settled. A forward step settles every window up to the
+  // new local time as skipped, a backward step settles none, and a window
+  // that local time reaches is expected to fire. Windows that start within
+  // the catch-up after a forward step or a start may go either way.
+  class port_model;
+    int     port;
+    longint start;
+    longint cycle_len;
+    longint offset         [$];
+    int     vl             [$];
+
+    longint pointer_cycle;
+    int     pointer_index;
+    longint free_low       [$];
+    longint free_high      [$];
+    bit     fired[longint];
+    longint pending        [$];
+    int     pending_vl     [$];
+
+    int     passed;
+    int     failed;
+    int     skipped;
+    int     either;
+
+    function new(int port_index);
+      port = port_index;
+    endfunction
+
+    function longint pointer_start();
+      return start + pointer_cycle * cycle_len + offset[pointer_index];
+    endfunction
+
+    function void advance();
+      pointer_index++;
+      if (pointer_index == offset.size()) begin
+        pointer_index = 0;
+        pointer_cycle++;
+      end
+    endfunction
+
+    function bit either_way(longint at);
+      foreach (free_low[i]) begin
+        if (at > free_low[i] && at <= free_high[i]) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void fail(string text);
+      failed++;
+      if (failed <= 10) $display("FAIL port %0d: %s", port, text);
+    endfunction
+
+    // Catch-up bound in ns: two core cycles per cycle walked, four per entry
+    // read again, and the stages between
+    function longint settle_ns(longint now);
+      longint cycles;
+      cycles = (now - start - (pointer_cycle - 1) * cycle_len) / cycle_len + 2;
+      if (cycles < 2) cycles = 2;
+      cycles = 2 * cycles + 4 * offset.size() + 64;
+      return (cycles * 5) / 3 + 1;
+    endfunction
+
+    // Forward step or start that local time has passed
+    function void jump(longint now);
+      free_low.push_back(now);
+      free_high.push_back(now + settle_ns(now));
+      while (pointer_start() <= now) begin
+        skipped++;
+        advance();
+      end
+      pending.delete();
+      pending_vl.delete();
+    endfunction
+
+    function void fire(longint at, int at_vl);
+      if (fired.exists(at)) begin
+        fail($sformatf("window %0d fired twice", at));
+        return;
+      end
+      fired[at] = 1;
+      if (at < pointer_start()) begin
+        fail($sformatf("window %0d fired after a step passed it", at));
+        return;
+      end
+      while (pointer_start() < at) begin
+        if (either_way(pointer_start())) either++;
+        else fail($sformatf("window %0d did not fire", pointer_start()));
+        advance();
+      end
+      if (pointer_start() != at || vl[pointer_index] != at_vl) begin
+        fail($sformatf("window %0d of VL %03h is not in the schedule", at, at_vl));
+        return;
+      end
+      passed++;
+      advance();
+    endfunction
+
+    // Taken windows fire once local time reaches their start
+    function void tick(longint now);
+      while (pending.size() != 0 && pending[0] <= now) begin
+        fire(pending[0], pending_vl[0]);
+        void'(pending.pop_front());
+        void'(pending_vl.pop_front());
+      end
+    endfunction
+
+    function void finish(longint now);
+      while (pointer_start() <= now - 10) begin
+        if (either_way(pointer_start())) either++;
+        else fail($sformatf("window %0d did not fire by the end", pointer_start()));
+        advance();
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Clock, local time and the design
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  nk_cfg_t                                 cfg;
+  nk_time_t                                now_time;
+  logic                                    step_valid;
+  logic signed   [    TIME_NS_W-1:0]       step_delta;
+  logic                                    req_valid;
+  nk_csr_req_t                             req;
+  logic                                    req_ready;
+  logic                                    rsp_valid;
+  nk_csr_rsp_t                             rsp;
+  logic          [NUM_NET_PORTS-1:0]       win_valid;
+  nk_win_t       [NUM_NET_PORTS-1:0]       win;
+  logic          [NUM_NET_PORTS-1:0]       win_take;
+  logic          [NUM_NET_PORTS-1:0]       win_known;
+  logic          [NUM_NET_PORTS-1:0][31:0] max_gap;
+  logic          [NUM_NET_PORTS-1:0]       running;
+  logic          [NUM_NET_PORTS-1:0]       tt_active;
+  nk_sched_cyc_t [NUM_NET_PORTS-1:0]       cyc;
+  logic                                    swap_irq;
+  logic                                    fault_valid;
+  nk_fault_t                               fault;
+
+  nk_sched dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_now        (now_time),
+      .i_step_valid (step_valid),
+      .i_step_delta (step_delta),
+      .i_synced     (1'b0),
+      .i_req_valid  (req_valid),
+      .i_req        (req),
+      .o_req_ready  (req_ready),
+      .o_rsp_valid  (rsp_valid),
+      .o_rsp        (rsp),
+      .o_win_valid  (win_valid),
+      .o_win        (win),
+      .i_win_take   (win_take),
+      .o_win_known  (win_known),
+      .o_max_gap    (max_gap),
+      .o_running    (running),
+      .o_tt_active  (tt_active),
+      .o_cyc        (cyc),
+      .o_swap_irq   (swap_irq),
+      .o_fault_valid(fault_valid),
+      .o_fault      (fault)
+  );
+
+  // Local time in 2^-32 ns, stepped as the time base does, with the new time
+  // and the step strobe in the same cycle
+  logic   [95:0] local_time;
+  logic          apply;
+  longint        apply_delta;
+  longint        now;
+
+  assign now_time.ns   = local_time[95:32];
+  assign now_time.frac = local_time[31:0];
+  assign now           = longint'(local_time[95:32]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      local_time <= '0;
+      step_valid <= 1'b0;
+      step_delta <= '0;
+    end else if (apply) begin
+      local_time <= local_time + TIME_INC + {apply_delta, 32'd0};
+      step_valid <= 1'b1;
+      step_delta <= apply_delta;
+    end else begin
+      local_time <= local_time + TIME_INC;
+      step_valid <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Egress side
+  // ==========================================================================
+
+  // A window is taken once local time is L_TT before its start, or at once
+  // when it is late
+  port_model models[NUM_USED];
+
+  always_comb begin
+    win_take = '0;
+    for (int i = 0; i < NUM_USED; i++) begin
+      win_take[USED_PORT[i]] = rst_n && win_valid[USED_PORT[i]]
+                             && (now + L_TT >= longint'(win[USED_PORT[i]].start));
+    end
+  end
+
+  // Steps first, then fires, then the takes of this cycle. A step drops the
+  // taken windows that have not started, as the egress does.
+  int late_takes;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < NUM_USED; i++) begin
+        if (models[i] == null) continue;
+        if (step_valid && step_delta > 0) models[i].jump(now);
+        else if (step_valid) begin
+          models[i].pending.delete();
+          models[i].pending_vl.delete();
+        end
+        models[i].tick(now);
+        if (win_take[USED_PORT[i]]) begin
+          if (longint'(win[USED_PORT[i]].start) >= now) begin
+            models[i].pending.push_back(longint'(win[USED_PORT[i]].start));
+            models[i].pending_vl.push_back(int'(win[USED_PORT[i]].vl));
+          end else begin
+            late_takes++;
+          end
+        end
+      end
+    end
+  end
+
+  // A backward step waits while a taken window has not started or a take is
+  // near, as it waits in the chip for a staged frame
+  function automatic bit back_hold();
+    for (int i = 0; i < NUM_USED; i++) begin
+      if (models[i] != null && models[i].pending.size() != 0) return 1;
+      if (win_valid[USED_PORT[i]] && now + L_TT + 200 >= longint'(win[USED_PORT[i]].start))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic step(longint delta);
+    @(negedge clk);
+    while (delta < 0 && back_hold()) @(negedge clk);
+    apply       = 1'b1;
+    apply_delta = delta;
+    @(negedge clk);
+    apply = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  int csr_errors;
+
+  task automatic access (logic write, logic [23:0] addr, logic [31:0] data);
+    @(negedge clk);
+    req_valid = 1'b1;
+    req       = '{write: write, addr: addr, wdata: data};
+    do @(posedge clk); while (!req_ready);
+    @(negedge clk);
+    req_valid = 1'b0;
+    while (!rsp_valid) @(posedge clk);
+    if (rsp.err) begin
+      csr_errors++;
+      $display("FAIL access %h refused", addr);
+    end
+  endtask
+
+  function automatic logic [23:0] port_reg(int port, int offset);
+    return BLK_SCHED + 24'(port * SCHED_PORT_STRIDE) + 24'(offset);
+  endfunction
+
+  function automatic logic [23:0] entry_addr(int port, int bank, int index, int word);
+    return TBL_SCHED + 24'(((port * 2 + bank) * DEFAULT_SCHED_DEPTH + index) * 16 + 4 * word);
+  endfunction
+
+  // Bank 1 is written and swapped in while stopped, then the schedule starts
+  task automatic load(port_model model);
+    longint enable_time;
+
+    for (int i = 0; i < model.offset.size(); i++) begin
+      access (1'b1, entry_addr(model.port, 1, i, 0), 32'(model.offset[i]));
+      access (1'b1, entry_addr(model.port, 1, i, 1), 32'd150);
+      access (1'b1, entry_addr(model.port, 1, i, 2), 32'(model.vl[i]));
+      access (1'b1, entry_addr(model.port, 1, i, 3), 32'd0);
+    end
+    access (1'b1, port_reg(model.port, 'h18), 32'(model.cycle_len));
+    access (1'b1, port_reg(model.port, 'h20), 32'(model.offset.size()));
+    access (1'b1, port_reg(model.port, 'h04), 32'd1);
+    access (1'b1, port_reg(model.port, 'h0C), model.start[31:0]);
+    access (1'b1, port_reg(model.port, 'h10), model.start[63:32]);
+    enable_time = now;
+    access (1'b1, port_reg(model.port, 'h00), 32'd1);
+    model.jump(enable_time);
+    model.free_high[model.free_high.size()-1] = now + model.settle_ns(now);
+  endtask
+
+  task automatic run_until(longint finish_time);
+    while (now < finish_time) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // The failing chip run: 24 windows from 4,400 ns, START ahead, a small
+  // step back and forth around a large backward one
+  task automatic test_case();
+    longint step_at[5] = '{131480, 150619, 160618, 125420, 134150};
+    longint step_by[5] = '{-9, -4, -43720, 7, 9};
+
+    models[0] = new(USED_PORT[0]);
+    models[0].start = 21000;
+    models[0].cycle_len = 10000;
+    for (int i = 0; i < 24; i++) begin
+      models[0].offset.push_back(longint'(4400 + 225 * i));
+      models[0].vl.push_back('h200 + i);
+    end
+    load(models[0]);
+    for (int i = 0; i < 5; i++) begin
+      run_until(step_at[i]);
+      step(step_by[i]);
+    end
+    run_until(182000);
+  endtask
+
+  // Random schedules on an XGMII and a GMII port, and random steps spaced
+  // past the catch-up of the previous one
+  task automatic test_random();
+    int     count;
+    longint offset;
+    longint delta;
+    longint spacing;
+    int     kind;
+
+    run_until(2_000_000);
+    for (int m = 0; m < NUM_USED; m++) begin
+      models[m] = new(USED_PORT[m]);
+      models[m].cycle_len = 10000 + 1000 * $urandom_range(0, 30);
+      count = $urandom_range(1, 24);
+      offset = ($urandom_range(0, 3) == 0) ? 0 : longint'($urandom_range(0, 2000));
+      for (int i = 0; i < count && offset < models[m].cycle_len; i++) begin
+        models[m].offset.push_back(offset);
+        models[m].vl.push_back(m * 'h100 + i);
+        offset += longint'(200 + $urandom_range(0, 1500));
+      end
+      if ($urandom_range(0, 1) == 0) models[m].start = now + longint'($urandom_range(5000, 40000));
+      else models[m].start = now - longint'($urandom_range(0, 200000));
+    end
+    for (int m = 0; m < NUM_USED; m++) load(models[m]);
+
+    for (int i = 0; i < 40; i++) begin
+      kind = $urandom_range(0, 9);
+      case (kind)
+        0, 1:    delta = longint'($urandom_range(1, 50));
+        2:       delta = longint'($urandom_range(51, 20000));
+        3:       delta = longint'($urandom_range(20001, 400000));
+        4, 5:    delta = -longint'($urandom_range(1, 50));
+        6:       delta = -longint'($urandom_range(51, 20000));
+        7:       delta = -longint'($urandom_range(20001, 100000));
+        8:       delta = $urandom_range(1, 3) * longint'(models[0].cycle_len);
+        default: delta = -longint'($urandom_range(1, 3)) * longint'(models[1].cycle_len);
+      endcase
+      if (now + delta < 200_000) delta = -delta;
+      step(delta);
+      spacing = 2000 + models[0].settle_ns(now) + models[1].settle_ns(now) +
+          longint'($urandom_range(0, 40000));
+      run_until(now + spacing);
+    end
+    run_until(now + 60000);
+  endtask
+
+  // ==========================================================================
+  // Summary
+  // ==========================================================================
+
+  initial begin
+    string test;
+    int    seed;
+    int    passed;
+    int    failed;
+    int    fires;
+
+    if (!$value$plusargs("test=%s", test)) test = "case";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("test %s, seed %0d", test, seed);
+    cfg = '0;
+    cfg.free_run = 1'b1;
+    req_valid = 1'b0;
+    req = '0;
+    apply = 1'b0;
+    apply_delta = 0;
+    repeat (20) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (10) @(negedge clk);
+
+    if (test == "case") test_case();
+    else test_random();
+
+    passed = 0;
+    failed = csr_errors;
+    for (int i = 0; i < NUM_USED; i++) begin
+      if (models[i] == null) continue;
+      models[i].finish(now);
+      $display("port %0d: %0d fired as expected, %0d skipped by steps, %0d either way",
+               models[i].port, models[i].passed, models[i].skipped, models[i].either);
+      passed += models[i].passed;
+      failed += models[i].failed;
+    end
+    $display("%0d windows taken after their start", late_takes);
+
+    // A run that fires too few windows checks too little
+    fires = passed;
+    if (fires < 20) begin
+      $display("FAIL only %0d windows fired", fires);
+      failed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
