@@ -22,11 +22,14 @@ UNIT_TESTS    :=
 TOP_TESTS     :=
 TEST_BINARIES :=
 
-include $(sort $(filter-out mk/coverage.mk,$(wildcard mk/*.mk)))
+# The chip testbench's builds and run macros come first, because the other
+# fragments define their targets with them
+include mk/top.mk
+include $(sort $(filter-out mk/coverage.mk mk/top.mk,$(wildcard mk/*.mk)))
 
 TEST_TARGETS = $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci test lint elab synth synth-unit pnr model mutants clean prebuild
+.PHONY: ci test test-top lint elab synth synth-unit pnr model mutants clean prebuild
 
 # ============================================================================
 # Compiler cache
@@ -59,20 +62,28 @@ include mk/coverage.mk
 # binaries are built. The last line counts targets.
 prebuild: $(TEST_BINARIES)
 
+test-top: $(filter test-top-%,$(TOP_TESTS))
+
 test:
 	@MAKE="$(MAKE)" scripts/run_targets.sh $(BUILD)/results/test $(TEST_TARGETS)
 
 # The count covers lint, each test target, elab, formal, coverage and mutants.
-# Coverage and mutants read the results of the others, so they run last. The
-# longest targets start first, so that none of them is left running alone.
-CI_FIRST := formal elab test-dispatch test-top-sustained test-top-sustained-min \
-            test-top-random_mix test-top-random_mix-s2 test-top-host_rings test-nk_sync \
-            test-nk_queue test-nk_buffer test-nk_lookup
+# Formal, elab and lint need no simulation binary, so they run beside the
+# prebuild. Coverage and mutants read the results of the others, so they run
+# last. The longest tests start first, so that none of them is left running
+# alone at the end.
+CI_BESIDE := formal elab lint
+CI_FIRST  := test-dispatch-overload test-dispatch test-top-lookahead test-top-step_load \
+             test-top-random_mix test-top-host_rings test-top-random_mix-s2 test-top-guard_margin \
+             test-top-sustained test-top-sustained-min test-top-order_strict \
+             test-top-order_strict-min test-top-learn_age test-top-step_staged \
+             test-top-slew_dispatch test-top-reset test-top-full_load test-top-full_load-s2 \
+             test-nk_queue test-nk_buffer test-nk_sync
 
 ci:
-	@MAKE="$(MAKE)" NK_LAST="coverage mutants" scripts/run_targets.sh $(BUILD)/results/ci \
-	  $(filter formal elab $(TEST_TARGETS),$(CI_FIRST)) lint $(filter-out $(CI_FIRST),$(TEST_TARGETS)) \
-	  coverage mutants
+	@MAKE="$(MAKE)" NK_BESIDE="$(CI_BESIDE)" NK_LAST="coverage mutants" \
+	  scripts/run_targets.sh $(BUILD)/results/ci $(CI_BESIDE) \
+	  $(filter $(TEST_TARGETS),$(CI_FIRST)) $(filter-out $(CI_FIRST),$(TEST_TARGETS)) coverage mutants
 
 # ============================================================================
 # Lint
@@ -126,17 +137,17 @@ synth:
 	@cat $(BUILD)/synth/summary.txt
 
 # One unit alone with its own clock, for example make synth-unit UNIT=nk_buffer
-UNIT ?= nk_buffer
+SYNTH_UNIT = $(or $(UNIT),nk_buffer)
 
 synth-unit:
-	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/synth_$(UNIT) NK_UNIT=$(UNIT) synth
-	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/synth_$(UNIT) NK_UNIT=$(UNIT) \
-	  NK_REPORT_DIR=$(CURDIR)/$(BUILD)/synth_$(UNIT) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/synth_$(SYNTH_UNIT) NK_UNIT=$(SYNTH_UNIT) synth
+	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/synth_$(SYNTH_UNIT) NK_UNIT=$(SYNTH_UNIT) \
+	  NK_REPORT_DIR=$(CURDIR)/$(BUILD)/synth_$(SYNTH_UNIT) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
 	  RUN_LOG_NAME_STEM=nk_sta run
-	@cat $(BUILD)/synth_$(UNIT)/summary.txt
+	@cat $(BUILD)/synth_$(SYNTH_UNIT)/summary.txt
 
-pnr:
-	$(MAKE) $(ORFS_ARGS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr NK_REDUCED=1
+# Layout (make pnr, make pnr UNIT=<unit>) and the gate-level test are in
+# mk/pnr.mk and mk/gate.mk
 
 # ============================================================================
 # Protocol model, outside CI

@@ -85,8 +85,8 @@ nk_mac             nk_ingress       256-bit frame words with end status, and the
                                     and monotonic SFD timestamps on the first word.
 nk_ingress         nk_lookup        One classification request per frame, at most one
                                     every second cycle.
-nk_lookup          nk_ingress       Verdicts in request order, with the VL entry of a
-                                    critical frame.
+nk_lookup          nk_ingress       Verdicts in request order for each port, with the
+                                    VL entry of a critical frame.
 nk_ingress         nk_lookup        Learning requests after a frame's good end.
 nk_ingress         nk_buffer        Cells of 64 bytes with the frame's verdict, one cell
                                     every second cycle over all ports.
@@ -140,7 +140,7 @@ from its first entry, so a window whose start has passed can be offered. The
 scheduler also tells the egress when its stream head is current
 (o_win_known), that is when it shows the next window or the walk has found
 none through the look-ahead cycle. From a step until the head has been
-current for four cycles, the egress chooses no untimed frame, because during
+current for five cycles, the egress chooses no untimed frame, because during
 the catch-up no window is offered and every head would pass.
 
 Each scheduler holds each bank in a 1R1W RAM of its own. The walk
@@ -165,8 +165,34 @@ its launch instant, which is T_next while it waits, and moves F when it is
 launched. The TT queue sweep (nk_egress_sweep) drains the TT queues while
 dispatch is inactive and serves the host port's TT queue, and the timed
 gate (nk_egress_gate) drops stale TT frames and patches the transparent
-clock of forwarded sync frames. A port holding a staged timed frame raises o_staged, and the
-OR over all ports holds clock steps in nk_time.
+clock of forwarded sync frames. A port holding a staged timed frame raises
+o_staged, and the OR over all ports holds clock steps in nk_time.
+
+nk_time also shows a pending step and its D to every egress port
+(o_step_pend, o_step_pend_ns). For a forward step each guard band adds D to
+its check and, eight cycles after it first sees the request, compares F_U
+with local time and F_U + D with T_next. The port raises o_step_clear while
+its wire is clear, and nk_time applies the step only while every port is
+clear and none is staged. nk_time waits three cycles after each new forward
+request, so that no port shows a clear taken against the previous D.
+
+The untimed frame choice (nk_egress_select) waits until the cell fetch
+(nk_egress_fetch) is idle, that is until every word of the frame before has
+been passed to the MAC. The MAC then holds the rest of that frame, which
+covers the choice and the read of the next frame's first cells.
+
+The flow maps adders as ripple carry, so the egress keeps every sum and
+compare of local time within 32 bits and one stage. Compares of local time
+pick the high half's sign by the borrow of the low half (carry select). The
+wire time and margin of each queue head take four stages
+(nk_egress_margin), which fit within the cycles that a new head waits to
+settle anyway. The timed path sums the SFD base, local time minus the
+monotonic count, the stale limit and the launch instants in 32-bit halves,
+and the residence patch keeps its four terms in carry-save form until its
+last stage. Window starts and timed launches move F a cycle after they
+happen, and the wire counts as reserved in that cycle. Each held instant
+that has passed is moved up to local time, because the instants are kept
+modulo 2^32 ns.
 
 3.2 Acceptance windows
 ----------------------
@@ -189,10 +215,17 @@ generates (nk_sync_gen_t, with its launch instant) to the egress of every
 port in SYNC_PORTS at once, holding it until every one of them has taken
 it. Each valid bit of nk_time_cmd_t is a command of one
 cycle. The step is a signed delta in ns, the offset replaces the remaining
-slew, and the rate replaces RATE. nk_time answers a step with i_step_valid
+slew, and the rate replaces RATE. Only a client sends rate commands, and
+the CM's oscillator is the rate reference of the network. The CM subtracts
+its bias estimate from the midpoint before it rounds the CP launch and its
+own slew, and updates the estimate eight core cycles after each decision,
+once both have been latched with the old value. Every add of that path,
+like the others of nk_sync_fsm, is split into 32-bit halves with a
+registered carry. nk_time answers a step with i_step_valid
 and the delta in the cycle in which local time moves, which may be many
-cycles after the request, and nk_sync derives its cycle again from there. The egress builds the 64-byte frame from these fields, CT_MARKER and the
-VL, stages it in the timed FIFO and launches it at the given instant.
+cycles after the request, and nk_sync derives its cycle again from there.
+The egress builds the 64-byte frame from these fields, CT_MARKER and the VL,
+stages it in the timed FIFO and launches it at the given instant.
 
 The egress patches the transparent clock of a forwarded sync frame as its
 first word passes to the timed FIFO. It adds the ingress port's CABLE_DELAY
@@ -286,12 +319,24 @@ the queue tables, the BE table, the RC policing state and the per-VL
 statistics, so two updates of one entry in adjacent cycles both take effect.
 
 Learning requests wait in a queue of 16 in front of the BE pipeline. nk_lookup
-counts per port the requests not yet written, and holds a classification
-request of a port with a count above 0. The lookup of a port's next frame
-therefore reads the table after the write of its previous frame's request.
-The shared request stream waits behind the held request, which happens only
-when a port's next frame is classified within a few cycles of its previous
-frame's end.
+counts per port the requests not yet written. A classification request of a
+port with a count above 0 leaves the lookup pipeline in its address cycle and
+waits in a hold register of its port, while the requests of other ports go
+on. Once its port's count has fallen to 0 it is put back into the next
+request slot, which then takes no new request, and when several wait the
+lowest port goes first. The
+lookup of a port's next frame therefore reads the table after the write of
+its previous frame's request, and its verdict may come after the verdicts of
+later requests of other ports. The ingress keeps at most one request of each
+port in flight, so one hold register per port is enough.
+
+The lookup pipeline takes a request in an odd cycle and registers it. The VL,
+VLAN and BE table addresses are taken from that register in the next cycle
+into the register copies of the RAM wrappers (the early-read form), the
+tables are read a cycle later, and the verdict leaves six cycles after the
+request was taken. Host reads of the VL and VLAN tables use the other cycles,
+so the address select is the cycle phase, and the host address is decoded
+into registers a cycle before its table access.
 
 nk_csr ends a unit access that is not answered within 65,536 core cycles with
 SLVERR and a fault record, and keeps the unit from further requests until the

@@ -72,10 +72,12 @@ R11  With an idle wire and 200 ns to a TT window, a high   An untimed frame is t
      220-byte BE frame is admitted from now, starts        the later of the wire-free instant and
      about 80 ns later after fetch and crossing,           now plus the specified worst delay from
      and runs 61 ns into the window.                       choice to first word.
-R12  A 9,216-byte BE frame on GMII admitted with no medium The guard band adds a margin of W >> 10  make test-dispatch (full BE
-     slack runs 7 to 37 ns long in synchronized            (refined by S4).                         load) and test-top-
-     time because of the port oscillator, and                                                       guard_long_be (fail, see the
-     pushes the TT launch past its 8 ns target.                                                     README)
+R12  A 9,216-byte BE frame on GMII admitted with no medium The guard band adds a margin of W >> 10  make test-dispatch (RC and BE
+     slack runs 7 to 37 ns long in synchronized            (refined by S4).                         over line rate), test-
+     time because of the port oscillator, and                                                       dispatch-overload (BE at 150%
+     pushes the TT launch past its 8 ns target.                                                     or more) and test-top-
+                                                                                                    guard_long_be (fail, see the
+                                                                                                    README)
 R13  An SFD timestamp error of up to one core cycle low    The compensation is centred and follows  make test-top-window_edge and
      on one side lets a TT frame 1 ns after its            the rate of local time, so the error is  test-top-host_throughput
      window be stamped inside it.                          within +/-0.84 ns.
@@ -93,10 +95,11 @@ S2   A switch steps its clock while a sync frame is high   Sync frames are also 
      downstream applies a wrong correction.
 S3   A clock step of minus 5 us moves the next RC   high   RC policing uses the monotonic count,    make test-top-policing
      frame's local timestamp before its policing           and every step is added to the egress's  (backward and forward steps
-     instant, so a conforming frame is dropped. The        wire-free instant.                       between RC frames) and make
-     egress's wire-free instant, kept in local                                                      test-top-guard_step
-     time, is also off by the step and an untimed
-     frame enters a window.
+     instant, so a conforming frame is dropped. The        wire-free instant.                       between RC frames), make
+     egress's wire-free instant, kept in local                                                      test-top-guard_step and make
+     time, is also off by the step and an untimed                                                   test-top-step_load (steps of
+     frame enters a window.                                                                         ns and tens of us, both ways,
+                                                                                                    on every port under load)
 S4   The W >> 10 margin was sized for the 500 ppm   high   The margin covers the rate correction,   make test-top-guard_margin
      rate correction alone. With the port                  the largest slew and the port clock      (port clocks at +/-100 ppm,
      oscillator 100 ppm off and an unbounded slew,         tolerance (844 ppm in 977 ppm).          RATE and slew at their limits,

@@ -211,8 +211,16 @@ every access are these:
 * One access is served at a time. When a read and a write are both waiting
   they are served in turn, and either may complete first. Software that needs
   the write first waits for BVALID.
-* An access to a unit register or table can wait, and its response is
-  given when the owning unit has served it.
+* An access to a register held in nk_csr or in BLK_HOST, or to an unmapped
+  address, is answered within 8 core cycles under any traffic. The count
+  starts at the rising edge of the core clock at which the slave holds the
+  address and, for a write, the data, or at the edge after the previous
+  response was taken if that is later. It ends at the first edge at which
+  BVALID or RVALID is asserted. The host port serves its registers apart
+  from its DMA, so a write of PROD never waits for a descriptor fetch, a
+  frame transfer or the ingress.
+* An access to any other unit register or table can wait, and its response
+  is given when the owning unit has served it.
 * An access to a unit register or table that the unit has not answered by
   the 65,536th core cycle of its request, counting the first cycle in which
   nk_csr presents it as the first, is ended with SLVERR and read data 0, and
@@ -608,6 +616,26 @@ Each egress port chooses its next frame in the order below.
    that holds the wire leaves the round at its queue.
 
 Every frame chosen under 2 to 4 must also pass the guard band of section 6.4.
+
+The next untimed frame is chosen late, so that a head that arrives while the
+wire is busy still competes. An RC, BE or untimed sync head is chosen only
+once every word of the untimed frame before it has been passed to the MAC
+(on port 8, to the host port). The rest of that frame is then held in the
+MAC's transmit FIFOs, at most 14
+words of 32 bytes, so a head is chosen no earlier than D_AHEAD before the last
+byte of the frame ahead of it leaves the pins. The fetch of the first cells
+takes far less than those words need to leave, so back-to-back frames still
+leave at line rate. An RC frame that is at the head of its queue at least T_RC
+before that last byte leaves, and that passes the guard band, is therefore
+chosen before the next BE frame. A BE frame chosen earlier is not taken back. The table below gives both bounds.
+
+========== ========= =========
+Port type  D_AHEAD   T_RC
+========== ========= =========
+XGMII      400 ns    450 ns
+GMII       3,700 ns  3,750 ns
+========== ========= =========
+
 An RC head that has been skipped by the guard band through a whole schedule
 cycle is chosen ahead of every other RC and BE head at the start of the first
 gap long enough for it.
@@ -710,10 +738,11 @@ and (8 + L + G) x 8 on GMII, with G the largest gap of section 1.2. The
 margin W >> 10 is taken from that value. For a 64-byte frame W is 70 ns on
 XGMII and 672 ns on GMII. Heads are compared with their own W only, and the
 choice of the next head waits 8 core cycles after each choice while a
-schedule runs. A head that passes is not held back otherwise. Unless another
-frame is chosen first, it is chosen within 16 core cycles of the first core
-cycle in which it passes, so a head that waits for the end of a window is
-taken with S no later than T + D + T_FIX + 138 ns. The egress rounds now up
+schedule runs. A head that passes is not held back otherwise, except by the
+late choice of section 6.1. Unless another frame is chosen first, it is chosen
+within 16 core cycles of the first core cycle in which it passes and section
+6.1 allows a choice, so a head that waits for the end of a window is taken
+with S no later than T + D + T_FIX + 138 ns. The egress rounds now up
 to whole ns, so a head that would pass by less than 2 ns may be passed over.
 
 Every gap between consecutive windows of the active bank (the gap across the
@@ -731,6 +760,41 @@ the step until the schedule offers its next window again, or shows that none
 is due before the end of the following cycle, because the schedule offers no
 window while it catches up (section 10.4). The rule above that lets every
 head pass when no window is offered does not apply in that time.
+
+A forward step moves every later window D ns closer to the frames already
+chosen or launched, so it is applied only where it keeps them out of the
+windows. Let F_U be the end of the last frame chosen or launched at a port,
+S + W + (W >> 10) for an untimed frame and T + T_FIX + W + (W >> 10) for a
+timed one. The port's wire is clear for a step of D > 0 when F_U <= now, or
+F_U + D <= T_next, or the port has no running schedule. T_next is the next window
+that the port's schedule shows before the step. No window of the port can start
+before T_next once the step has been applied, because the schedule fires no window
+twice (section 10.4). After a backward step that leaves the current cycle ahead of
+local time, T_next can be more than a cycle away, and a forward step that ends
+every frame before it is then clear as soon as the request has been judged. While
+a forward step waits, a head is chosen only if
+
+    S + W + (W >> 10) + D <= T_next
+
+so that a frame chosen in the wait still ends before its next window once the
+step has moved that window. A running schedule that shows no window passes no
+head while a forward step waits, and a step of 2^30 ns or more passes no head
+and is clear only once F_U <= now. Every port is then clear once the frame in
+flight at the request has left the wire, which takes at most its wire time
+(73.9 us for a 9,216-byte frame on GMII). A backward step moves every
+window later and waits only for staged timed frames. The check is made from
+registered values, so a port is judged clear no earlier than 8 core cycles
+after the request reaches it, and a step is applied up to 16 core cycles after
+the last port becomes clear.
+
+Every instant that the egress holds moves with a step, forward or backward.
+F, F_U, the end of a window that has opened and the end of a launched timed
+frame all get D added, so the hold until a window's or a timed frame's end
+ends at the same real instant as without the step. A window that has been taken
+and has not opened keeps its start in local time and stays reserved after a
+backward step, because the schedule leaves it in place. A window whose start a
+forward step passes is skipped (section 10.4). It is not reserved, and it is
+no TT window of the port in that cycle.
 
 6.5 Launch latency and timestamps
 ---------------------------------
@@ -807,6 +871,13 @@ When TT dispatch becomes inactive on a network port, every TT queue of that
 port is drained the same way, counted CNT_DROP_DRAIN, and TT frames are
 pruned at commit (CNT_DROP_TT_STOP) until dispatch restarts.
 
+The drain starts once the timed path of the port is idle, which is after
+the launch of a staged timed frame. The egress then reads one TT queue of the
+port in every core cycle in which the queue table is not taken by an enqueue
+or a dequeue. On an otherwise idle port, every frame that was queued at the
+stop or at link down is therefore released within 4,200 core cycles (7 us),
+plus 16 cycles for each frame released.
+
 6.7 Double errors
 -----------------
 
@@ -817,6 +888,11 @@ IRQ_CAUSE.ECC_DOUBLE. FAULT_ECC_DOUBLE is logged once for every cell read
 with a double error, with the reading port and VL 0. ECC_DOUBLE counts the
 words read with a double error, and ECC_CORRECTED the words read with at least
 one corrected codeword. Each port that reads the poisoned frame reports it.
+
+A poisoned frame that link down cuts is counted once at the port. It counts
+CNT_TX_ECC_ABORT when its last word was passed to the MAC before the egress
+saw the link fall, even if the link then cuts it on the wire, and
+CNT_DROP_DRAIN otherwise.
 
 6.8 Sent frames
 ---------------
@@ -1048,9 +1124,13 @@ and a larger write is saturated to it.
 A step adds a signed number of ns to local time in one cycle, leaving the
 fraction unchanged. It is used only when the node integrates (section 9.4) or
 when the host writes STEP_HI. A step waits until no port holds a staged timed
-frame, because a launch instant must not move under a staged frame.
-TIME_STATUS.STEP_PENDING is set while it waits, and a new request while one
-waits replaces it. After a step the schedules catch up as described in
+frame, because a launch instant must not move under a staged frame. A forward
+step also waits until every port's wire is clear for it (section 6.4), because
+it moves every later window closer to the frames already chosen.
+TIME_STATUS.STEP_PENDING is set while it waits. A new request replaces one that
+waits, also when it arrives in the core cycle in which the waiting one would have
+been applied. A request that arrives after a step has been applied is a new step.
+After a step the schedules catch up as described in
 section 10.4.
 
 8.3 Monotonic count
@@ -1071,8 +1151,8 @@ section a sync frame is sent at the instant its SFD leaves the sender's pins,
 and a node's own frames are launched earlier by the latency of section 6.3.
 One switch is the compression master (CM), which forms a fault-tolerant
 midpoint from the masters' frames and sends a compressed frame. Every other
-switch is a sync client (SC). Every node corrects its local time from the
-compressed frame.
+switch is a sync client (SC). The CM's clock is the network's reference, and
+every other node corrects its local time from the compressed frame.
 
 9.1 Sync frame format
 ---------------------
@@ -1188,38 +1268,60 @@ counted outside.
 
 The CM takes every IN permanence point inside the window, and sorts the
 deviations d_i. With n values and k from SYNC_K, the midpoint is the mean
-of the (k+1)-th smallest and the (k+1)-th largest deviation. The midpoint is
-formed only when n is at least 2k + 1, and otherwise it is taken as 0 and no
-correction is made. The CM sends its CP at local time E + midpoint +
-COMP_DELAY, rounded to the nearest ns, with the membership vector naming
-every master inside the window. When local time reaches that instant it
-slews its own clock by minus the midpoint, rounded to the nearest ns. A
-slew that started before the launch would move the CP with it.
+of the (k+1)-th smallest and the (k+1)-th largest deviation, kept at 2^-16 ns
+and rounded up (toward plus infinity) where it ends in half a unit. The
+midpoint is formed only when n is at least 2k + 1.
 
-A client slews its clock by E_cp minus the permanence point of the CP that
-it takes inside the window, rounded to the nearest ns, at the close of the
-collection.
+The CM's clock is the time and rate reference of the network. In SYNC the
+CM makes no correction of its own, so it never slews and never writes RATE,
+whatever SYNC_CTRL.RATE_EN. It sends its CP at local time E + COMP_DELAY of
+every collection, with the membership vector naming every master inside the
+window, and keeps the RATE of reset or of the host's last write. Masters and
+clients correct their offset and rate toward the CP. The midpoint therefore
+never moves the network's time. It feeds a bias estimate B (signed, at 2^-16
+ns), a running mean of the midpoint that is shown in SYNC_BIAS.
 
-Frames agree on one time base when the steps that they imply (the expected
-instant of the frame's cycle minus its permanence point) lie within
-ACC_WINDOW of each other, from the smallest to the largest. Where the rules
-of section 9.4 take a group of agreeing IN frames, the group with the most
-masters is taken, and of equal groups the one whose smallest implied step is
-the lowest. The step taken is the mean of the group's smallest and largest
-implied steps, rounded to the nearest ns, and the cycle numbers follow from
-the group's first frame. Every rounding to the nearest ns in this section
-takes halves up.
+B is kept as follows. It is cleared, together with a count of the full
+collections (section 9.4) taken in SYNC, by every step of local time (by the
+unit or by the host), by every change of state and by a collection that
+joins a larger clique. The collection that enters SYNC leaves the count at
+0. The first full collection in SYNC raises the count to 1. The second loads
+B with its midpoint and raises the count to 2, and every later full
+collection sets B to B + (midpoint - B) >>> 6 (an arithmetic shift at 2^-16
+ns), limited to +/-ACC_WINDOW. A collection that forms no midpoint leaves B
+unchanged.
 
-Rate correction is made while SYNC_CTRL.RATE_EN is set, in every collection
-that begins in SYNC and makes an offset correction (the CM's midpoint, or a
-client's CP inside the window). With the correction o in 2^-16 ns and L the
-position of the highest set bit of SYNC_PERIOD, the unit adds (o x 2^15) /
-2^L, shifted arithmetically and limited to +/-2^19 (73 ppm), to its rate
-value, saturates the sum at +/-0x369D03 and writes it to RATE. This gain
-removes 0.3 to 0.6 of a rate error per cycle (0.37 at 20 us), so that a rate
-error of 200 ppm falls below 0.1 ppm within 20 cycles, while a measurement
-error of a few ns moves the rate by well under 1 ppm. The rate value starts
-at 0 after reset and is kept across state changes.
+A CM that corrected its clock toward the midpoint would close a second loop
+through the masters, whose common part nothing holds. A timing error common
+to the masters' paths (a launch instant, a receive timestamp, a transparent
+clock or a cable-delay register) would then return in every midpoint and
+carry the network's time along, and the launch error of every CP would make
+the common rate walk. Because the CM follows nobody, such an error leaves
+each master and client a constant offset from the CM (the error of its own
+CP path), and B shows the error of the IN paths. A CABLE_DELAY register 20
+ns below its cable, for example, moves the nodes behind it by 20 ns per hop
+and leaves every rate where it was. A faulty master cannot move the
+network's time either, because its frames only enter B and the rules of
+sections 9.4 and 9.5.
+
+A client makes a rate correction while SYNC_CTRL.RATE_EN is set, in every
+collection that begins in SYNC and takes a CP inside the window. With the
+correction o in 2^-16 ns and L the position of the highest set bit of
+SYNC_PERIOD, the unit adds (o x 2^13) / 2^L, shifted arithmetically and
+limited to +/-2^19 (73 ppm), to its rate value, saturates the sum at
++/-0x369D03 and writes it to RATE. This gain removes 0.07 to 0.15 of a rate
+error per cycle (0.09 at 20 us), so that a rate error of 200 ppm falls
+below 1 ppm within about 60 cycles, while an error of 1 ns in one CP moves
+the rate by 4.6 ppm at 20 us. The rate value starts at 0 after reset and is
+kept across state changes.
+
+A master must correct its rate with a gain of the same order. The end
+systems of the test network add 1/8 of each CP offset divided by
+SYNC_PERIOD to their rate. A gain near 1/2 would make every master's rate
+follow the launch error of each CP, which is common to all masters, and the
+mean rate of the network would then swing by about 100 ppm from cycle to
+cycle. With these gains the mean rate of the nodes stays within a few tens
+of ppm of the CM's oscillator, inside the oscillators' own +/-100 ppm.
 
 Steps are requested through the time base and may wait for staged timed
 frames (section 8.2). After any step, including one written by the host,
@@ -1288,8 +1390,8 @@ COLDSTART          The group rule of INTEGRATE is applied first. CS frames are
                    reach COLDSTART_THRESH the CM sends a CA and enters
                    TENTATIVE. Otherwise the count left drops by one at every
                    close, and the masters seen are cleared when it reaches 0.
-TENTATIVE          At least SYNC_THRESH IN frames inside the window make the
-                   CM enter SYNC and send a CP. Otherwise the timer, loaded
+TENTATIVE          A full collection of IN frames inside the window makes
+                   the CM enter SYNC and send a CP. Otherwise the timer, loaded
                    with TENTATIVE_TIMEOUT on entry, counts down, and a
                    collection that finds it at 0 returns to COLDSTART.
 SYNC               Section 9.5.
@@ -1305,9 +1407,16 @@ the group's masters.
 SYNC_STATUS shows the members of the last collection in which the rules
 took a count. For the CM it is the IN frames inside the window in TENTATIVE
 and SYNC, also when they are too few to form a midpoint, or the group that
-it stepped to. This count is also the one compared with SYNC_THRESH for
-SYNCED and for the failure count of section 9.5. For a client it is the
-membership of the CP taken, or 0 for a collection in SYNC without one.
+it stepped to. For a client it is the membership of the CP taken, or 0 for a
+collection in SYNC without one.
+
+A collection is full when its count can carry a fault-tolerant midpoint. For
+the CM that is a count of at least 2 x SYNC_K + 1 and at least SYNC_THRESH
+agreeing masters (IN frames inside the window, or the group that it stepped
+to). For a client it is a count of at least SYNC_THRESH. Only a full
+collection counts toward SYNCED and clears the failure count of section
+9.5.
+
 LAST_CORRECTION holds the last slew offset or step requested by the unit, in
 ns, saturated to 32 bits.
 
@@ -1330,19 +1439,28 @@ one is refused with SLVERR and leaves the register unchanged:
 * INTEGRATE_THRESH is at least 2.
 * CS_WINDOW is at least LISTEN_TIMEOUT + 1.
 
+A fourth rule keeps the CM from entering SYNC on fewer masters than a
+midpoint needs: SYNC_THRESH is at least 2 x SYNC_K + 1. It is enforced on
+writes to both SYNC_THRESH and SYNC_K, in the same way. A SYNC_THRESH write
+with a smaller SYNC_THRESH field, and a SYNC_K write of a k for which the
+present SYNC_THRESH is too small, are refused. To raise k, SYNC_THRESH is
+therefore written first. The reset values (k of 0, SYNC_THRESH of 2) meet
+the rule. The startup model of section 9.6 leaves out k and the midpoint,
+so this rule has no variant there.
+
 A node reports itself synchronized (SYNC_STATUS.SYNCED) only while it is in
-SYNC and its last CP (for the CM, its last midpoint) had at least SYNC_THRESH
-members. TT dispatch and sync windows need SYNCED unless CTRL.FREE_RUN is
-set. Every change of state sets IRQ_CAUSE.SYNC.
+SYNC and its last collection was full. TT dispatch and sync windows need
+SYNCED unless CTRL.FREE_RUN is set. Every change of state sets
+IRQ_CAUSE.SYNC.
 
 9.5 Clique detection
 --------------------
 
 A node in SYNC counts, once per integration cycle, the members of the CP it
-takes inside its acceptance window (for the CM, the IN frames used for the
-midpoint). A cycle without such a CP counts zero members. The failure count
-is cleared by a cycle with at least SYNC_THRESH members and incremented by
-any other cycle. When it reaches CLIQUE_CYCLES the node returns to
+takes inside its acceptance window (for the CM, the IN frames inside its
+window). A cycle without such a CP counts zero members. The failure count
+is cleared by a full collection (section 9.4) and incremented by any other
+cycle. When it reaches CLIQUE_CYCLES the node returns to
 INTEGRATE, makes no correction in that collection, and the CM sends no CP in
 it. Each return counts REINTEGRATIONS.
 
@@ -1425,7 +1543,7 @@ The longest gap of a bank, which the guard band uses (section 6.4), is found
 by a scan of the bank that starts after every accepted write to its entries,
 its CYCLE_LEN or its ENTRIES. The scan reads one entry per core cycle, skips
 entries by the order rule above and includes the gap across the cycle
-boundary. It ends at most ENTRIES + 8 core cycles after the last write to the
+boundary. It ends at most ENTRIES + 9 core cycles after the last write to the
 bank, plus one cycle for each table read of the bank meanwhile. A write of
 SCHED_CTRL or SCHED_SWAP waits until the scans of both banks of its port have
 ended, so the longest gap of a bank is known whenever the bank is active. A
@@ -1489,12 +1607,15 @@ repeat a window that has already fired. Each entry fires again only in the
 next cycle, when local time reaches its start.
 
 A backward step therefore leaves the current cycle and the next window where
-they are, and CYCLE_COUNT does not count down. While a catch-up runs the port
-has no current cycle, and after it the previous cycle is unknown until the
-next boundary, so a TT frame stamped before the start of the reached cycle
-is outside. A swap that is pending at a forward step stays pending, and its
-t_req becomes the local time at which the catch-up ends. A step while the
-schedule waits for START is measured against START again.
+they are, and CYCLE_COUNT does not count down. A forward step that still
+leaves local time before the start of the current cycle changes neither. A
+forward step past that start skips only the windows whose start it passes, and
+a window that fired before the backward step is not offered again. While a
+catch-up runs the port has no current cycle, and after it the previous cycle
+is unknown until the next boundary, so a TT frame stamped before the start of
+the reached cycle is outside. A swap that is pending at a forward step stays
+pending, and its t_req becomes the local time at which the catch-up ends. A
+step while the schedule waits for START is measured against START again.
 
 11 Registers
 ============
@@ -1809,14 +1930,15 @@ The sync registers are listed in the table below.
 ====== =============== ====== ========== =============================================
 Offset Name            Access Reset      Description
 ====== =============== ====== ========== =============================================
-0x300  SYNC_CTRL       RW     0          [0] ENABLE, [1] CM (0 client), [2] RATE_EN.
+0x300  SYNC_CTRL       RW     0          [0] ENABLE, [1] CM (0 client), [2] RATE_EN
+                                         (unused by the CM, section 9.3).
 0x304  SYNC_STATUS     RO     0          [1:0] state (0 INTEGRATE, 1 COLDSTART,
                                          2 TENTATIVE, 3 SYNC), [2] SYNCED, [11:8]
                                          members of the last CP or midpoint, [23:16]
                                          its membership.
 0x308  SYNC_PERIOD     RW     20000      Integration cycle in ns.
 0x30C  SYNC_K          RW     0          [1:0] k, 0 to 2. A value of 3 is refused
-                                         with SLVERR.
+                                         with SLVERR. Checked as in section 9.4.
 0x310  SYNC_THRESH     RW     0x00000222 [3:0] INTEGRATE_THRESH, [7:4]
                                          COLDSTART_THRESH, [11:8] SYNC_THRESH.
                                          Checked as in section 9.4.
@@ -1836,6 +1958,9 @@ Offset Name            Access Reset      Description
 0x33C  SYNC_OUTSIDE    RO     0          Sync frames outside the acceptance window,
                                          wraps.
 0x340  REINTEGRATIONS  RO     0          Returns to INTEGRATE, wraps.
+0x344  SYNC_BIAS       RO     0          Bias estimate B of the CM (section 9.3),
+                                         signed, 2^-16 ns, saturated to 32 bits.
+                                         0 on a client.
 ====== =============== ====== ========== =============================================
 
 A SYNC_PERIOD write below 1,000 is refused with SLVERR and leaves the
@@ -2000,8 +2125,8 @@ are enabled. Read data and write responses to transfers issued before the
 reset are accepted and ignored. Accesses to a table whose initial sweep is still running are held
 until its sweep ends. The VL, VLAN, BE, policing, per-VL statistics and queue
 tables are swept, and the free list is built, before STATUS.INIT_DONE is set.
-INIT_DONE is set within 2 x NUM_CELLS + 1,024 core cycles of the end of the
-reset. Frames that reach the ingress before INIT_DONE are dropped (E25). The
+INIT_DONE is set within max(2 x NUM_CELLS, 4,096) + 1,024 core cycles of the
+end of the reset, because the VLAN table always holds 4,096 entries. Frames that reach the ingress before INIT_DONE are dropped (E25). The
 schedule table is not swept, because ENTRIES0 and ENTRIES1 reset to 0.
 
 12.2 Port receive reset

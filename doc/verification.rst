@@ -42,7 +42,8 @@ The nk_sync testbench closes the loop through a model of nk_time, which
 applies the unit's rate, slew and step commands as the time base section
 states, with each step delayed by 0 to 12 cycles as if a timed frame were
 staged. Virtual masters on clocks up to +/-100 ppm apart send IN and CS
-frames through chosen cable delays and transparent clocks, and either follow
+frames through chosen cable delays and transparent clocks, with an optional
+delay that the transparent clock leaves out, and either follow
 the master rules of the startup section or send on a fixed time base. A
 virtual CM sends CP frames to a client. Each generated frame is taken by
 every port in SYNC_PORTS with random ready per port, and reaches the masters
@@ -87,6 +88,11 @@ test-nk_lookup            VL, VLAN and BE tables, host writes racing lookups, BE
                           each learning request seen by the next lookup of its port behind
                           up to 12 queued requests and host commands, a burst of 64
                           requests overflowing the queue and counted in LEARN_LOST
+test-nk_sched             the window stream of ports 0 and 6 across forward and backward
+                          clock steps, small and large and of whole cycles, against the
+                          windows unrolled in the testbench from the entries and the steps:
+                          no window fires twice, none is missed that section 10.4 fires,
+                          and the VL of each matches
 test-nk_csr               stand-in units answering at random delays, a unit answering in
                           the last cycle before the time-out and one cycle later, a unit
                           that takes a request and never answers, one that never takes it,
@@ -107,7 +113,12 @@ test-nk_sync              register rules and refusals (SYNC_K of 3, thresholds o
                           a host step at the CM and at a client, a client whose
                           collections close in the next cycle with INTEG_CYCLE read after
                           a SYNC_PERIOD write and after steps short of, past and back
-                          across the close, and a random mix; 34 runs on fixed seeds
+                          across the close, masters that follow the compression master with
+                          IN frames 40 ns late (SYNC_BIAS loads 40 ns and the CM never
+                          slews), the delay then raised to 100 ns (SYNC_BIAS 1/64 of the
+                          way per collection, still no slew) and a host step that clears
+                          SYNC_BIAS,
+                          and a random mix; 39 runs on fixed seeds
 test-regs                 register header against the RTL package
 test-top-loop             link-partner models and scoreboard in loopback, without the chip
 test-top-smoke            one BE and one RC frame through the chip
@@ -193,11 +204,26 @@ Target                              Covers
 =================================== ==========================================================
 test-dispatch                       first word of at least 10,000 TT frames on all eight ports
                                     against window start plus T_FIX, every port receiving at
-                                    full load and every egress port under full RC and BE load;
-                                    counters read once USED_TT, USED_RC and USED_BE are 0,
-                                    FREE_CELLS is whole and every wire is idle, within a bound
-                                    from the copies still expected at each port's line rate;
-                                    writes ``results.txt`` in its output folder
+                                    full load, and every egress port offered RC and BE above
+                                    its line rate from two or more network ports and the host
+                                    port (BE flooded in a VLAN per XGMII ingress port, RC on
+                                    two-port links, host broadcasts), so that every egress
+                                    queue stays backlogged; no TT or RC loss, no frame in
+                                    another class's window; counters read once USED_TT,
+                                    USED_RC and USED_BE are 0, FREE_CELLS is whole and every
+                                    wire is idle, within a bound from the copies still
+                                    expected at each port's line rate; the offered load per
+                                    egress port and class, measured from the frames as sent
+                                    with the model's destinations, and the dispatch figures go
+                                    to ``results.txt`` in its output folder
+test-dispatch-overload              the same with BE flooded to all five other XGMII ports per
+                                    VLAN, RC at half the share and host broadcasts at 3 Gb/s
+                                    instead of 1.5, so that BE alone is offered at 150% or
+                                    more of every egress port's line rate, counted from the
+                                    frames offered and printed per port; the run fails if a
+                                    port is offered less. Register accesses wait up to 70,000
+                                    core cycles, past the register slave's own limit, so that
+                                    an access held by a unit ends in the slave's SLVERR
 test-top-window_edge (min)          TT frames 1 ns before and after their acceptance window
                                     dropped and logged, frames in its first and last
                                     nanosecond forwarded
@@ -234,6 +260,29 @@ test-top-guard_margin               9,216-byte BE frames that fit 32 ns ahead of
                                     limits, then at +100 ppm with both at their negative limits;
                                     the rate of local time per core cycle in each phase;
                                     SLEW_LIMIT and RATE saturation
+test-top-step_load                  the schedules and full load of the dispatch target, fed
+                                    one window ahead in the local time of the moment, with 16
+                                    steps at random instants (1 to 9 ns and 12 to 45 us, each
+                                    forward and back) and a forward step replaced by another
+                                    while it waits: no frame in another class's TT window,
+                                    windows that a forward step passes skipped and their
+                                    frames sent in the VL's next window or dropped there as
+                                    over a cycle old, as the model predicts, no RC loss; a TT
+                                    frame committed less than L_TT before its window accepted
+                                    in that window or the VL's next; after each step,
+                                    CYCLE_START and CYCLE_COUNT of every port as the model
+                                    gives them (the cycle that holds the new local time after
+                                    a forward step, the cycle kept after a backward one);
+                                    STEP_PENDING set while a forward step waits, no jump of
+                                    local time while it is set, STEP_COUNT up by one and local
+                                    time moved by the last value requested for each step. The
+                                    replacing request is written just after a frame starts on
+                                    a GMII wire, once every port has had a window after the
+                                    step before, and the test checks that this frame is still
+                                    on the wire at the second request. The launches of windows
+                                    whose staging instant a forward step passed are counted
+                                    apart, because the specification gives them no latency
+                                    bound
 test-top-step_staged                host steps of +2,500 and -2,500 ns and a host slew with a TT
                                     frame staged; as a client, a step forward on the first CP,
                                     a slew on the next and a step back after reintegration, each
@@ -266,9 +315,9 @@ test-top-sched_readback             entries in both banks of every port, the fir
 =================================== ==========================================================
 
 The service order tests below hold a GMII egress port with an empty TT
-window (FREE_RUN set) while its queues fill, because the specification does
-not say how far ahead of the wire the egress chooses its next frame, and no
-untimed frame is chosen inside an opened window. A service order model in the
+window (FREE_RUN set) while its queues fill, because the specification bounds
+only from one side how far ahead of the wire the egress chooses its next
+frame, and no untimed frame is chosen inside an opened window. A service order model in the
 reference model (``dv/model/nk_model_order.svh``) then gives the exact order of
 every frame after the window: RC round robin, strict BE queues from the
 highest, and deficit round robin over the weighted queues, each from its state
@@ -291,6 +340,22 @@ test-top-order_strict (min)         RC, strict BE queues 4 to 7 and weighted que
 test-top-order_rc                   RC round robin over seven queues with one to four frames
                                     each and strict BE frames among them, and a second burst
                                     that finds the search where the first left it
+test-top-lookahead                  9,216-byte BE frames backlogged on XGMII port 1 and GMII
+                                    port 7, and one short RC frame at a time whose reception
+                                    ends 2,500 or 220 ns (XGMII) and 6,000 or 2,500 ns (GMII)
+                                    before the wire-free instant F of the BE frame on the wire,
+                                    or 40 to 60 ns after it. The order model takes the frame to
+                                    reach the head of its queue between the end of its
+                                    reception and 1,500 ns later. It goes before the next BE
+                                    frame when it is there T_RC before the last byte of the BE
+                                    frame on the wire leaves the pins, and behind it when it
+                                    can reach the head only after that next frame has begun on
+                                    the pins, since the specification bounds the choice only
+                                    from below (D_AHEAD) and by the line rate; in between
+                                    either order passes. Each RC frame must start within the
+                                    largest gap and two port clocks of the end of the frame it
+                                    follows, and its latency from reception is checked against
+                                    that bound; figures in ``results.txt``
 test-top-sustained (min)            every network port at line rate and the host port as fast
                                     as its rings go, alternating 65- and 69-byte frames, over
                                     20,000 frames checked against the model, no loss, every
@@ -339,8 +404,14 @@ cycle, and MAX_TX_DELAY, ACC_WINDOW and COMP_DELAY are 4,000, 1,000 and 5,000
 ns.
 
 The end-system model implements the master role of the specification from
-its own clock, and its rate correction adds half of each offset divided by
-the cycle to its rate. In every test, every sync frame on a cable between or
+its own clock, and its rate correction adds 1/8 of each offset divided by
+the cycle to its rate. ``scripts/sync_loop_model.py`` is a cycle model of the same network
+(oscillators, gains, cables, launch and timestamp errors) without the RTL.
+For the rule of section 9.3, and with ``--rule bias`` for a compression
+master that slews by its midpoint less a bias estimate, it prints the range
+of the mean rate, the largest spread and the count of rates at their limit,
+with and without 20 ns short cable-delay registers, and it exits with an
+error when a limit of test-precision is broken. In every test, every sync frame on a cable between or
 out of the switches is checked against its VL's types and master index, and
 every forwarded sync frame's transparent clock is checked against the cable
 delay and the residence measured on the pins, within 6 ns. The tests are
@@ -356,9 +427,17 @@ Target                    Covers
 test-precision            cold start with the masters powered up across five cycles, then
                           local time of all eight nodes sampled once per cycle for 200
                           cycles; worst pairwise difference at most 100 ns, no
-                          reintegration; results.txt of the run folder gives per round
-                          the spread, every node's offset from the mean and its rate
-                          against true time (RATE and oscillator), and their mean
+                          reintegration, and in every round the mean rate of the nodes
+                          within +/-100 ppm of true time, no rate at its limit and the
+                          drift of the mean local time against true time over the last
+                          10 rounds within +/-100 ppm; results.txt of the run folder
+                          gives per round the spread, every node's offset from the mean
+                          and its rate against true time (RATE and oscillator), their
+                          mean, the compression master's SYNC_BIAS and the drift;
+                          PRECISION_ROUNDS=n sets the count of rounds;
+                          test-precision-short_cable runs it with every CABLE_DELAY
+                          register 20 ns below the real cable (0 for the 5 ns cable of
+                          ES0)
 test-net-sync_regs        SYNC_THRESH with a cold-start or integration threshold below 2,
                           SYNC_TIMERS with CS_WINDOW not above LISTEN_TIMEOUT and a k of 3
                           refused with SLVERR and the register kept; legal values taken
@@ -453,18 +532,16 @@ test-net-k_short          fails: with k = 1 and two masters the         -       
 
 ``dv/mutants/mutants.tsv`` holds the deliberate one-line faults drawn across
 the unit RTL files, half in control logic, each with the test that must catch
-it. Rows leave it only for ``dv/mutants/removed.tsv``, with the reason. ``make mutants`` runs every row, and ``make ci`` runs it after the
-tests. Each row is applied to its own copy of the tree, which builds its own
-binary and runs the row's test target. A row whose line has moved since the
-draw is found by its text. The copies share only the compiler cache
-(ccache, in ``build/ccache``). Verilator writes one C++ file per split of
-the model, so a copy recompiles only the files that its changed module
-touches, unless the change removes a signal from the model's header, which
-every file includes.
+it. Rows leave it only for ``dv/mutants/removed.tsv``, with the reason.
+``make mutants`` runs every row, and ``make ci`` runs it after the tests. Each
+row is applied to its own copy of the tree, which builds its own binary and
+runs the row's test target. A row whose line has moved since the draw is found
+by its text.
 
-The script reads the logs of the run as they grow and stops the test at its
-first failure. It prints the wall and CPU time of each row, the CPU time
-counted over every process of the row's copy. The outcomes of a row are listed in the table below.
+The script reads the simulation logs as they grow, which the copies write
+line by line, and stops the test at its first reported failure. It prints the
+wall and CPU time of each row, counted over every process of the row's copy.
+The outcomes of a row are listed in the table below.
 
 =============== ===============================================================
 Outcome         Meaning
@@ -472,6 +549,7 @@ Outcome         Meaning
 killed          the test failed by a check (a ``FAIL`` line), an assertion or
                 the testbench's watchdog, which the report names
 survived        the test passed; the report gives the row's line and change
+waived          a survivor listed with its reason in ``dv/mutants/waivers.tsv``
 known issue     the row's test is listed in ``dv/known_issues.tsv``, so the
                 row cannot be judged
 not judged      the row's test fails on the unmodified tree
@@ -479,86 +557,156 @@ no build        Verilator rejected the mutated source; the row moves to
                 ``dv/mutants/removed.tsv`` with the error
 gone            the row's text is no longer in its file, or is there twice;
                 the row moves to ``dv/mutants/removed.tsv``
-timeout         no verdict within 900 s plus four times the test's own run
-                time; not a kill
+timeout         no verdict within the fixed limit of 3,600 s per row; not a
+                kill
 no verdict      the build or the test failed without a Verilator error, check,
                 assertion or watchdog (for example a crash); not a kill
 =============== ===============================================================
 
-The target fails on a survivor, a timeout or a row without a verdict. Inside
-``make ci`` the baseline is the result of the same run. Alone, the target
-first runs the needed tests on a copy of their own. The last lines of its
-output give the wall and CPU time, the compiler cache hits and the count of
-each outcome.
+The target fails on every row that is not killed, waived, gone or removed for
+not building. Inside ``make ci`` the result of each row's test on the
+unmodified tree comes from the same run. Alone, the target first runs the
+needed tests in the tree itself, which also builds the objects that the copies
+start from. The last lines of its output give the wall time, the CPU time of
+the rows and of those tests apart, and the count of each outcome.
 
-A trial on four rows of different units (M04 of nk_mac, M10 of nk_csr, M17
-of nk_queue and M36 of nk_time, two at a time) took 3.7 minutes and 4.0
-CPU-minutes on 8 shared cores, with 94% of the compiler calls served from the
-cache. M04 and M10 were killed by assertions, M17 and M36 by checks, and M32
-was reported as a known issue. A mutated line that lets Verilator drop a
-signal changes the model's header, and then the whole model is compiled
-again (about 8 CPU-minutes with the coverage counters). The stuck-at and
-constant-flip rows are likely to do so, which is about 18 of the 31
-top-level rows. The whole table has not yet been run to the end. A run of 38
-rows, four at a time on the same shared machine, was stopped after 24.5
-minutes, with 50 CPU-minutes spent on the rows that had finished: 12 rows
-were killed (3 by assertions, 9 by checks), 4 survived (M09, M15, M20 and
-M21) and 4 were gone. After the later RTL changes ten rows were gone and
-left the table, M15 among them. M20 names ``test-top-drops``, which sends a
-GMII code error, because ``test-top-full_load`` sends none.
+3.1 Builds of the copies
+------------------------
 
-The whole table of 32 rows then ran to the end in ``make ci`` on a fresh
-clone, 8 rows at a time on 8 cores shared with other work, in 21.3 minutes
-and 104.8 CPU-minutes, with 67% of the compiler calls served from the cache.
-22 rows were killed (M20 among them), 2 survivors are waived with their
-reasons in ``dv/mutants/waivers.tsv`` (M09 and M21), and 7 survived (M23,
-M25, M26, M28, M29, M35 and M40), which still need a test or a proof. The
-copy of M13 no longer builds, because the buffer's unit build treats the
-unused signal it leaves as an error, so M13 moved to the removed list. M28,
-the deficit compare, now names ``test-top-order_dwrr``, because
-``test-top-full_load`` serves no weighted BE queue, and a run of that row
-alone was killed by the deficit assertion of nk_egress_select.
+A copy builds on the objects that the prebuild left in the tree. In the copy,
+``VERILATOR`` names ``scripts/mutants.py verilate``, which runs Verilator
+without its build step and compares the generated files with those of the
+same build folder in the tree. Every object whose C++ file, and every file
+that it includes, is unchanged is copied from there, so only the files that
+hold the changed logic are compiled. Changed C++ above 4 MB, which only the
+chip model reaches, is compiled unoptimized, because gcc takes about four
+times as long at ``-O1`` (47 s against 11 s for one 3.3 MB file of the chip
+model).
 
-The three nk_mac survivors were then settled one at a time, M23 and M26 each
-by a run of its row alone against its new target. M23 counts every word that
-enters the transmit prefetch as an end of frame. A frame of two or three
-words that is wholly in the prefetch when the frame ahead of it ends then
-waits for the next frame whenever that count has wrapped to zero.
-``test-top-mac_tx_short`` steps the count through every value and was killed
-at its seventh pair, when port 1 sent the long frame and held the short one.
-M26 pops every SFD timestamp as soon as it is queued, so every frame is
-stamped zero. ``test-top-full_load`` configures no RC gap and cannot see
-that, and ``test-top-policing``, now its target, killed it with the check of
-the policing state against the model. M25 resets the receive lane view to
-lane 4, but every frame start writes the view before any chunk uses it.
-``make formal-equiv`` proves that the front end and packer with the fault
-write the same words to the crossing and give the same SFD, refusal and
-fault outputs as the product, so M25 moved to the removed list with that
-reason. The waived rows M09 and M21 were not proved. M09 changes an order
-that the specification leaves free, so no equivalence holds, and the
-reasoning of M21 rests on the core emptying the receive crossing faster than
-the port clock fills it, which needs a proof across both clocks.
+A fault that lets Verilator drop a signal also removes it from the model's
+header, which every file includes. When the header of the copy differs from
+the prebuild's only by removed members, the prebuild's header is used
+instead, so the unchanged objects still fit and the removed members are just
+unused storage. A header with other changes, such as renumbered temporaries,
+compiles the whole model with the prebuild's flags. This is the case for
+M24 and M26, whose faults renumber the temporaries of the model, and it is the
+weakness of the scheme. Compiled unoptimized in the measured run, M26 took
+1,055 CPU-seconds, most of it in the slower simulation, so a whole model now
+keeps ``-O1``. Verilating the chip model takes about 40 CPU-seconds for every
+top-level row.
 
-Three more survivors were settled since. M40, which reads every schedule
-entry as zero, names ``test-top-sched_readback``, and a run of that row alone
-was killed by its first read-back check. M35 makes the cycle tracker of
-nk_sync start at the current cycle after a restart instead of two cycles
-back. This shows only on a client whose collections close after the next
-cycle has begun (a long COMP_DELAY), where INTEG_CYCLE then skips the
-collection still open. ``test-nk_sync`` on a copy of the tree with the fault
-applied failed six checks of its run ``late_close`` and passed every other
-run. M29 changes the reset value of the read flag in the statistics block of
-the build without statistics. The flag can then be high in the first cycle
-after a reset, when the register state machine of nk_ingress is idle and
-ignores it, so the fault changes nothing at the pins. ``make formal-equiv``
-proves this (section 5), and M29 moved to ``dv/mutants/removed.tsv`` with
-that reason.
+Row M04 shows the effect. Its fault removes ``sub1_valid_r`` from all eight
+MACs, and the copy used to compile all 315 files again (about ten
+CPU-minutes). It now compiles 11 files with the prebuild's header, and the
+row took 2.0 CPU-minutes from the copy to its kill.
 
-The fault placed by hand in nk_buffer, the pointer write on an append to an
-empty free list, is now row M44 of the table. Run alone it survives
-``test-nk_buffer``. ``make formal-buffer-tail`` shows it harmless within a
-bound of 20 cycles (section 5), and M44 moved to the removed list with that
-reason. The bound is the weakness of this result.
+A row runs on the build that its named target uses, so a test that moves to
+a smaller build takes its rows along. The build with the five features left
+out holds 69 MB of model C++ against 73 MB for the full build, which saves too
+little for rows to name its ``-min`` targets.
+
+3.2 Results
+-----------
+
+The rows were run with ``scripts/mutants.py run`` (the command of ``make
+mutants``) on this release's RTL, two rows at a time in each of two
+invocations, on 8 cores shared with other work at a load of 33 to 50. Rows
+M04 to M31 ran in one invocation and M35 to M48 in the other, started later
+so that every row could finish in the time available. 23 of the 30 rows
+reached a verdict, with 21 killed and the two waived rows surviving as
+expected, and they took 68.2 CPU-minutes. The other 7 rows were
+still running or waiting when the runs were stopped. Of these, the new rows
+M46, M47 and M48 were killed in runs of each row alone (``test-nk_sync`` in 30
+CPU-seconds, ``test-nk_csr`` in 15 and ``test-nk_lookup`` in 120), and M24,
+M40, M43 and M45 have no verdict on this release's RTL. The tests that the rows name passed on the unmodified tree in
+separate runs of the same tree. The table below lists each row with the test
+that it ran, its verdict, the CPU time from the copy to the verdict and the
+cause of the kill.
+
+===== =========== ======================== ============ ====== ========================
+Row   Unit        Test run                 Verdict      CPU s  Cause
+===== =========== ======================== ============ ====== ========================
+M04   nk_mac      test-top-full_load       killed       104    assertion of nk_mac_rx_core
+M05   nk_buffer   test-nk_buffer           killed       44     check
+M06   nk_buffer   test-nk_buffer           killed       105    check
+M07   nk_buffer   test-nk_buffer           killed       45     check
+M08   nk_csr      test-nk_csr              killed       7      check
+M09   nk_ingress  test-top-drops           waived       221
+M10   nk_csr      test-nk_csr              killed       11     cycle watchdog
+M11   nk_mac      test-top-full_load       killed       113    assertion of nk_ingress_port
+M12   nk_mac      test-top-full_load       killed       490    check
+M17   nk_queue    test-nk_queue            killed       55     check
+M18   nk_ingress  test-top-drops           killed       125    assertion of nk_ingress_port
+M19   nk_lookup   test-nk_lookup           killed       33     check
+M20   nk_mac      test-top-drops           killed       114    check
+M21   nk_mac      test-top-full_load       waived       313
+M23   nk_mac      test-top-mac_tx_short    killed       292    check
+M24   nk_mac      test-top-full_load       not finished -
+M26   nk_mac      test-top-policing        killed       1055   check
+M28   nk_egress   test-nk_queue            killed       42     assertion of nk_egress_select
+M31   nk_mac      test-top-full_load       killed       144    check
+M35   nk_sync     test-nk_sync             killed       94     check
+M36   nk_time     test-top-slew_dispatch   killed       477    check
+M38   nk_sync     test-nk_sync             killed       31     check
+M39   nk_hostport test-top-host_rings      killed       143    assertion of nk_host_tx
+M40   nk_sched    test-top-sched_readback  not finished -
+M42   nk_sync     test-nk_sync             killed       34     check
+M43   nk_hostport test-top-host_rings      not finished -
+M45   nk_sched    test-top-rc_long_gap     not finished -
+M46   nk_sync     test-nk_sync             not finished -
+M47   nk_csr      test-nk_csr              not finished -
+M48   nk_lookup   test-nk_lookup           not finished -
+===== =========== ======================== ============ ====== ========================
+
+Some of these rows found compiled objects in the compiler cache from earlier
+trials of the same faults (M04, M08, M10, M28, M46, M47 and M48), so a fresh
+clone spends more on them. M28 took 131 CPU-seconds on its first trial
+against 42 here. The budget of 30 CPU-minutes for the whole table in CI is
+not met. Most of the time goes to three kinds of row: rows whose test checks
+only at its end, which then runs whole (M12 and M36, 490 and 477
+CPU-seconds), the two waived rows, which also run their tests whole (M09 and
+M21, 534 CPU-seconds together), and rows whose fault renumbers the model's
+temporaries, which compile the whole model (M26, 1,055 CPU-seconds
+unoptimized). The last CI run before this scheme spent 7,778 CPU-seconds on
+27 rows.
+
+3.3 Settled rows
+----------------
+
+Several rows name a test other than the one drawn, each after a run of the
+row against the new test killed it. M08, M10 and M47 of nk_csr name the
+register block's unit test ``test-nk_csr``, which killed M47 in 15
+CPU-seconds, where ``test-top-regmap`` took 223. M28, the deficit compare of
+nk_egress_select, names ``test-nk_queue``, whose bench holds the egress and
+killed it with the deficit assertion in 131 CPU-seconds. M12 names
+``test-top-smoke``, which killed it in 210 CPU-seconds, where
+``test-top-full_load`` took 490. M20 names ``test-top-drops``, which sends a
+GMII code error, because ``test-top-full_load`` sends none. M23 counts every
+word that enters the transmit prefetch as an end of frame, and
+``test-top-mac_tx_short`` steps that count through every value. M26 pops
+every SFD timestamp as soon as it is queued, which only the policing state
+shows, so it names ``test-top-policing``. M40 reads every schedule entry as
+zero and names ``test-top-sched_readback``. M45 makes the longest gap of a
+bank shorter than the one that the long RC frames of ``test-top-rc_long_gap``
+need, and names that test. M35 makes the cycle tracker of nk_sync start at the
+current cycle after a restart, which only the ``late_close`` run of
+``test-nk_sync`` shows.
+
+Three rows were shown harmless and left the table with their proofs. M25
+resets the receive lane view to lane 4, but every frame start writes the view
+before any chunk uses it, and ``make formal-equiv`` proves the outputs equal.
+M29 changes the reset value of a read flag that the register state machine of
+nk_ingress ignores in the first cycle after a reset, which ``make
+formal-equiv`` also proves. M44 leaves out the pointer write of an append to
+an empty free list, and ``make formal-buffer-tail`` shows it harmless within
+a bound of 20 cycles, which is the weakness of that result.
+
+Two survivors are waived, each with its reason in ``dv/mutants/waivers.tsv``.
+M09 turns the round robin of the ingress lookup requests into a fixed order,
+which the specification leaves free. M21 changes only the start flag of the
+overflow marker of a full receive crossing, which does not fill in operation
+because the ingress never holds its ready low on a network port. Neither is
+proved, and M21 would need a proof across both clocks.
 
 4 Coverage
 ==========
@@ -819,10 +967,10 @@ its own, because wreduce cuts a vector of identical bits to one bit whatever
 its attributes. Reset ports are left out of the pre-placement report, because
 their fan-out is buffered only at placement.
 
-``make synth-unit UNIT=<module>`` synthesizes one unit alone in the same
-flow, mapped flat, with its ``i_clk`` at the core period and the port delays
-of the chip pins (``syn/unit.sdc``), and writes the same report to
-``build/synth_<module>``.
+``make synth-unit SYNTH_UNIT=<module>`` synthesizes one unit alone in the
+same flow, mapped flat, with its ``i_clk`` at the core period and the port
+delays of the chip pins (``syn/constraint.sdc``, which also constrains nk_mac's
+port clocks), and writes the same report to ``build/synth_<module>``.
 
 The report (``build/synth/summary.txt``) gives the cell, flop and memory
 macro counts, the worst setup and hold slack of each clock, the ten worst
@@ -864,40 +1012,191 @@ were the arrays of ``nk_fifo`` and 52,100 the crossing FIFOs of
 flop bits (61,900 in ``nk_fifo`` and 800 in ``nk_async_fifo``), and the
 design holds 460 more fakeregfile macros, 5,209 macros in all.
 
-The unit runs below were made in the same flow on the present design.
+Each unit was then synthesized alone at full size, slow corner, before
+placement, with ``make synth-unit SYNTH_UNIT=<module>``, after its tables were
+moved to the early-read form and its wide sums split. The figures are listed
+in the table below. The hold figures of -1.94 and -2.28 ps are a flop driving a
+macro enable pin directly at the fast corner with ideal clocks, which is left
+to the hold repair after clock tree synthesis.
 
-=============================== ================================================
-Run                             Result
-=============================== ================================================
-``make synth-unit               6,414 cells, 1,035 flops. Worst setup slack
-UNIT=nk_time``                  +91 ps, from an input port (i_step_hold to
-                                step_count_r). Time base adder +666.4 ps
-                                (registered carry to bit 47 of the high half).
-                                Worst hold slack +48 ps.
-``make synth-unit               89,634 cells, 10,360 flops, 1,920 macros. Worst
-UNIT=nk_buffer``                setup slack +301 ps, from an input port to the
-                                commit stage. Every tile control copy is kept
-                                (-3.13 ns before, with one write enable flop
-                                driving 597 macro pins). Worst hold slack
-                                -2.3 ps at the fast corner, a write enable flop
-                                straight into a fakeregfile pin (47.7 ps against
-                                the macro's 50 ps hold, ideal clocks), which is
-                                left to the hold repair after clock tree
-                                synthesis.
-=============================== ================================================
+=============== =========== =========== ==========================================
+Unit            Setup (ps)  Hold (ps)   Worst setup endpoint or note
+=============== =========== =========== ==========================================
+nk_lookup       +503.93     -2.28       input i_learn_valid to the hold flags;
+                                        1,474 failing endpoints before
+nk_queue        +207        not taken   input i_deq_valid to o_tt_req_ready;
+                                        -2,291 ps before
+nk_ingress      +268.32     -2.28       window stage w1_cur_dlo_r
+nk_sched        +244.56     +37.21      input i_step_delta to o_win_valid
+nk_buffer       +205.27     -2.28       input i_cell_valid to o_cell_ready
+nk_mac (XGMII)  +122.43     +12.91      cap_lane4_r to mono1_r; port clocks
+                                        +3,797 (RX) and +3,742 (TX)
+nk_hostport     +64.25      +1.14       input i_axi_bvalid to the write-back
+                                        FIFO; -273.20 ps before
+nk_sync         +114.07     -1.94       input i_now to adjust_due_r
+nk_time         +240.19     not taken   time base adder +826.6 ps
+nk_egress       -112.89     -2.28       input i_rq_nonempty through the class
+                                        order to the picked head register
+                                        (o_pick), 28 failing endpoints;
+                                        -185.75 ps and 174 before, from
+                                        i_rq_head through the deficit compare
+nk_csr          +474.70     -1.94       input i_unit_req_ready to the fault log
+                                        hold records; 81,376 cells
+=============== =========== =========== ==========================================
+
+The other units were run on the RTL of this release before its egress
+changes.
+
+8.1 Gate-level test
+-------------------
+
+``make gate`` synthesizes the top at the sizes of the test network
+(NUM_CELLS 256, NUM_VLS 64, BE_TABLE_SETS 16, SCHED_DEPTH 16, selected by
+``NK_REDUCED=1`` in ``syn/config.mk``) and runs a directed test on the
+netlist. Every module with logic is kept as a module in this synthesis
+(``SYNTH_MINIMUM_KEEP_SIZE`` 0), so no pass works on a flattened unit. Note
+that constants are then not propagated across module boundaries, and the
+netlist holds logic that the full-size flow removes.
+
+The testbench (``dv/gate/nk_gate_tb.sv``) is run twice on the same netlist.
+``make gate-x`` runs it in Icarus Verilog with the PDK's cell models, read
+without their specify blocks, so the run has zero delay. No register of the
+design has an initial value, so every flop and macro row starts at X. The
+run ends after 1,000 core cycles of the check below. ``make
+gate-vl`` runs the whole traffic test in Verilator, with the PDK's
+combinational cells and the flops of ``dv/gate/nk_gate_seq_cells.v``, because
+Verilator cannot read the PDK's UDP tables. Its registers start at random
+values. ``make gate`` runs both, and ``make gate-x GATE_X_ARGS=`` runs the
+traffic in Icarus as well.
+
+The memory macros are modelled in ``dv/gate/nk_gate_macros.v``. A read
+returns X while the macro is disabled, after a write, and for the row
+written on the same edge, so the netlist shows whether it ever uses such a
+value. An unknown write enable or address makes the whole contents X.
+
+The port domains leave reset first and the core 32 core cycles later. The
+testbench then sets up the tables, one TT window on port 1 and the RC rings
+of the host port, and sends the frames listed in the table below. Its host
+memory answers DMA bursts in the order of their address handshakes.
+
+===== ===== ============= ======================= ============================
+Frame Class VL or DA      Ingress                 Egress
+===== ===== ============= ======================= ============================
+0     TT    VL 0x010      port 0 (XGMII)          port 1, in its window
+1     RC    VL 0x020      port 0                  port 2
+2     BE    broadcast     port 0                  ports 3 and 6 (VLAN 1)
+3     BE    unknown DA    port 6 (GMII)           ports 0 and 3 (VLAN 1)
+4     RC    VL 0x031      port 0                  host, RC receive ring
+5     RC    VL 0x030      host, RC transmit ring  port 4
+===== ===== ============= ======================= ============================
+
+The checks are listed in the table below. Expected frames, lengths and
+counts come from the frames the testbench built and the tables it wrote.
+
+===================== ==============================================================
+Check                 Rule
+===================== ==============================================================
+Known outputs         From 4 core cycles after the core reset is released, at every
+                      falling edge of their clock, the AXI-Lite handshakes and
+                      responses, the AXI valid and ready pins, o_irq, the XGMII TXC
+                      lanes and the GMII TX_EN and TX_ER pins are never X or Z.
+Frames                Each network port sends exactly the frames whose egress set
+                      holds it, each once and byte for byte with its FCS.
+TT launch             The first word of frame 0 leaves within 36.4 +/- 4.1 ns of
+                      the window start, as read through the local time.
+Host receive          Frame 4 lies in the posted buffer without its FCS, the bytes
+                      around it keep their fill, and the descriptor holds its
+                      length, DONE, ingress port 0 and its VL. CONS reaches 1.
+Host transmit         CONS of the transmit ring reaches 1, and frame 5 leaves port
+                      4 with its FCS added.
+DMA bursts            INCR bursts of 16-byte beats inside the host page, none
+                      across 4 KiB, and WLAST on the last beat only.
+Counters              CNT_RX_FRAMES of ports 0, 6 and 8, CNT_TX_FRAMES of ports 1
+                      to 4 and 8.
+Watchdog              The test ends within 40,000 core cycles.
+===================== ==============================================================
+
+``make gate-rtl`` runs the same testbench on the RTL at the same sizes in
+Verilator, which checks the testbench itself. Its registers start at random
+values, so RTL assertions reported in the first 200 ns are ignored, because
+the RAM wrapper's read-address check fires on random state in reset.
+
+The runs are listed in the table below. The machine was shared with other
+work, at a load of 30 to 50 on 8 cores during the runs with every module
+kept.
+
+=========================== ===========================================================
+Run                         Result
+=========================== ===========================================================
+``make gate-synth``,        Stopped after 1 h 48 min, still in the second coarse
+modules under 20,000 gate   pass.
+equivalents flattened
+``make gate-synth``, every  The coarse and fine passes took 57 minutes. ABC then maps
+module kept, ABC speed      the 1,839 kept modules one at a time, since the front end
+script                      makes a module of each instance. It took about a second
+                            for each small module and about 8 minutes for
+                            nk_csr_stats, and was stopped after 26 minutes of ABC
+                            at module 93 of 1,839. No netlist was written.
+ABC area script, nk_mac     ABC took 33 s of CPU time instead of 71 s with the speed
+alone                       script (``make synth-unit SYNTH_UNIT=nk_mac`` with
+                            ``ABC_AREA=1``).
+Icarus, nk_mac netlist      5,000 core cycles took 81 s, about 60 core cycles a second
+alone                       for 21,917 cells, which is why the traffic runs in
+                            Verilator.
+``make gate-rtl``           PASS, 9,846 core cycles (16.4 us) in 6.3 s.
+``make gate-x``,            Not run, because no netlist was written.
+``make gate-vl``
+=========================== ===========================================================
+
+8.2 Layout
+----------
+
+``make pnr`` lays out each unit of ``syn/units.mk`` alone, at the sizes given
+there, through the OpenROAD flow to the routed design, and ``make pnr
+UNIT=<unit>`` lays out one. ``make pnr-report`` (``scripts/pnr_report.py``)
+then writes one row per unit from the flow's time report, the routed summary
+of ``syn/pnr_report.tcl`` (extracted parasitics, both corners) and the
+router's DRC report. A unit meets its targets when every signal net is
+routed, no DRC violation is left, and the worst setup and hold slack are not
+negative at either corner. A unit whose flow failed or whose figures are
+missing is reported as failed.
+
+The reset ports reach the asynchronous clear pins of the reset synchronizers
+in their own and in other clock domains. ``syn/constraint.sdc`` cuts the
+recovery and removal checks of these paths, because the release is resampled
+by two flops of the receiving clock. Without the cut, the 2,560 ps port delay
+of a PHY reset is counted against the 1,667 ps crossing bound into core_clk.
+nk_mac alone then missed recovery by 1,063 ps before placement (``make
+synth-unit SYNTH_UNIT=nk_mac``, timed without the reset exception of
+``syn/sta.tcl``) and by 977 ps in the floorplan report of its layout. With the
+cut, its worst path is the core clock path of +122.43 ps, and the recovery
+checks from synchronizer outputs stay timed (+1,426.84 ps).
+
+The layouts run so far are listed in the table below.
+
+======= =================== ====== === ============= ============= ========= ======
+Unit    RTL                 Cells  DRC Setup WC/BC   Hold WC/BC    Time      Result
+                                       (ps)          (ps)
+======= =================== ====== === ============= ============= ========= ======
+nk_time an earlier RTL of   6,654  0   +161.0/+620.5 +27.3/+44.5   39 min,   met
+        this release, with                                         4.6 GB
+        the SDC before the
+        reset cut
+======= =================== ====== === ============= ============= ========= ======
 
 9 Continuous integration
 ========================
 
-``make ci`` runs lint, every test target of ``make test``, elab and formal,
-then coverage and mutants, which read the results of the others.
-``scripts/run_targets.sh`` first builds the shared top-level binaries
-(``make prebuild``) and then runs the targets ``NK_JOBS`` at a time (the
-number of cores if unset), the longest first (``CI_FIRST`` in the
-Makefile), so that no long target is left running alone at the end. Every
-target runs even after another has failed, and the last line of the output
-is the count. A target named in ``dv/known_issues.tsv`` still runs, and its
-failure is reported apart from the count.
+``make ci`` runs lint, elab and formal, every test target of ``make test``,
+and then coverage and mutants, which read the results of the others.
+``scripts/run_targets.sh`` first builds the shared simulation binaries
+(``make prebuild``). Lint, elab and formal use none of them, so they run
+beside the prebuild, two at a time. The tests then run ``NK_JOBS`` at a time
+(the number of cores that the run may use if unset), the longest first
+(``CI_FIRST`` in the Makefile), so that no long target is left running alone
+at the end. Every target runs even after another has failed, and the last
+line of the output is the count. A target named in ``dv/known_issues.tsv``
+still runs, and its failure is reported apart from the count.
 
 Each target leaves ``build/results/ci/<target>.result``, which holds its
 verdict, wall time, CPU time (user and system of every process under it)
@@ -905,12 +1204,72 @@ and the peak resident memory of its largest process. The summary gives the
 CPU time of the whole run. ``scripts/mutants.py`` gives the same figures for
 each mutant row.
 
-The unit benches are built once, with the coverage counters, and their
-test runs give both the verdict and the coverage data. Their C++ is compiled
-unoptimized, except for nk_sync, because gcc took far longer on each bench
-than its runs did at ``-O1``. The times measured per target are listed in
-the table below, on 8 cores shared with other work (load 17 to 22), so the
-wall times are two to four times the CPU times.
+9.1 Builds
+----------
+
+The chip testbench has the four builds below. The Make variable
+``TOP_CONFIG_<target>`` names the build of each top-level target.
+
+=========== ======================================== ==============================
+Build       Parameters                               Tests
+=========== ======================================== ==============================
+default     shipped sizes                            every top-level test
+min         shipped sizes, five features left out    every ``-min`` test
+reduced     NUM_CELLS 4,096                          none yet
+reduced-min NUM_CELLS 4,096, five features left out  none yet
+=========== ======================================== ==============================
+
+Every run starts with the free list linked one cell per core cycle, which
+takes 27 us of simulated time at 16,384 cells. A buffer of 4,096 cells is
+linked in the same 4,096 cycles in which the VLAN table is cleared, so
+smaller VL, BE or schedule tables would not start any sooner. The reduced
+builds therefore keep every table at full size, and the tests run on them
+with their VL numbers and schedule entries unchanged. A test moves to a
+reduced build, through the lists of its fragment, once it passes there with
+the same checks. A short test saves about 13 CPU seconds there, while a
+top-level build costs about 1,100, so a reduced build pays only where it
+replaces a full-size one. The ``-min`` tests would pay once all of them
+run on reduced-min and the min build is no longer needed. Tests whose point
+is load or the size of the buffer (test-dispatch, full_load, sustained,
+random_mix on seed 1, regmap) stay on the default build in any case.
+
+The model's longest functions spent 70% of their gcc time in the alias
+walk, whose cost grows with the square of a function's length. The
+top-level builds cap its queries (``TOP_CFLAGS``). The unit benches are
+built once, with the coverage counters, and their test runs give both the
+verdict and the coverage data. Their C++ is compiled unoptimized, except
+for nk_sync, because gcc took far longer on each bench than its runs did
+at ``-O1``.
+
+9.2 Measured times
+------------------
+
+The table below gives the figures measured on 8 cores shared with other
+work at a load of 36 to 45, which raises CPU times against an idle machine.
+The default build was taken from a CI tree of the same RTL, built without
+the capped alias walk.
+
+=============================== =========== ======= ==========================================
+Target                          Build       CPU s   Note
+=============================== =========== ======= ==========================================
+top-level build                 reduced     1,125   with counters and the capped alias walk,
+                                                    36 minutes wall at ``-j 2``
+top-level build                 reduced-min 1,076   the same, 44 minutes wall
+longest model file (3.1 MB)     default     65      gcc ``-O1``, 17 with the capped alias walk
+model file of 1.4 MB            default     9.2     gcc ``-O1``, 6.1 with the capped alias walk
+test-top-smoke                  default     45
+test-top-smoke                  reduced     32      673 checks against 731, because the
+                                                    start-up polls INIT_DONE fewer times
+test-top-csr_sweep              default     41
+test-top-window_edge            default     59
+test-top-sched_readback         default     53
+test-top-port_enable            default     81
+test-top-step_staged            reduced     429     passes, c_step_staged hit in 20,146 cycles
+=============================== =========== ======= ==========================================
+
+The figures of an earlier run, at a load of 17 to 22, follow. The
+prebuild then held the default and min builds without the capped alias
+walk.
 
 =============================== ======= ======= ==========================================
 Target                          CPU s   Peak MB Note
@@ -928,25 +1287,36 @@ test-nk_lookup                  71      348     was 106 at ``-O1``
 test-common                     29      333     was 36, and 20 to 38 for each wrapper
                                                 bench
 test-nk_csr                     32      298
-test-dispatch                   310     151
+test-dispatch                   838     -       RC and BE offered at about line rate,
+                                                host share 1 Gb/s, at a load of about 26
+                                                on 8 cores
+test-dispatch-overload          902     -       failing run, host share 3 Gb/s, same
+                                                load
+test-top-step_load              829     -       failing run with the cycle register
+                                                checks, at a load of about 35
+test-top-lookahead              1,207   52      passing run with the drain wait, at a
+                                                load of about 35
+test-top-reset                  264     -       after the port clock edge fix, same load
 test-top-sustained              119     179     101 on the min build
 test-top-random_mix             249     160     246 for seed 2
 test-top-host_rings             272     150     the longest of the other top-level tests
 other top-level tests           22-111  160     22 to 27 on the min build
-mutants, row keeping its header 54      -       M08, killed by test-top-regmap
-mutants, row changing header    763     -       M24, whole model compiled again, killed
-                                                by the traffic check of test-top-full_load
-mutants, unit row               69      -       M17, killed by test-nk_queue
+mutants, top-level row          104     -       M04, 11 files compiled on the
+                                                prebuild's header, killed by an assertion
+mutants, row changing header    1,055   -       M26, whole model compiled unoptimized,
+                                                killed by test-top-policing
+mutants, unit row               55      -       M17, killed by test-nk_queue
 =============================== ======= ======= ==========================================
 
 The five ``coverage-<unit>`` targets that built and ran the unit benches a
 second time are gone, which saves about 12 CPU-minutes. A top-level run
 takes at least 21 s of CPU, because the chip initializes its free list for
 about 27 us of simulated time before the first frame. A mutant row whose
-change removes or moves a variable of the model compiles all 259 C++ files
-again, because every file includes the model's header. Five of 17 top-level
-rows checked do so (M04, M18, M24, M26 and M28), and each then costs about
-ten CPU-minutes. The others compile one or two files.
+fault changes the chip model now compiles only the C++ files that the fault
+touches (section 3.1), so most of its CPU time goes to Verilating the model
+(about 40 s) and to the test up to its first failure. A test that checks only
+at its end, such as ``test-top-full_load``, makes a row cost as much as the
+whole test.
 
 A run of ``make ci`` on a fresh clone, held to two cores with ``taskset``
 and ``NK_JOBS=2``, shared those cores with other work, which left it about

@@ -17,7 +17,7 @@ COVERAGE_EXIT    := dv/coverage/nk_cover_exit.cpp
 # The shared top-level binaries carry the counters, and each run writes its
 # own data file. The testbench ends a run through the C library exit, which
 # is wrapped so that the data is written first.
-COVERAGE_TOP_BINARIES := $(BUILD)/verify/default/Vnk_tb_top $(BUILD)/verify/min/Vnk_tb_top
+COVERAGE_TOP_BINARIES := $(TOP_BINARIES)
 
 # The coverage set-up of the model is one long cold function per split, which
 # gcc took over twenty minutes to compile at -O1. The cold files are compiled
@@ -35,8 +35,6 @@ $(COVERAGE_TOP_BINARIES): $(COVERAGE_SV) $(COVERAGE_EXIT)
 # The unit benches are built once with counters, and each test run writes its
 # own data file. The counters change the random stimulus of some benches
 # against a build without them, so mutant copies build the same way.
-COVERAGE_UNIT_NAMES := common nk_buffer nk_queue nk_lookup nk_sync
-
 COVERAGE_UNIT_BINARIES := $(COMMON_BUILD)/fifo/Vtb_nk_common $(COMMON_BUILD)/fifo_tiled/Vtb_nk_common \
                           $(COMMON_BUILD)/ram/Vtb_nk_ram \
                           $(COMMON_BUILD)/ram_tiled/Vtb_nk_ram \
@@ -54,6 +52,12 @@ COVERAGE_UNIT_VFLAGS  = $(COVERAGE_VFLAGS) $(COVERAGE_SV) \
                         -MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_GLOBAL=-O1"
 
 $(NK_SYNC_BUILD)/Vtb_nk_sync: UNIT_OPT := -O1
+
+# Data file of every unit run, each of which must be present
+COVERAGE_UNIT_RUNS = common-fifo common-fifo_tiled common-ram common-ram_tiled \
+                     $(foreach run,$(NK_BUFFER_RUNS),nk_buffer-$(subst :,-,$(run))) \
+                     nk_queue nk_lookup nk_lookup-min \
+                     $(foreach run,$(NK_SYNC_RUNS),nk_sync-$(subst :,-,$(run)))
 
 # $(1) run name
 coverage_file = +verilator+coverage+file+$(COVERAGE_DAT)/$(strip $(1)).dat
@@ -75,4 +79,4 @@ coverage:
 	fi
 	$(PYTHON) scripts/coverage.py --data $(COVERAGE_DAT) --out $(COVERAGE_BUILD) \
 	  --exclude $(COVERAGE_EXCLUDE) --minimum $(COVERAGE_MIN) \
-	  --expect $(filter-out test-top-loop test-top-axi_loop,$(TOP_TESTS)) $(COVERAGE_UNIT_NAMES)
+	  --expect $(filter-out test-top-loop test-top-axi_loop,$(TOP_TESTS)) $(COVERAGE_UNIT_RUNS)

@@ -30,6 +30,10 @@ NET_VFLAGS  := --binary --timing --assert --x-initial unique --x-assign unique \
 
 NET_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(NET_SEED)
 
+# Rounds of the precision runs, 200 unless set
+PRECISION_ROUNDS ?=
+PRECISION_FLAGS   = $(if $(PRECISION_ROUNDS),+ROUNDS=$(PRECISION_ROUNDS))
+
 NET_NAMES := sync_regs faulty_alone listen_phase k_short sync_frames cliques master_loss \
              residence_step ca_instant
 
@@ -39,21 +43,29 @@ $(NET_BUILD)/Vnk_net_top: $(RTL_F) $(shell cat $(RTL_F)) $(NET_TB_FILES) dv/net/
 	  -o ../Vnk_net_top -f $(RTL_F) $(NET_TB_FILES) > $(NET_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(NET_BUILD)/build.log; exit 1)
 
-# $(1) test name. The last line of the log is the count, and the run fails
-# unless it reads no failures.
+# $(1) test name, $(2) output folder (the test name if empty), $(3) further
+# plusargs. The last line of the log is the count, and the run fails unless
+# it reads no failures.
 define net_run
-	@rm -rf $(NET_BUILD)/$(1) && mkdir -p $(NET_BUILD)/$(1)
+	@rm -rf $(NET_BUILD)/$(or $(2),$(1)) && mkdir -p $(NET_BUILD)/$(or $(2),$(1))
 	@start=$$(date +%s); \
-	  $(NET_BUILD)/Vnk_net_top +TEST=$(1) +OUT=$(NET_BUILD)/$(1) $(NET_RUN_FLAGS) \
-	  > $(NET_BUILD)/$(1)/sim.log 2>&1; status=$$?; \
-	  echo "wall time $$(( $$(date +%s) - start )) s" >> $(NET_BUILD)/$(1)/results.txt; \
-	  grep "FAIL" $(NET_BUILD)/$(1)/sim.log | head -n 20; tail -n 2 $(NET_BUILD)/$(1)/sim.log; \
-	  test $$status -eq 0 && tail -n 1 $(NET_BUILD)/$(1)/sim.log | grep -q ' 0 failed$$'
+	  $(NET_BUILD)/Vnk_net_top +TEST=$(1) +OUT=$(NET_BUILD)/$(or $(2),$(1)) $(NET_RUN_FLAGS) $(3) \
+	  > $(NET_BUILD)/$(or $(2),$(1))/sim.log 2>&1; status=$$?; \
+	  echo "wall time $$(( $$(date +%s) - start )) s" >> $(NET_BUILD)/$(or $(2),$(1))/results.txt; \
+	  grep "FAIL" $(NET_BUILD)/$(or $(2),$(1))/sim.log | head -n 20; \
+	  tail -n 2 $(NET_BUILD)/$(or $(2),$(1))/sim.log; \
+	  test $$status -eq 0 && tail -n 1 $(NET_BUILD)/$(or $(2),$(1))/sim.log | grep -q ' 0 failed$$'
 endef
 
 .PHONY: test-precision
 test-precision: $(NET_BUILD)/Vnk_net_top
-	$(call net_run,precision)
+	$(call net_run,precision,,$(PRECISION_FLAGS))
+
+# The precision run with every CABLE_DELAY register 20 ns below the real
+# cable, which biases every permanence point by 20 ns per hop
+.PHONY: test-precision-short_cable
+test-precision-short_cable: $(NET_BUILD)/Vnk_net_top
+	$(call net_run,precision,precision_short_cable,+CABLE_SHORT=20 $(PRECISION_FLAGS))
 
 define net_test_target
 .PHONY: test-net-$(1)
@@ -86,7 +98,7 @@ endef
 
 .PHONY: test-net test-net-ci
 test-net: $(NET_BUILD)/Vnk_net_top
-	$(call net_sequence,test-precision $(NET_TESTS))
+	$(call net_sequence,test-precision test-precision-short_cable $(NET_TESTS))
 
 test-net-ci: $(NET_BUILD)/Vnk_net_top
 	$(call net_sequence,$(NET_CI_TESTS))

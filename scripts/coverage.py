@@ -112,8 +112,7 @@ def main():
     files = sorted(data.glob("*.dat")) if data.exists() else []
     failures = []
     names = {path.stem for path in files}
-    missing = [name for name in args.expect
-               if name not in names and not any(stem.startswith(name + "-") for stem in names)]
+    missing = [name for name in args.expect if name not in names]
     if missing:
         failures.append(f"no coverage data from {len(missing)} runs: {' '.join(missing)}")
     if not files:

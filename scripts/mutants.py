@@ -8,10 +8,12 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import signal
 import subprocess
 import sys
+import tempfile
 import time
 from pathlib import Path
 
@@ -38,11 +40,12 @@ UNITS = [
     (r"nk_host\w*\.sv", "nk_hostport"),
 ]
 UNIT_TESTS = {"nk_buffer": "test-nk_buffer", "nk_queue": "test-nk_queue",
-              "nk_lookup": "test-nk_lookup", "nk_sync": "test-nk_sync"}
-TOP_TESTS = {"nk_csr": "test-top-regmap", "nk_ingress": "test-top-drops",
-             "nk_time": "test-top-slew_dispatch", "nk_sched": "test-top-sched_swap",
-             "nk_hostport": "test-top-host_rings"}
+              "nk_lookup": "test-nk_lookup", "nk_sync": "test-nk_sync", "nk_csr": "test-nk_csr",
+              "nk_egress": "test-nk_queue"}
+TOP_TESTS = {"nk_ingress": "test-top-drops", "nk_time": "test-top-slew_dispatch",
+             "nk_sched": "test-top-sched_swap", "nk_hostport": "test-top-host_rings"}
 DEFAULT_TOP_TEST = "test-top-full_load"
+MIN_FEATURES = ["EN_LEARNING", "EN_HOSTPORT", "EN_RC_POLICING", "EN_RESIDENCE", "EN_STATISTICS"]
 
 CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|enable|\ben\b|_en\b")
 SKIP = re.compile(r"^\s*(//|`|\binput\b|\boutput\b|\blogic\b|\blocalparam\b|\bparameter\b|"
@@ -217,65 +220,152 @@ def write_table(table, rows):
     table.write_text("\n".join(lines) + "\n")
 
 
+def lint_error(relative, number, new_code):
+    """First lint error of the tree with one line replaced, or None.
+
+    A fault that does not build leaves the table, so it is found at the draw,
+    with the lint of both shipped builds, whose -Wall warnings also stop the
+    unit builds.
+    """
+    with tempfile.TemporaryDirectory() as folder:
+        copy = Path(folder) / Path(relative).name
+        lines = (ROOT / relative).read_text().splitlines(keepends=True)
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + new_code + "\n"
+        copy.write_text("".join(lines))
+        sources = [str(copy) if line.strip() == relative else line.strip()
+                   for line in (ROOT / "rtl" / "nk_rtl.f").read_text().splitlines()
+                   if line.strip() and not line.startswith("//")]
+        for params in ([], [f"-G{name}=0" for name in MIN_FEATURES]):
+            result = subprocess.run(["verilator", "--lint-only", "-Wall", "--top-module", "nk_top",
+                                     "lint/verilator_waivers.vlt"] + params + sources,
+                                    cwd=ROOT, capture_output=True, text=True)
+            if result.returncode != 0:
+                found = VERILATOR_ERROR.search(result.stdout + result.stderr) or \
+                    re.search(r"^%Warning.*", result.stdout + result.stderr, re.MULTILINE)
+                text = found.group(0) if found else "lint failed"
+                return text.replace(str(copy), relative).replace("\t", " ")[:160]
+    return None
+
+
+def unique_line(path, number):
+    lines = [text.split("//")[0].strip() for text in path.read_text().splitlines()]
+    return lines.count(lines[number - 1]) == 1
+
+
+def move_to_removed(table, rows, reason_of):
+    removed_file = table.with_name("removed.tsv")
+    previous = removed_file.read_text() if removed_file.exists() else \
+        "\t".join(COLUMNS + ["reason"]) + "\n"
+    removed_file.write_text(previous + "".join(
+        "\t".join(str(row[column]) for column in COLUMNS) + "\t" + reason_of(row) + "\n"
+        for row in rows))
+
+
 def draw(args):
+    """Add rows until the table holds the wanted number of live rows.
+
+    Rows whose text is gone leave the table first. The draw is repeatable: its
+    random source is the seed and the number of rows drawn before.
+    """
     table = ROOT / args.table
     rows = read_table(table)
-    if rows and not args.add:
-        sys.exit(f"{args.table} already holds {len(rows)} rows; use --add to draw more")
-    taken = {(row["file"], int(row["line"])) for row in rows}
+    removed_file = table.with_name("removed.tsv")
+    removed_ids = [text.split("\t")[0] for text in removed_file.read_text().splitlines()[1:]] \
+        if removed_file.exists() else []
+
+    gone = []
+    for row in rows:
+        number, note = locate(row, ROOT)
+        if number is None:
+            gone.append(dict(row, reason=f"gone: {note}"))
+    if gone:
+        rows = [row for row in rows if row["id"] not in {row["id"] for row in gone}]
+        move_to_removed(table, gone, lambda row: row["reason"])
+        for row in gone:
+            print(f"{row['id']}: {row['reason']}, moved to removed.tsv")
+
+    live = {"control": sum(row["kind"] == "control" for row in rows)}
+    live["other"] = len(rows) - live["control"]
+    wanted = max(args.live - len(rows), 0)
+    # Half of the live rows in control logic
+    need = {"control": min(max(args.live // 2 - live["control"], 0), wanted)}
+    need["other"] = wanted - need["control"]
 
     files = sorted(path for path in (ROOT / "rtl").glob("nk_*.sv")
                    if not path.name.endswith("_pkg.sv") and path.name != "nk_top.sv"
                    and unit_of(path) and (not args.units or unit_of(path) in args.units))
-    pools = {"control": [], "other": []}
-    for path in files:
-        relative = str(path.relative_to(ROOT))
-        for number, kind in candidates(path):
-            if (relative, number) not in taken:
-                pools[kind].append(f"{relative}:{number}")
-
-    count = args.add or args.count
-    picked = []
+    all_ids = [row["id"] for row in rows] + removed_ids
+    next_id = max([int(mutant[1:]) for mutant in all_ids if mutant[1:].isdigit()], default=0) + 1
+    drawn = len(all_ids)
+    added = []
+    refused = []
     for kind in ("control", "other"):
-        share = count // 2 if kind == "control" else count - count // 2
-        picked += [(kind, item) for item in shuffled(sorted(pools[kind]), share,
-                                                     f"{args.seed}-{kind}-{len(rows)}")]
-
-    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
-    for kind, item in picked:
-        relative, number = item.rsplit(":", 1)
-        number = int(number)
-        text = (ROOT / relative).read_text().splitlines()[number - 1]
-        code = text.split("//")[0].rstrip()
-        options = mutations(code)
-        name, new = options[number % len(options)]
-        unit = unit_of(Path(relative))
-        rows.append({
-            "id": f"M{next_id:02d}", "file": relative, "line": number,
-            "old": code.strip(), "new": new.strip(), "unit": unit,
-            "target": UNIT_TESTS.get(unit, TOP_TESTS.get(unit, DEFAULT_TOP_TEST)),
-            "kind": kind, "operator": name,
-        })
-        next_id += 1
-    write_table(table, rows)
-    print(f"{len(picked)} rows drawn into {args.table}")
+        taken = {(row["file"], int(row["line"])) for row in rows + added + refused}
+        pool = []
+        for path in files:
+            relative = str(path.relative_to(ROOT))
+            for number, line_kind in candidates(path):
+                if line_kind == kind and (relative, number) not in taken \
+                        and unique_line(path, number):
+                    pool.append(f"{relative}:{number}")
+        order = shuffled(sorted(pool), len(pool), f"{args.seed}-{kind}-{drawn}")
+        for item in order:
+            if need[kind] == 0:
+                break
+            relative, number = item.rsplit(":", 1)
+            number = int(number)
+            text = (ROOT / relative).read_text().splitlines()[number - 1]
+            code = text.split("//")[0].rstrip()
+            options = mutations(code)
+            name, new = options[number % len(options)]
+            unit = unit_of(Path(relative))
+            row = {
+                "id": f"M{next_id:02d}", "file": relative, "line": number,
+                "old": code.strip(), "new": new.strip(), "unit": unit,
+                "target": UNIT_TESTS.get(unit, TOP_TESTS.get(unit, DEFAULT_TOP_TEST)),
+                "kind": kind, "operator": name,
+            }
+            next_id += 1
+            error = lint_error(relative, number, new.strip())
+            if error:
+                refused.append(dict(row, reason=f"no build: {error}"))
+                print(f"{row['id']}: does not build, moved to removed.tsv ({error})")
+                continue
+            added.append(row)
+            need[kind] -= 1
+            print(f"{row['id']}: {relative}:{number} {kind} '{row['old']}' -> '{row['new']}'")
+        if need[kind]:
+            sys.exit(f"only {len(added)} rows could be drawn")
+    if refused:
+        move_to_removed(table, refused, lambda row: row["reason"])
+    write_table(table, rows + added)
+    print(f"{len(added)} rows drawn into {args.table}, {len(rows) + len(added)} live")
 
 
 # ============================================================================
 # Running
 # ============================================================================
 
-# Simulation output that decides a verdict. A line of a check or of the
-# watchdog starts with FAIL, after an optional time stamp; the queue bench
-# prints a bare "timeout". Build logs are never read for these.
+# A row is killed when its test fails after its simulation has run, and a
+# line of a failed check, an assertion or the cycle watchdog names the cause.
+# Such a line makes the test's own count fail, so the row is stopped there. A
+# simulation ended by a signal and a wall-clock time-out decide nothing. Build
+# logs are never read for these.
 CHECK_LINE = re.compile(r"^(\[[^\]]*\]\s*)?FAIL\b.*|^timeout$")
 ASSERTION_LINE = re.compile(r"%(Error|Fatal):.*(Assertion failed|\.svh?:\d+:)")
 WATCHDOG_TEXT = re.compile(r"time limit|timed out|\btimeout\b|did not finish|watchdog|not done",
                            re.IGNORECASE)
-SIMULATOR_ERROR = re.compile(r"did not converge|Segmentation|core dumped", re.IGNORECASE)
+SIMULATOR_ERROR = re.compile(r"Segmentation|core dumped|\] Error (135|136|137|139)\b|"
+                             r"std::bad_alloc|Killed$", re.IGNORECASE)
 BUILD_LOG = re.compile(r"(^|\.)build\.log$")
 VERILATOR_ERROR = re.compile(r"^%Error(-[A-Z0-9_]+)?: (?!.*Exiting due to).*", re.MULTILINE)
 POLL_SECONDS = 2
+
+# Wall-clock limit of one row in seconds, from the copy to the verdict, with
+# room for a whole build of the chip testbench on a loaded machine. A row that
+# reaches it has no verdict and fails the mutant target.
+TIME_LIMIT = 3600
 
 
 def copy_tree(destination):
@@ -330,11 +420,12 @@ class Watcher:
                 self.simulated = True
             for line in whole.splitlines():
                 line = line.strip()
+                if SIMULATOR_ERROR.search(line):
+                    return "no verdict", f"{path.relative_to(self.tree)}: {line}"
                 if CHECK_LINE.match(line):
                     kind = "watchdog" if WATCHDOG_TEXT.search(line) else "check"
                     return kind, f"{path.relative_to(self.tree)}: {line}"
-                if path != self.make_log and ASSERTION_LINE.search(line) \
-                        and not SIMULATOR_ERROR.search(line):
+                if path != self.make_log and ASSERTION_LINE.search(line):
                     return "assertion", f"{path.relative_to(self.tree)}: {line}"
         return None
 
@@ -380,7 +471,7 @@ def run_target(tree, target, timeout, environment):
     """Run one make target in a copy until its first failure.
 
     Returns (outcome, detail, CPU seconds), where outcome is pass, check,
-    assertion, watchdog, timeout, no build or no verdict.
+    assertion, watchdog, test, timeout, no build or no verdict.
     """
     make_log = tree / "mutant.log"
     watcher = Watcher(tree, make_log)
@@ -396,7 +487,8 @@ def run_target(tree, target, timeout, environment):
             if found:
                 return found + (stop(process),)
             if time.monotonic() > deadline:
-                return "timeout", f"no result in {timeout} s", stop(process)
+                return "timeout", f"no result within the fixed limit of {timeout} s", \
+                    stop(process)
             cpu = wait_polled(process)
     found = watcher.scan()
     if found:
@@ -409,7 +501,9 @@ def run_target(tree, target, timeout, environment):
         if error:
             return "no build", error.group(0).replace("\t", " ")[:160], cpu
         return "no verdict", "the build failed without a Verilator error", cpu
-    return "no verdict", "the test failed without a check, assertion or watchdog", cpu
+    # The test failed on its own count, with no line that names the check
+    last = [line for line in output.splitlines() if line.strip()][-1:] or [""]
+    return "test", f"{make_log.relative_to(tree)}: {last[0].strip()[:120]}", cpu
 
 
 def locate(row, tree):
@@ -455,7 +549,7 @@ def run_mutant(row, work, timeout, environment):
         shutil.rmtree(objects, ignore_errors=True)
     if outcome == "pass":
         return "survived", note, seconds, cpu
-    if outcome in ("check", "assertion", "watchdog"):
+    if outcome in ("check", "assertion", "watchdog", "test"):
         # A killed row leaves nothing worth keeping
         shutil.rmtree(tree / "build", ignore_errors=True)
         return "killed", f"by {outcome}: {detail[:150]}", seconds, cpu
@@ -477,6 +571,16 @@ def mutant_environment(work):
     # Make runs for the copies start afresh, outside any make that started this script
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKE"):
         environment.pop(name, None)
+    # Simulations write their logs line by line, so that the first failure is
+    # seen while the test still runs
+    for library in ("/usr/libexec/coreutils/libstdbuf.so", "/usr/lib/coreutils/libstdbuf.so"):
+        if Path(library).exists():
+            environment["LD_PRELOAD"] = library
+            environment["_STDBUF_O"] = "L"
+            break
+    # Builds in a copy start from the objects of the prebuild in this tree
+    environment["VERILATOR"] = f"{sys.executable} {Path(__file__).resolve()} verilate"
+    environment["NK_MUTANT_BASE"] = str(ROOT)
     if shutil.which("ccache"):
         environment.setdefault("OBJCACHE", "ccache")
         environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
@@ -507,6 +611,11 @@ def run(args):
     cache_before = cache_counts(environment)
 
     selected = [row for row in rows if not args.only or row["id"] in args.only]
+    # A trial of another test for the selected rows, before the table names it
+    if args.target:
+        selected = [dict(row, target=args.target) for row in selected]
+        rows = [next((trial for trial in selected if trial["id"] == row["id"]), row)
+                for row in rows]
 
     # Rows whose text is gone need no test, so they are settled first
     results = {}
@@ -518,33 +627,34 @@ def run(args):
     selected_live = [row for row in selected if row["id"] not in results]
 
     # A row can be judged only against a test that passes on the unmodified
-    # tree. Inside make ci the results of the same run are used; otherwise the
-    # tests run first on a copy of their own, which also fills the compiler cache.
+    # tree. Inside make ci the results of the same run are used. Alone, the
+    # needed tests run first in this tree, one at a time, which also builds
+    # the objects that the copies start from.
     status = {}
-    seconds = {}
 
     def read_status(path):
         for text in path.read_text().splitlines():
             fields = text.split("\t")
             status[fields[0]] = "pass" if fields[1] == "PASS" else "fail"
-            seconds[fields[0]] = int(fields[2]) if len(fields) > 2 else 0
 
-    if os.environ.get("NK_TEST_STATUS") and Path(os.environ["NK_TEST_STATUS"]).exists():
-        read_status(Path(os.environ["NK_TEST_STATUS"]))
-    needed = sorted({row["target"] for row in selected_live
-                     if row["target"] not in known and row["target"] not in status})
+    # A results file that is given may still be growing, so it is read again
+    # when the rows are judged
+    given = Path(os.environ["NK_TEST_STATUS"]) if os.environ.get("NK_TEST_STATUS") else None
+    if given and given.exists():
+        read_status(given)
+    needed = [] if given else sorted({row["target"] for row in selected_live
+                                      if row["target"] not in known})
     baseline_cpu = 0
     if needed:
-        base = work / "base"
-        copy_tree(base)
+        results_folder = ROOT / "build" / "results" / "mutants-base"
         before = os.times()
-        subprocess.run(["scripts/run_targets.sh", "build/results/base"] + needed, cwd=base,
-                       env=dict(environment, NK_LAST="", NK_JOBS=str(args.jobs)),
+        subprocess.run(["scripts/run_targets.sh", str(results_folder)] + needed, cwd=ROOT,
+                       env=dict(os.environ, NK_LAST="", NK_JOBS="1", NK_PREBUILD="no"),
                        stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
         after = os.times()
         baseline_cpu = (after.children_user + after.children_system
                         - before.children_user - before.children_system)
-        read_status(base / "build" / "results" / "base" / "status.tsv")
+        read_status(results_folder / "status.tsv")
         for target in needed:
             status.setdefault(target, "fail")
             print(f"baseline {target}: {status[target]}")
@@ -552,15 +662,16 @@ def run(args):
     def blocker(row):
         if row["target"] in known:
             return "known issue", known[row["target"]]
-        if status.get(row["target"]) != "pass":
+        if row["target"] not in status:
+            return "not judged", f"no result of {row['target']} on the unmodified tree"
+        if status[row["target"]] != "pass":
             return "not judged", f"{row['target']} fails on the unmodified tree"
         return None
 
-    active = [row for row in selected_live if blocker(row) is None]
+    active = [row for row in selected_live if row["target"] not in known
+              and status.get(row["target"]) != "fail"]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {row["id"]: pool.submit(run_mutant, row, work,
-                                          args.timeout + 4 * seconds.get(row["target"], 0),
-                                          environment)
+        futures = {row["id"]: pool.submit(run_mutant, row, work, args.time_limit, environment)
                    for row in active}
         names = {future: mutant for mutant, future in futures.items()}
         for future in concurrent.futures.as_completed(names):
@@ -569,14 +680,20 @@ def run(args):
             print(f"{names[future]}: {outcome} ({seconds:.0f} s, CPU {cpu:.0f} s) {note}",
                   flush=True)
 
-    report = [["id", "unit", "target", "result", "note"]]
+    if given and given.exists():
+        read_status(given)
+
+    report = [["id", "unit", "target", "result", "CPU s", "note"]]
     counts = dict.fromkeys(["killed", "survived", "waived", "known issue", "not judged",
                             "no build", "gone", "timeout", "no verdict"], 0)
     kept = []
     removed = []
     for row in rows:
+        cpu = 0
         if row["id"] in results:
-            outcome, note, _, _ = results[row["id"]]
+            outcome, note, _, cpu = results[row["id"]]
+            if outcome not in ("gone", "no build") and blocker(row):
+                outcome, note = blocker(row)
         elif row in selected:
             outcome, note = blocker(row)
         else:
@@ -589,12 +706,12 @@ def run(args):
         if outcome == "survived" and row["id"] in waivers:
             outcome, note = "waived", waivers[row["id"]]
         counts[outcome] += 1
-        report.append([row["id"], row["unit"], row["target"], outcome, note])
+        report.append([row["id"], row["unit"], row["target"], outcome, f"{cpu:.0f}", note])
         if outcome == "survived":
-            report.append(["", "", "", "", f"{row['file']}:{row['line']} "
+            report.append(["", "", "", "", "", f"{row['file']}:{row['line']} "
                            f"'{row['old']}' -> '{row['new']}'"])
 
-    if removed:
+    if removed and not args.target:
         write_table(table, kept)
         removed_file = table.with_name("removed.tsv")
         previous = removed_file.read_text() if removed_file.exists() else \
@@ -604,17 +721,18 @@ def run(args):
             for row in removed))
         print(f"{len(removed)} rows left {args.table}, see removed.tsv")
 
-    widths = [max(len(str(line[column])) for line in report) for column in range(4)]
+    widths = [max(len(str(line[column])) for line in report) for column in range(5)]
     print()
     for line in report:
         print("  ".join(str(value).ljust(width) for value, width in zip(line, widths))
-              + "  " + line[4])
+              + "  " + line[5])
 
     # The processes of a row stopped at its first failure are never reaped
     # here, so each row counts its own
-    cpu = baseline_cpu + sum(result[3] for result in results.values())
+    cpu = sum(result[3] for result in results.values())
     print(f"mutants: wall {(time.monotonic() - started) / 60:.1f} min, "
-          f"CPU {cpu / 60:.1f} min, {args.jobs} rows at a time")
+          f"CPU {cpu / 60:.1f} min for the rows and {baseline_cpu / 60:.1f} min for the "
+          f"unmodified tests, {args.jobs} rows at a time")
     cache_after = cache_counts(environment)
     if cache_before and cache_after:
         hits = cache_after[0] - cache_before[0]
@@ -628,7 +746,139 @@ def run(args):
     if judged == 0:
         print("no mutant could be judged")
         return 1
-    return 1 if counts["survived"] or counts["timeout"] or counts["no verdict"] else 0
+    # A row that cannot be judged fails the target like a survivor
+    unsettled = ("survived", "timeout", "no verdict", "not judged", "known issue")
+    return 1 if any(counts[name] for name in unsettled) else 0
+
+
+# ============================================================================
+# Builds of the copies
+# ============================================================================
+
+# Lines of a Verilator header that only group members
+LAYOUT_LINE = re.compile(r"^(struct \{|union \{|\};|)$")
+
+# Changed C++ above this size is compiled unoptimized
+UNOPTIMIZED_BYTES = 4_000_000
+
+
+def header_subset(mutant_header, base_header):
+    """True when every member and function of the copy's header is in the base."""
+    base = set(line.strip() for line in base_header.read_text().splitlines())
+    return all(LAYOUT_LINE.match(line.strip()) or line.strip() in base
+               for line in mutant_header.read_text().splitlines())
+
+
+def reuse_objects(objects, base, tree, root, prefix):
+    """Take the prebuild's objects for every generated file the fault left alone.
+
+    Returns the objects that must be compiled, or None when nothing can be
+    taken. A header of the copy that only lacks members of the base header is
+    replaced by the base header, because the members the fault removed are
+    then just unused storage and every file still compiles against one class
+    layout. Any other header change rebuilds the whole model.
+    """
+    if not (base / f"{prefix}.mk").exists():
+        return None, "no prebuild objects"
+    for name in (f"{prefix}.mk", f"{prefix}_classes.mk"):
+        text = (objects / name).read_text().replace(str(tree), str(root))
+        if not (base / name).exists() or text != (base / name).read_text():
+            return None, f"{name} differs from the prebuild"
+    # A small model is compiled as one file, which leaves nothing to take
+    if "VM_PARALLEL_BUILDS = 1" not in (objects / f"{prefix}_classes.mk").read_text():
+        return None, "model compiled as one file"
+    for header in sorted(objects.glob("*.h")):
+        base_header = base / header.name
+        if not base_header.exists():
+            return None, f"{header.name} is new"
+        if header.read_bytes() == base_header.read_bytes():
+            continue
+        if not header_subset(header, base_header):
+            return None, f"{header.name} differs from the prebuild beyond removed members"
+        shutil.copyfile(base_header, header)
+
+    # Objects are copied after the headers, so that make finds them newer. A
+    # grouped file only includes others, which must all be unchanged.
+    blocks = re.findall(r"^VM_(?:CLASSES|SUPPORT)_(?:FAST|SLOW) \+= \\\n((?:  \S+ \\\n)*)",
+                        (objects / f"{prefix}_classes.mk").read_text(), re.MULTILINE)
+    listed = [name for block in blocks for name in block.split() if name != "\\"]
+
+    def unchanged(name):
+        source = objects / name
+        if not (base / name).exists() or source.read_bytes() != (base / name).read_bytes():
+            return False
+        return all(unchanged(part) for part in
+                   re.findall(r'^#include "(\S+\.cpp)"', source.read_text(), re.MULTILINE))
+
+    changed = []
+    for name in listed:
+        target = objects / f"{name}.o"
+        if (base / target.name).exists() and unchanged(f"{name}.cpp"):
+            shutil.copyfile(base / target.name, target)
+            if (base / f"{name}.d").exists():
+                shutil.copyfile(base / f"{name}.d", objects / f"{name}.d")
+        else:
+            changed.append(target.name)
+    # Run-time library and user objects, whose sources lie outside the folder
+    for base_object in base.glob("*.o"):
+        if not (objects / base_object.name).exists() \
+                and not (objects / base_object.with_suffix(".cpp").name).exists():
+            shutil.copyfile(base_object, objects / base_object.name)
+    return changed, f"{len(changed)} files compiled"
+
+
+def verilate(arguments):
+    """Stand-in for verilator in a copy: build on the prebuild's objects."""
+    if "--binary" not in arguments and "--build" not in arguments:
+        return subprocess.run(["verilator"] + arguments).returncode
+    root = Path(os.environ["NK_MUTANT_BASE"])
+    tree = Path.cwd()
+
+    def value(*names, default=None):
+        found = [arguments[index + 1] for index, argument in enumerate(arguments[:-1])
+                 if argument in names]
+        return found[-1] if found else default
+
+    objects = tree / value("--Mdir", "-Mdir", default="obj_dir")
+    prefix = value("--prefix", default="V" + (value("--top-module", "--top") or "top"))
+    jobs = value("-j", "--build-jobs", default="1")
+    make_flags = [flag for index, argument in enumerate(arguments[:-1])
+                  if argument == "-MAKEFLAGS" for flag in shlex.split(arguments[index + 1])]
+
+    # Verilate alone on one thread, which gives the same files as the prebuild
+    command = []
+    for argument in arguments:
+        command += ["--main", "--exe", "--timing"] if argument == "--binary" else \
+            [] if argument == "--build" else [argument]
+    result = subprocess.run(["verilator"] + command + ["--verilate-jobs", "1"])
+    if result.returncode != 0:
+        return result.returncode
+
+    make = ["make", "-C", str(objects), "-f", f"{prefix}.mk", "-j", jobs] + make_flags
+    base = root / objects.relative_to(tree)
+    changed, note = reuse_objects(objects, base, tree, root, prefix)
+    # Large C++ files of the chip model take minutes each at -O1 and a quarter
+    # of that unoptimized, while the run to the first failure is short. A whole
+    # model keeps its flags, because unoptimized it runs several times slower.
+    sources = [objects / name.replace(".o", ".cpp")
+               for name in (changed or [path.with_suffix(".o").name
+                                        for path in objects.glob("*.cpp")])]
+    size = sum(path.stat().st_size for path in sources if path.exists())
+    unoptimized = ["OPT_FAST=-O0", "OPT_SLOW=-O0"] \
+        if changed is not None and size > UNOPTIMIZED_BYTES else []
+    print(f"mutant build: {note}, {size / 1e6:.1f} MB of C++"
+          f"{' unoptimized' if unoptimized else ''}", flush=True)
+    if changed is None:
+        return subprocess.run(make + unoptimized).returncode
+    if changed:
+        result = subprocess.run(make + unoptimized + changed)
+        if result.returncode != 0:
+            return result.returncode
+    # The precompiled headers were made for the changed files only, so the
+    # prebuild's objects must not be judged against them
+    headers = [option for name in ("fast", "slow")
+               for option in ("-o", f"{prefix}__pch.h.{name}.gch")]
+    return subprocess.run(make + headers).returncode
 
 
 # ============================================================================
@@ -663,12 +913,14 @@ def apply_copy(args):
 
 
 def main():
+    if sys.argv[1:2] == ["verilate"]:
+        return verilate(sys.argv[2:])
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    draw_parser.add_argument("--count", type=int, default=30)
-    draw_parser.add_argument("--add", type=int, default=0)
+    draw_parser.add_argument("--live", type=int, default=30,
+                             help="live rows that the table must hold after the draw")
     draw_parser.add_argument("--seed", default="nickeline")
     draw_parser.add_argument("--units", nargs="*", help="draw only from these units")
     run_parser = commands.add_parser("run")
@@ -677,10 +929,10 @@ def main():
     run_parser.add_argument("--work", default="build/mutants")
     run_parser.add_argument("--jobs", type=int,
                             default=int(os.environ.get("NK_JOBS", os.cpu_count() or 2)))
-    run_parser.add_argument("--timeout", type=int, default=900,
-                            help="seconds for the build, to which four times the test's own "
-                                 "run time is added")
+    run_parser.add_argument("--time-limit", type=int, default=TIME_LIMIT,
+                            help="wall-clock seconds for one row, build included")
     run_parser.add_argument("--only", nargs="*", help="run these ids alone")
+    run_parser.add_argument("--target", help="run the selected rows against this test instead")
     apply_parser = commands.add_parser("apply")
     apply_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     apply_parser.add_argument("--out", required=True)

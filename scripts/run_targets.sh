@@ -4,10 +4,11 @@
 # ============================================================================
 
 # Shared simulation binaries are built first (make prebuild), so targets that
-# use one binary never build it twice at once. Targets named in NK_LAST run
-# after all others, because they read the results of the first group. A target
-# listed in the known-issues file still runs, and its failure is reported
-# apart from the count.
+# use one binary never build it twice at once. Targets named in NK_BESIDE use
+# no simulation binary and start together with the prebuild. Targets named in
+# NK_LAST run after all others, because they read the results of the first
+# group. A target listed in the known-issues file still runs, and its failure
+# is reported apart from the count.
 
 set -uo pipefail
 
@@ -23,6 +24,7 @@ mkdir -p "$result_dir"
 
 jobs=${NK_JOBS:-$(nproc)}
 last=" ${NK_LAST:-mutants} "
+beside=" ${NK_BESIDE:-} "
 known_file=${NK_KNOWN:-dv/known_issues.tsv}
 make_cmd=${MAKE:-make}
 
@@ -80,48 +82,81 @@ run_one() {
   fi
 }
 
+# $1 the most targets at once, then the targets
 run_group() {
-  local running=0
+  local limit=$1
+  shift
+  local pids=()
   for target in "$@"; do
     run_one "$target" &
-    running=$((running + 1))
-    if [ "$running" -ge "$jobs" ]; then
-      wait -n
-      running=$((running - 1))
+    pids+=($!)
+    if [ ${#pids[@]} -ge "$limit" ]; then
+      wait -n "${pids[@]}"
+      local still=()
+      for pid in "${pids[@]}"; do
+        kill -0 "$pid" 2> /dev/null && still+=("$pid")
+      done
+      pids=("${still[@]}")
     fi
   done
-  wait
+  if [ ${#pids[@]} -ne 0 ]; then
+    wait "${pids[@]}"
+  fi
 }
 
+early=()
 first=()
 second=()
 for target in "$@"; do
   rm -f "$result_dir/$target.result"
   if [[ "$last" == *" $target "* ]]; then
     second+=("$target")
+  elif [[ "$beside" == *" $target "* ]]; then
+    early+=("$target")
   else
     first+=("$target")
   fi
 done
 
-echo "=== prebuild"
-start=$SECONDS
-if ! timed "$result_dir/prebuild.usage" $make_cmd --no-print-directory -k -j"$jobs" prebuild \
-  > "$result_dir/prebuild.log" 2>&1; then
-  echo "=== prebuild: some binaries did not build, see $result_dir/prebuild.log"
+# Two at a time beside the prebuild
+early_pid=
+if [ ${#early[@]} -ne 0 ]; then
+  run_group 2 "${early[@]}" &
+  early_pid=$!
 fi
-read -r user system memory < <(tail -n 1 "$result_dir/prebuild.usage")
-prebuild_cpu=$(awk -v user="$user" -v kernel="$system" 'BEGIN { printf "%d", user + kernel + 0.5 }')
-echo "=== prebuild: $((SECONDS - start)) s, CPU $prebuild_cpu s"
 
-run_group "${first[@]}"
-for target in "${first[@]}"; do
+# NK_PREBUILD=no leaves each target to build its own binaries, which is
+# safe only with one target at a time
+prebuild_cpu=0
+if [ "${NK_PREBUILD:-yes}" = yes ]; then
+  echo "=== prebuild"
+  start=$SECONDS
+  if ! timed "$result_dir/prebuild.usage" $make_cmd --no-print-directory -k -j"$jobs" prebuild \
+    > "$result_dir/prebuild.log" 2>&1; then
+    echo "=== prebuild: some binaries did not build, see $result_dir/prebuild.log"
+  fi
+  read -r user system memory < <(tail -n 1 "$result_dir/prebuild.usage")
+  prebuild_cpu=$(awk -v user="$user" -v kernel="$system" 'BEGIN { printf "%d", user + kernel + 0.5 }')
+  echo "=== prebuild: $((SECONDS - start)) s, CPU $prebuild_cpu s"
+elif [ "$jobs" -ne 1 ]; then
+  echo "NK_PREBUILD=no needs NK_JOBS=1" >&2
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+if [ ${#first[@]} -ne 0 ]; then
+  run_group "$jobs" "${first[@]}"
+fi
+if [ -n "$early_pid" ]; then
+  wait "$early_pid"
+fi
+for target in "${early[@]}" "${first[@]}"; do
   if [ -f "$result_dir/$target.result" ]; then
     cat "$result_dir/$target.result" >> "$NK_TEST_STATUS"
   fi
 done
 if [ ${#second[@]} -ne 0 ]; then
-  run_group "${second[@]}"
+  run_group "$jobs" "${second[@]}"
 fi
 
 # ============================================================================

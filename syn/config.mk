@@ -33,11 +33,12 @@ export SYNTH_MINIMUM_KEEP_SIZE = 20000
 # Register copies made to bound fan-out must survive opt_merge
 export SYNTH_CANONICALIZE_TCL = $(NK_HOME)/syn/keep_copies.tcl
 
-# A unit alone (NK_UNIT, from make synth-unit) is small enough to map flat
+# A unit alone (NK_UNIT, from make synth-unit or make pnr) is small enough
+# to map flat. A layout unit may name a module with its own parameters.
 ifneq ($(NK_UNIT),)
-export DESIGN_NAME        = $(NK_UNIT)
+export NK_MODULE          = $(or $(NK_MODULE_$(NK_UNIT)),$(NK_UNIT))
+export DESIGN_NAME        = $(NK_MODULE)
 export DESIGN_NICKNAME    = $(NK_UNIT)
-export SDC_FILE           = $(NK_HOME)/syn/unit.sdc
 export SYNTH_HIERARCHICAL = 0
 endif
 
@@ -58,11 +59,27 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Sizes
 # ============================================================================
 
-# Layout runs a reduced build: 1,024 cells, 256 virtual links, 128 BE sets and
-# 256 schedule entries. Synthesis and timing use the full default size.
-ifeq ($(NK_REDUCED),1)
-export VERILOG_TOP_PARAMS = NUM_CELLS 1024 NUM_VLS 256 BE_TABLE_SETS 128 SCHED_DEPTH 256
-export FLOW_VARIANT       = reduced
+include $(NK_HOME)/syn/units.mk
+
+# The constraints take the port clock periods of nk_mac from this
+export NK_PORT_GMII = $(if $(filter nk_mac_gmii,$(NK_UNIT)),1,0)
+
+# The gate-level test runs the top at the sizes of the test network. Its
+# netlist keeps every module, because the coarse passes over units flattened
+# to the 20,000 keep size did not end in 108 minutes. The front end makes a
+# module of each instance, so ABC is then started some 1,800 times, and the
+# single-pass area script is used to shorten each call.
+NK_PARAMS_reduced := NUM_CELLS 256 NUM_VLS 64 BE_TABLE_SETS 16 SCHED_DEPTH 16
+
+ifneq ($(NK_UNIT),)
+ifneq ($(NK_PARAMS_$(NK_UNIT)),)
+export VERILOG_TOP_PARAMS = $(NK_PARAMS_$(NK_UNIT))
+endif
+else ifeq ($(NK_REDUCED),1)
+export VERILOG_TOP_PARAMS      = $(NK_PARAMS_reduced)
+export FLOW_VARIANT            = reduced
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+export ABC_AREA                = 1
 endif
 
 # ============================================================================
@@ -73,3 +90,9 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
+
+ifneq ($(filter $(NK_UNIT),$(NK_DENSE_PINS)),)
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif

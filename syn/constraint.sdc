@@ -1,9 +1,10 @@
 # ============================================================================
-# constraint.sdc : clocks and port delays for nk_top
+# constraint.sdc : clocks, port delays and crossings
 # ============================================================================
 
-# ASAP7 time unit is the picosecond
-set core_period  1666.7
+# ASAP7 time unit is the picosecond. The flow reads the first period below.
+set clk_period   1666.7
+set core_period  $clk_period
 set xgmii_period 6400.0
 set gmii_period  8000.0
 
@@ -16,33 +17,6 @@ set input_max_pct  0.40
 set input_min_pct  0.05
 set output_max_pct 0.40
 set output_min_pct 0.05
-
-# ============================================================================
-# Clocks
-# ============================================================================
-
-create_clock -name core_clk -period $core_period [get_ports i_core_clk]
-
-set clock_groups [list -group core_clk]
-for {set port 0} {$port < $num_ports} {incr port} {
-  if {[lsearch $gmii_ports $port] >= 0} {
-    set period $gmii_period
-  } else {
-    set period $xgmii_period
-  }
-  set port_period($port) $period
-  create_clock -name rx_clk_$port -period $period [get_ports "i_rx_clk[$port]"]
-  create_clock -name tx_clk_$port -period $period [get_ports "i_tx_clk[$port]"]
-  lappend clock_groups -group rx_clk_$port -group tx_clk_$port
-}
-
-# Every domain is asynchronous to every other one. Crossings go through the
-# synchronizer and FIFO wrappers.
-set_clock_groups -asynchronous {*}$clock_groups
-
-# ============================================================================
-# Port delays
-# ============================================================================
 
 proc constrain_inputs {ports clock period} {
   global input_max_pct input_min_pct
@@ -65,21 +39,132 @@ proc port_bits {name port width} {
   return [get_ports $bits]
 }
 
-# Per-port PHY pins
-for {set port 0} {$port < $num_ports} {incr port} {
-  set period $port_period($port)
-  set rx_inputs [concat [port_bits i_rx_rst_n $port 1] [port_bits i_xgmii_rxd $port 64] \
-    [port_bits i_xgmii_rxc $port 8] [port_bits i_gmii_rxd $port 8] \
-    [port_bits i_gmii_rx_dv $port 1] [port_bits i_gmii_rx_er $port 1]]
-  constrain_inputs $rx_inputs rx_clk_$port $period
-  constrain_inputs [port_bits i_tx_rst_n $port 1] tx_clk_$port $period
-  set tx_outputs [concat [port_bits o_xgmii_txd $port 64] [port_bits o_xgmii_txc $port 8] \
-    [port_bits o_gmii_txd $port 8] [port_bits o_gmii_tx_en $port 1] \
-    [port_bits o_gmii_tx_er $port 1]]
-  constrain_outputs $tx_outputs tx_clk_$port $period
+# ============================================================================
+# Whole chip
+# ============================================================================
+
+if {[llength [get_ports -quiet i_core_clk]] > 0} {
+  create_clock -name core_clk -period $core_period [get_ports i_core_clk]
+
+  for {set port 0} {$port < $num_ports} {incr port} {
+    if {[lsearch $gmii_ports $port] >= 0} {
+      set period $gmii_period
+    } else {
+      set period $xgmii_period
+    }
+    create_clock -name rx_clk_$port -period $period [get_ports "i_rx_clk[$port]"]
+    create_clock -name tx_clk_$port -period $period [get_ports "i_tx_clk[$port]"]
+  }
+
+  # Per-port PHY pins
+  for {set port 0} {$port < $num_ports} {incr port} {
+    set period [get_property [get_clocks rx_clk_$port] period]
+    set rx_inputs [concat [port_bits i_rx_rst_n $port 1] [port_bits i_xgmii_rxd $port 64] \
+      [port_bits i_xgmii_rxc $port 8] [port_bits i_gmii_rxd $port 8] \
+      [port_bits i_gmii_rx_dv $port 1] [port_bits i_gmii_rx_er $port 1]]
+    constrain_inputs $rx_inputs rx_clk_$port $period
+    constrain_inputs [port_bits i_tx_rst_n $port 1] tx_clk_$port $period
+    set tx_outputs [concat [port_bits o_xgmii_txd $port 64] [port_bits o_xgmii_txc $port 8] \
+      [port_bits o_gmii_txd $port 8] [port_bits o_gmii_tx_en $port 1] \
+      [port_bits o_gmii_tx_er $port 1]]
+    constrain_outputs $tx_outputs tx_clk_$port $period
+  }
+
+  # Core pins: registers, DMA, interrupt, reset and PHY link status
+  constrain_inputs [get_ports [list i_core_rst_n i_phy_link_up* i_axil_* i_axi_*]] \
+    core_clk $core_period
+  constrain_outputs [get_ports [list o_axil_* o_axi_* o_irq]] core_clk $core_period
+
+# ============================================================================
+# One unit alone
+# ============================================================================
+
+} else {
+  create_clock -name core_clk -period $core_period [get_ports i_clk]
+  set phy_inputs  {}
+  set phy_outputs {}
+
+  # nk_mac brings its own port clocks, XGMII or GMII by build
+  if {[llength [get_ports -quiet i_rx_clk]] > 0} {
+    if {[info exists ::env(NK_PORT_GMII)] && $::env(NK_PORT_GMII)} {
+      set period $gmii_period
+    } else {
+      set period $xgmii_period
+    }
+    create_clock -name rx_clk -period $period [get_ports i_rx_clk]
+    create_clock -name tx_clk -period $period [get_ports i_tx_clk]
+
+    set phy_inputs [get_ports {i_rx_rst_n i_xgmii_rx* i_gmii_rx*}]
+    set phy_outputs [get_ports {o_xgmii_tx* o_gmii_tx*}]
+    constrain_inputs $phy_inputs rx_clk $period
+    constrain_inputs [get_ports i_tx_rst_n] tx_clk $period
+    constrain_outputs $phy_outputs tx_clk $period
+    set phy_inputs [concat $phy_inputs [get_ports {i_rx_clk i_tx_clk i_tx_rst_n}]]
+  }
+
+  # Every other pin of a unit meets core logic of its neighbour
+  set core_inputs [delete_from_list [all_inputs] [concat [get_ports i_clk] $phy_inputs]]
+  set core_outputs [delete_from_list [all_outputs] $phy_outputs]
+  constrain_inputs $core_inputs core_clk $core_period
+  constrain_outputs $core_outputs core_clk $core_period
 }
 
-# Core pins: registers, DMA, interrupt, reset and PHY link status
-set core_inputs [get_ports [list i_core_rst_n i_phy_link_up* i_axil_* i_axi_*]]
-constrain_inputs $core_inputs core_clk $core_period
-constrain_outputs [get_ports [list o_axil_* o_axi_* o_irq]] core_clk $core_period
+# ============================================================================
+# Clock crossings
+# ============================================================================
+
+# The clocks have no phase relation, so a crossing's setup check against the
+# nearest pair of edges means nothing, and is replaced by a bound on the
+# path's own delay. Every crossing ends in a two-flop synchronizer, or is a
+# FIFO word that is read at least two read edges after it was written, so
+# the bound needs only to keep the bits of a Gray pointer, a toggle or a word
+# within the shorter of the two periods of each other.
+set crossing_clocks [all_clocks]
+foreach from_clock $crossing_clocks {
+  foreach to_clock $crossing_clocks {
+    if {[get_name $from_clock] eq [get_name $to_clock]} {
+      continue
+    }
+    set bound [expr {min([get_property $from_clock period], [get_property $to_clock period])}]
+    set_max_delay -ignore_clock_latency -from $from_clock -to $to_clock $bound
+  }
+}
+
+# A hold check between unrelated clocks means nothing either. The first
+# synchronizer flop may go metastable, and the second one resolves it.
+foreach from_clock $crossing_clocks {
+  foreach to_clock $crossing_clocks {
+    if {[get_name $from_clock] ne [get_name $to_clock]} {
+      set_false_path -hold -from $from_clock -to $to_clock
+    }
+  }
+}
+
+# The FIFO words of 1,024 bits or more are held in register-file macros, so
+# no timed path runs from the written word to the reader. The reader may take
+# a word once its pointer has passed two read flops. The write pointer must
+# therefore reach the first of them within one read period of the write, and
+# the bound is made that of the shortest period, which also covers the read
+# pointer on its way back. It is set on the synchronizer flops alone, because
+# synthesis may merge the top bit of a Gray pointer into the binary one.
+set pointer_sync [get_cells -hierarchical -quiet {*wr_gray_meta_r* *rd_gray_meta_r*}]
+if {[llength $pointer_sync] > 0} {
+  set pointer_bound [expr {min($core_period, $xgmii_period, $gmii_period)}]
+  set_max_delay -ignore_clock_latency -to $pointer_sync $pointer_bound
+}
+
+# ============================================================================
+# Reset synchronizers
+# ============================================================================
+
+# The asynchronous clear pins that a reset port reaches belong to the flops
+# of nk_reset_sync, in its own and in other clock domains. Their release is
+# resampled by two local flops, so the recovery and removal checks from the
+# port are cut. Otherwise the port delay of a PHY reset (40 percent of its
+# 6.4 ns period) is counted against the 1.667 ns crossing bound into
+# core_clk, which no placement can meet. The synchronous uses of the same
+# ports keep their port delays.
+set reset_ports [get_ports -quiet {i_core_rst_n i_rx_rst_n* i_tx_rst_n* i_rst_n}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports -to [all_registers -async_pins]
+}

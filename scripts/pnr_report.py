@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : one row per laid-out unit
+# ============================================================================
+
+import pathlib
+import re
+import sys
+
+SUMMARY_KEYS = ("design", "cells", "macros", "signal_nets", "unrouted_nets",
+                "setup_slack_WC", "hold_slack_WC", "setup_slack_BC", "hold_slack_BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def unit_params(units_mk):
+    params = {}
+    for line in units_mk.read_text().splitlines():
+        match = re.match(r"NK_PARAMS_(\w+)\s*:=\s*(.*)$", line)
+        if match:
+            words = match.group(2).split()
+            params[match.group(1)] = " ".join(f"{k}={v}" for k, v in zip(words[::2], words[1::2]))
+    return params
+
+
+def read_summary(path):
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    values = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(\w+)\s+(\S+)", line.strip())
+        if not match or match.group(1) not in SUMMARY_KEYS:
+            raise ReportError(f"unparsed line in {path}: {line!r}")
+        values[match.group(1)] = match.group(2)
+    missing = [key for key in SUMMARY_KEYS if key not in values]
+    if missing:
+        raise ReportError(f"{path} lacks {', '.join(missing)}")
+    return values
+
+
+# Router violations are listed one entry per violation
+def drc_count(path):
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    return sum(1 for line in path.read_text().splitlines()
+               if re.match(r"\s*violation type:", line))
+
+
+def read_time(path):
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    text = path.read_text()
+    elapsed = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
+    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    status = re.search(r"Exit status: (\d+)", text)
+    if not (elapsed and memory and status):
+        raise ReportError(f"unparsed time report {path}")
+    seconds = 0.0
+    for part in elapsed.group(1).split(":"):
+        seconds = seconds * 60 + float(part)
+    return seconds / 60, int(memory.group(1)) / 1024 / 1024, int(status.group(1))
+
+
+def unit_row(pnr_dir, unit, params):
+    unit_dir = pnr_dir / unit
+    minutes, peak_gb, status = read_time(unit_dir / "time.txt")
+    if status != 0:
+        raise ReportError(f"flow exited with status {status} ({unit_dir / 'flow.log'})")
+    summary = read_summary(unit_dir / "pnr_summary.txt")
+    drc = drc_count(unit_dir / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt")
+    slacks = [float(summary[key]) for key in SUMMARY_KEYS[5:]]
+    unrouted = int(summary["unrouted_nets"])
+    met = unrouted == 0 and drc == 0 and min(slacks) >= 0.0
+    cells = [params.get(unit, "default"), summary["cells"], summary["macros"],
+             "yes" if unrouted == 0 else f"no ({unrouted} open)", str(drc)]
+    cells += [f"{slack:.1f}" for slack in slacks]
+    cells += [f"{minutes:.0f}", f"{peak_gb:.1f}", "met" if met else "MISSED"]
+    return met, cells
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py <pnr folder> <unit>...")
+    pnr_dir = pathlib.Path(sys.argv[1])
+    params = unit_params(pathlib.Path(__file__).resolve().parent.parent / "syn" / "units.mk")
+    header = ["unit", "parameters", "cells", "macros", "routed", "DRC", "setup WC",
+              "hold WC", "setup BC", "hold BC", "minutes", "peak GB", "result"]
+    print(" | ".join(header))
+    failed = 0
+    for unit in sys.argv[2:]:
+        try:
+            met, cells = unit_row(pnr_dir, unit, params)
+        except ReportError as error:
+            met, cells = False, [params.get(unit, "default"), f"FAILED: {error}"]
+        failed += not met
+        print(" | ".join([unit] + cells))
+    print(f"{len(sys.argv) - 2 - failed} of {len(sys.argv) - 2} units met every target")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
