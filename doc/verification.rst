@@ -34,9 +34,11 @@ after a reset, so timestamps are checked to lie within one window of
 around each receive buffer catch writes outside the frame.
 
 Only the units with the hardest internal rules have testbenches of their own:
-nk_buffer, nk_queue (with nk_egress selection), nk_lookup and nk_sync. Each
-compares the unit with its own independent model. The other units are
-verified at the top level.
+nk_buffer, nk_queue (with nk_egress selection), nk_lookup, nk_sync, nk_sched
+and nk_csr, beside the wrapper benches of ``rtl/common``. Each checks its
+unit against results worked out in the testbench, for most of them by an
+independent model of the unit. The other units are verified at the top
+level.
 
 The nk_sync testbench closes the loop through a model of nk_time, which
 applies the unit's rate, slew and step commands as the time base section
@@ -57,122 +59,131 @@ to are placed ahead of it, so every step moves local time forward.
 2 Tests
 =======
 
-The tests below run in ``make test``. Each top-level test of the first table
-also runs on the build with all five features left out, as
-``test-top-<name>-min``. A target with ``-s2`` runs the test again on seed 2,
-which draws other port clock offsets and initial state, on the default build
-only. There the host tests check only that port 8 is down,
-BLK_HOST reads as zero and the DMA master stays idle with BREADY and RREADY
-high.
+The tests below run in ``make test``, and ``make test-top`` runs the
+``test-top-*`` targets alone. Each top-level target runs on the build of the
+chip testbench that the make variable ``TOP_CONFIG_<target>`` names (section
+9.1). A target ending in ``-min`` runs its test on a build with all five
+features left out, and a target ending in ``-s2`` runs it again on seed 2,
+which draws other port clock offsets and initial state. Without the host
+port, the host tests check only that port 8 is down, BLK_HOST reads as zero
+and the DMA master stays idle with BREADY and RREADY high. ``make
+test-top-host`` runs every host test on both kinds of build.
+``test-top-loop`` and ``test-top-axi_loop`` run benches of their own without
+the chip, and every unit test runs its own testbench.
 
-========================= ==================================================================
-Target                    Covers
-========================= ==================================================================
-test-common               FIFO and asynchronous FIFO on unrelated clocks, each side reset
-                          alone in mid-traffic, pulse and level synchronizers, a pulse
-                          sent right after either reset of the pulse synchronizer
-test-common-ram           RAM wrappers, array view
-test-common-ram-tiled     RAM wrappers, tiled macro view with macro models
-test-nk_buffer            cell data and SECDED (injected single and double errors), free
-                          list, commit and pruning, quotas and backlog limits, reference
-                          counts with releases in adjacent cycles, reset in mid-traffic,
-                          conservation of cells, no output before initialization, a free
-                          list run dry under a quota lowered below its use, with writers
-                          held and frees appended to the empty list; 256 and 16,384 cells
-test-nk_queue             every queue type, enqueue and dequeue meeting on one queue, TT
-                          limits, egress class order (sync, RC round robin, BE strict and
-                          deficit round robin), release exactly once, link flaps, double
-                          errors, reset in mid-traffic
-test-nk_lookup            VL, VLAN and BE tables, host writes racing lookups, BE insert and
-                          delete with full sets, learning and aging, reset in mid-traffic,
-                          each learning request seen by the next lookup of its port behind
-                          up to 12 queued requests and host commands, a burst of 64
-                          requests overflowing the queue and counted in LEARN_LOST
-test-nk_sched             the window stream of ports 0 and 6 across forward and backward
-                          clock steps, small and large and of whole cycles, against the
-                          windows unrolled in the testbench from the entries and the steps:
-                          no window fires twice, none is missed that section 10.4 fires,
-                          and the VL of each matches
-test-nk_csr               stand-in units answering at random delays, a unit answering in
-                          the last cycle before the time-out and one cycle later, a unit
-                          that takes a request and never answers, one that never takes it,
-                          SLVERR, FAULT_CSR_TIMEOUT records and interrupt, the late answer
-                          dropped, the next access to each unit, events of a core unit
-                          and of a port's own MAC or host port on one counter in one
-                          cycle
-test-nk_sync              register rules and refusals (SYNC_K of 3, thresholds of 1, a
-                          cold-start window not above the listen time), CS or IN frames of
-                          one master alone, masters with out-of-phase listen timers meeting
-                          in one window, a master on a wrong time base, two cliques merging
-                          at the CM and at a client, loss of every master and reintegration,
-                          k of 0, 1 and 2 with 2k + 1 masters and one fewer, the midpoint over
-                          random deviations with rate correction, reset in mid-operation with
-                          a frame held by backpressure and a register access in the first
-                          cycle after reset, SYNC_CTRL writes that disable the unit or
-                          change its role, a TENTATIVE CM with one IN frame per collection,
-                          a host step at the CM and at a client, a client whose
-                          collections close in the next cycle with INTEG_CYCLE read after
-                          a SYNC_PERIOD write and after steps short of, past and back
-                          across the close, masters that follow the compression master with
-                          IN frames 40 ns late (SYNC_BIAS loads 40 ns and the CM never
-                          slews), the delay then raised to 100 ns (SYNC_BIAS 1/64 of the
-                          way per collection, still no slew) and a host step that clears
-                          SYNC_BIAS,
-                          and a random mix; 39 runs on fixed seeds
-test-regs                 register header against the RTL package
-test-top-loop             link-partner models and scoreboard in loopback, without the chip
-test-top-smoke            one BE and one RC frame through the chip
-test-top-full_load, -s2   every port offered line rate, 64 to 9,216-byte frames with 69-byte
-                          frames among them, unicast, multicast and flooded traffic, order
-                          per class, no loss, send rate while frames wait
-test-top-drops, -s2       every drop reason built so far, with counters and fault log
-test-top-link_mc          link down in the middle of a multicast frame
-test-top-reset            core, port receive and port transmit resets alone in
-                          mid-traffic, and an access in the first cycle after each
-test-top-regmap           reset values, access types, SLVERR, quota refusal, table windows
-test-top-policing         RC policing across backward and forward clock steps, and a frame
-                          with a bad FCS between two good ones
-test-top-port_enable      a disabled port neither sends nor forwards
-test-top-link_fault       XGMII local and remote fault on one port: link down and up in
-                          LINK_STATUS and IRQ_CAUSE.LINK, remote fault or idles sent, frames
-                          to the port pruned, link up 128 columns after the last set, runs
-                          of three sets or of both types starting no fault, four sets
-                          starting one, a change from local to remote fault and back during
-                          a fault with the link held down and no LINK interrupt, and the two
-                          fault counters
-test-top-rx_overflow      every port receives 69-byte frames back to back on a receive clock
-                          three times its nominal rate, more than the buffer can write:
-                          every frame that the chip does not forward counts CNT_RX_OVERFLOW
-                          and nothing else, every other frame is forwarded and counts
-                          CNT_RX_FRAMES, and traffic at the nominal rate is lossless again
-test-top-mac_tx_short     pairs of a 1,028 or 1,044-byte frame and a 64 or 100-byte frame
-                          right behind it, to an XGMII and a GMII port at once, the short
-                          frame in the transmit MAC before the long one ends and nothing
-                          behind it; each pair must leave within 40 us, before the next
-                          is sent
-test-top-axi_loop         host memory against a behavioral AXI4 master without the chip,
-                          with data, strobes, error responses, responses reordered across
-                          IDs and beats of different IDs interleaved
-test-top-host_rings       host port on all six rings with ring wrap, a full transmit ring in
-                          one producer write, empty rings, stored lengths 60 to 9,212 with
-                          short frames at all 16 buffer alignments, TX rings served TT, then
-                          RC, then BE, receive timestamps and write-back against the model,
-                          host RC frames policed on their time of entry, each interrupt cause
-test-top-host_rx_drop     starved receive ring, too few descriptors, buffers too small and
-                          exactly large enough, CNT_DROP_HOST_RING
-test-top-host_ring_stop   receive ring stopped by an AXI write error and a starved ring while
-                          RC and BE run between network ports with a small RC quota, with no
-                          loss elsewhere, every cell returned, and the ring restarted
-test-top-host_axi_error   read SLVERR and DECERR (frame data, descriptor) and write DECERR
-                          and SLVERR (frame data, write-back), each stopping its own ring
-                          only, with fault record, interrupt and restart
-test-top-host_reset       core reset with DMA reads and writes open, host block read in the
-                          first cycle after it, no request until HOST_CTRL.ENABLE
-test-top-host_throughput  1,518-byte frames each way at once with 500 ns reads, at least
-                          10 Gb/s each way, written to results.txt in the run folder
-test-top-host_tt          host TT frames leave port 0 at their window start plus the fixed
-                          latency, with a spread of at most one core and one port cycle
-========================= ==================================================================
+================================= ==================================================================
+Target                            Covers
+================================= ==================================================================
+test-common                       FIFO and asynchronous FIFO on unrelated clocks, each side reset
+                                  alone in mid-traffic, pulse and level synchronizers, a pulse
+                                  sent right after either reset of the pulse synchronizer
+test-common-tiled                 the same benches built with ``NK_RAM_TILED``, so that the FIFOs
+                                  of 1,024 bits or more run on the tiled macro view with macro
+                                  models
+test-common-ram                   RAM wrappers, array view
+test-common-ram-tiled             RAM wrappers, tiled macro view with macro models
+test-nk_buffer                    cell data and SECDED (injected single and double errors), free
+                                  list, commit and pruning, quotas and backlog limits, reference
+                                  counts with releases in adjacent cycles, reset in mid-traffic,
+                                  conservation of cells, no output before initialization, a free
+                                  list run dry under a quota lowered below its use, with writers
+                                  held and frees appended to the empty list; 256 and 16,384 cells
+test-nk_queue                     every queue type, enqueue and dequeue meeting on one queue, TT
+                                  limits, egress class order (sync, RC round robin, BE strict and
+                                  deficit round robin), release exactly once, link flaps, double
+                                  errors, reset in mid-traffic
+test-nk_lookup                    VL, VLAN and BE tables, host writes racing lookups, BE insert and
+                                  delete with full sets, learning and aging, reset in mid-traffic,
+                                  each learning request seen by the next lookup of its port behind
+                                  up to 12 queued requests and host commands, a burst of 64
+                                  requests overflowing the queue and counted in LEARN_LOST; run on
+                                  the default bench build and on one without learning
+test-nk_sched                     the window stream of ports 0 and 6 across forward and backward
+                                  clock steps, small and large and of whole cycles, against the
+                                  windows unrolled in the testbench from the entries and the steps:
+                                  no window fires twice, none is missed that section 10.4 fires,
+                                  and the VL of each matches; a directed run and eight random
+                                  seeds
+test-nk_csr                       stand-in units answering at random delays, a unit answering in
+                                  the last cycle before the time-out and one cycle later, a unit
+                                  that takes a request and never answers, one that never takes it,
+                                  SLVERR, FAULT_CSR_TIMEOUT records and interrupt, the late answer
+                                  dropped, the next access to each unit, events of a core unit
+                                  and of a port's own MAC or host port on one counter in one
+                                  cycle
+test-nk_sync                      register rules and refusals (SYNC_K of 3, thresholds of 1, a
+                                  cold-start window not above the listen time), CS or IN frames of
+                                  one master alone, masters with out-of-phase listen timers meeting
+                                  in one window, a master on a wrong time base, two cliques merging
+                                  at the CM and at a client, loss of every master and reintegration,
+                                  k of 0, 1 and 2 with 2k + 1 masters and one fewer, the midpoint over
+                                  random deviations with rate correction, reset in mid-operation with
+                                  a frame held by backpressure and a register access in the first
+                                  cycle after reset, SYNC_CTRL writes that disable the unit or
+                                  change its role, a TENTATIVE CM with one IN frame per collection,
+                                  a host step at the CM and at a client, a client whose
+                                  collections close in the next cycle with INTEG_CYCLE read after
+                                  a SYNC_PERIOD write and after steps short of, past and back
+                                  across the close, masters that follow the compression master with
+                                  IN frames 40 ns late (SYNC_BIAS loads 40 ns and the CM never
+                                  slews), the delay then raised to 100 ns (SYNC_BIAS 1/64 of the
+                                  way per collection, still no slew) and a host step that clears
+                                  SYNC_BIAS,
+                                  and a random mix; 39 runs on fixed seeds
+test-regs                         register header against the RTL package
+test-top-loop                     link-partner models and scoreboard in loopback, without the chip
+test-top-smoke, -min              one BE and one RC frame through the chip
+test-top-full_load, -min, -s2     every port offered line rate, 64 to 9,216-byte frames with 69-byte
+                                  frames among them, unicast, multicast and flooded traffic, order
+                                  per class, no loss, send rate while frames wait
+test-top-drops, -min, -s2         every drop reason built so far, with counters and fault log
+test-top-link_mc, -min            link down in the middle of a multicast frame
+test-top-reset, -min              core, port receive and port transmit resets alone in
+                                  mid-traffic, and an access in the first cycle after each
+test-top-regmap, -min             reset values, access types, SLVERR, quota refusal, table windows
+test-top-policing, -min           RC policing across backward and forward clock steps, and a frame
+                                  with a bad FCS between two good ones
+test-top-port_enable, -min        a disabled port neither sends nor forwards
+test-top-link_fault, -min         XGMII local and remote fault on one port: link down and up in
+                                  LINK_STATUS and IRQ_CAUSE.LINK, remote fault or idles sent, frames
+                                  to the port pruned, link up 128 columns after the last set, runs
+                                  of three sets or of both types starting no fault, four sets
+                                  starting one, a change from local to remote fault and back during
+                                  a fault with the link held down and no LINK interrupt, and the two
+                                  fault counters
+test-top-rx_overflow, -min        every port receives 69-byte frames back to back on a receive clock
+                                  three times its nominal rate, more than the buffer can write:
+                                  every frame that the chip does not forward counts CNT_RX_OVERFLOW
+                                  and nothing else, every other frame is forwarded and counts
+                                  CNT_RX_FRAMES, and traffic at the nominal rate is lossless again
+test-top-mac_tx_short, -min       pairs of a 1,028 or 1,044-byte frame and a 64 or 100-byte frame
+                                  right behind it, to an XGMII and a GMII port at once, the short
+                                  frame in the transmit MAC before the long one ends and nothing
+                                  behind it; each pair must leave within 40 us, before the next
+                                  is sent
+test-top-axi_loop                 host memory against a behavioral AXI4 master without the chip,
+                                  with data, strobes, error responses, responses reordered across
+                                  IDs and beats of different IDs interleaved
+test-top-host_rings, -min         host port on all six rings with ring wrap, a full transmit ring in
+                                  one producer write, empty rings, stored lengths 60 to 9,212 with
+                                  short frames at all 16 buffer alignments, TX rings served TT, then
+                                  RC, then BE, receive timestamps and write-back against the model,
+                                  host RC frames policed on their time of entry, each interrupt cause
+test-top-host_rx_drop, -min       starved receive ring, too few descriptors, buffers too small and
+                                  exactly large enough, CNT_DROP_HOST_RING
+test-top-host_ring_stop, -min     receive ring stopped by an AXI write error and a starved ring while
+                                  RC and BE run between network ports with a small RC quota, with no
+                                  loss elsewhere, every cell returned, and the ring restarted
+test-top-host_axi_error, -min     read SLVERR and DECERR (frame data, descriptor) and write DECERR
+                                  and SLVERR (frame data, write-back), each stopping its own ring
+                                  only, with fault record, interrupt and restart
+test-top-host_reset, -min         core reset with DMA reads and writes open, host block read in the
+                                  first cycle after it, no request until HOST_CTRL.ENABLE
+test-top-host_throughput, -min    1,518-byte frames each way at once with 500 ns reads, at least
+                                  10 Gb/s each way, written to results.txt in the run folder
+test-top-host_tt, -min            host TT frames leave port 0 at their window start plus the fixed
+                                  latency, with a spread of at most one core and one port cycle
+================================= ==================================================================
 
 The schedule tests below drive the chip with the schedule model attached to
 the reference model. It predicts the acceptance window verdict of every TT
@@ -181,8 +192,7 @@ with which it is dropped, and the untimed heads dropped by the guard band. A
 monitor on every port takes local time from the time base at each core clock
 edge and fails the test when any frame other than the window's own TT frame is
 on the pins between a window's start plus T_FIX and its end plus T_FIX, both as
-a check of every frame and as a concurrent assertion. Tests marked min also run
-on the build with all five features left out.
+a check of every frame and as a concurrent assertion.
 
 The acceptance window tests place each SFD through the receive clock of the
 port, which runs 100 ppm fast, so the fraction of a nanosecond at which an SFD
@@ -224,10 +234,10 @@ test-dispatch-overload              the same with BE flooded to all five other X
                                     port is offered less. Register accesses wait up to 70,000
                                     core cycles, past the register slave's own limit, so that
                                     an access held by a unit ends in the slave's SLVERR
-test-top-window_edge (min)          TT frames 1 ns before and after their acceptance window
+test-top-window_edge, -min          TT frames 1 ns before and after their acceptance window
                                     dropped and logged, frames in its first and last
                                     nanosecond forwarded
-test-top-rx_ts_rate (min)           RATE at +500 ppm and then -500 ppm, TT frames from an XGMII
+test-top-rx_ts_rate, -min           RATE at +500 ppm and then -500 ppm, TT frames from an XGMII
                                     and a GMII port with their SFD 0.86 to 0.98 ns before or
                                     after each edge of their acceptance window: each verdict as
                                     the 0.84 ns timestamp bound fixes it
@@ -236,18 +246,18 @@ test-top-sched_swap                 swaps whose first window is at offset 0 and 
 test-top-sched_swap_long_frame      swap requested while a 9,216-byte BE frame is on the wire,
                                     on an XGMII and a GMII port
 test-top-guard_long_be              9,216-byte BE frame on GMII ready just before a TT window
-test-top-guard_never_fits (min)     RC and BE heads longer than the longest gap dropped and
+test-top-guard_never_fits, -min     RC and BE heads longer than the longest gap dropped and
                                     counted, later frames sent
 test-top-guard_start_delay          BE frames ready 450 to 70 ns before a window on an idle
                                     wire
-test-top-tt_stale (min)             TT heads over a cycle old and longer than their window
+test-top-tt_stale, -min             TT heads over a cycle old and longer than their window
                                     dropped at staging
-test-top-tt_limit (min)             TT queue limits of 0 and 2 at commit
-test-top-tt_sync_loss (min)         FREE_RUN cleared and SCHED_CTRL cleared with a frame staged,
+test-top-tt_limit, -min             TT queue limits of 0 and 2 at commit
+test-top-tt_sync_loss, -min         FREE_RUN cleared and SCHED_CTRL cleared with a frame staged,
                                     drain, pruning while inactive, BE passing a staged frame
 test-top-slew_dispatch              slews of +30 and -30 ns across many windows, steps of
                                     +1,500 and -1,500 ns requested while a frame is staged
-test-top-guard_step (min)           forward steps of about 3.5 us and backward steps of 3 us,
+test-top-guard_step, -min           forward steps of about 3.5 us and backward steps of 3 us,
                                     written to STEP_LO and STEP_HI while a BE frame is on the
                                     wire of XGMII port 1 and GMII port 7: the BE frame behind
                                     it waits for the next window after the forward step, which
@@ -293,7 +303,7 @@ test-top-tt_link_mc                 link down in the middle of a multicast RC fr
                                     runs on three ports
 test-top-be_overload                BE at three times line rate into one port with TT and RC,
                                     BE at half line rate into another with no loss
-test-top-rc_long_gap (min)          one gap of port 1 fits a 1,500-byte RC frame from its start
+test-top-rc_long_gap, -min          one gap of port 1 fits a 1,500-byte RC frame from its start
                                     but not behind any other frame, while short RC heads in
                                     seven queues and BE wait for every gap: four long frames
                                     each leave in that gap within a cycle of reaching the head
@@ -301,7 +311,7 @@ test-top-rc_long_gap (min)          one gap of port 1 fits a 1,500-byte RC frame
                                     cycle; RC and BE heads longer than the longest gap, and a
                                     BE head that fits it only on paper (more than its usable
                                     part), dropped and counted, the long frames not
-test-top-window_swap (min)          four ingress ports swap between 10 us and 12 us banks and
+test-top-window_swap, -min          four ingress ports swap between 10 us and 12 us banks and
                                     back, with each frame's VL written before the request:
                                     frames in the last old cycle judged by the old bank's
                                     window and in the first new cycle by the new one, at the
@@ -323,8 +333,8 @@ every frame after the window: RC round robin, strict BE queues from the
 highest, and deficit round robin over the weighted queues, each from its state
 after reset. The learning tests attach a model of the learning rules, the
 static flag and the age of every BE entry, and read the BE table window back
-against it. Tests marked min also run on the build with all five features
-left out, where every frame to a station that would be learned floods.
+against it. In the ``-min`` runs, every frame to a station that would be
+learned floods.
 
 =================================== ==========================================================
 Target                              Covers
@@ -334,7 +344,7 @@ test-top-order_dwrr                 five weighted BE queues with quanta of 60 to
                                     bytes of every pair of queues within 1 + M_j / Q_j quanta
                                     of each other after every choice while all queues hold
                                     frames; shares in ``results.txt``
-test-top-order_strict (min)         RC, strict BE queues 4 to 7 and weighted queues 0 to 3
+test-top-order_strict, -min         RC, strict BE queues 4 to 7 and weighted queues 0 to 3
                                     waiting together, a 9,216-byte frame in the queue with the
                                     smallest quantum, and a second burst of RC and strict frames
 test-top-order_rc                   RC round robin over seven queues with one to four frames
@@ -356,7 +366,7 @@ test-top-lookahead                  9,216-byte BE frames backlogged on XGMII por
                                     largest gap and two port clocks of the end of the frame it
                                     follows, and its latency from reception is checked against
                                     that bound; figures in ``results.txt``
-test-top-sustained (min)            every network port at line rate and the host port as fast
+test-top-sustained, -min            every network port at line rate and the host port as fast
                                     as its rings go, alternating 65- and 69-byte frames, over
                                     20,000 frames checked against the model, no loss, every
                                     port fed by a network port sending at line rate; rates in
@@ -364,7 +374,7 @@ test-top-sustained (min)            every network port at line rate and the host
 test-top-random_mix, -s2            random sizes and classes at line rate, 2,000 frames on each
                                     10G port drawn from seeds 1 and 2, multicast RC and flooded
                                     BE oversubscribing some ports by a few percent, no loss
-test-top-learn (min)                learning from flooded frames, unicast to the learned port,
+test-top-learn, -min                learning from flooded frames, unicast to the learned port,
                                     a station move, static entries that learning leaves alone,
                                     a key learned and then made static, a full set and
                                     LEARN_FAIL, no learning from a bad FCS, a group SA, a VLAN
@@ -372,7 +382,7 @@ test-top-learn (min)                learning from flooded frames, unicast to the
 test-top-learn_age                  aging period of 2^16 core cycles: a silent station present
                                     with age 2 or 3 just before three periods and gone just after
                                     four, a refreshed one with age 0 or 1, a static one kept
-test-top-learn_host (min)           host moves of a static entry under line-rate traffic to it,
+test-top-learn_host, -min           host moves of a static entry under line-rate traffic to it,
                                     each frame reaching the old or the new port exactly once; a
                                     host insert and a host delete meeting the learning of the
                                     same key; LEARN_LOST 0 here, under the sustained load and
@@ -382,7 +392,7 @@ test-top-link_fault_load            local fault on a port in the middle of a fra
                                     rate: the frame cut by a column of /E/ in every lane and
                                     remote fault sent from the next column, no loss elsewhere,
                                     held frames delivered after the fault
-test-top-csr_sweep (min)            reads of every unit and of tables under their sweep from
+test-top-csr_sweep, -min            reads of every unit and of tables under their sweep from
                                     the first cycle after a core reset, answered OKAY with reset
                                     values inside half the register time-out, no fault record
 =================================== ==========================================================
@@ -421,50 +431,50 @@ enough for CI, and ``make test-net-ci`` runs them. The network binary takes
 about 30 minutes to build at -O1 on a loaded machine, which CI must allow
 for.
 
-========================= ==================================================================
-Target                    Covers
-========================= ==================================================================
-test-precision            cold start with the masters powered up across five cycles, then
-                          local time of all eight nodes sampled once per cycle for 200
-                          cycles; worst pairwise difference at most 100 ns, no
-                          reintegration, and in every round the mean rate of the nodes
-                          within +/-100 ppm of true time, no rate at its limit and the
-                          drift of the mean local time against true time over the last
-                          10 rounds within +/-100 ppm; results.txt of the run folder
-                          gives per round the spread, every node's offset from the mean
-                          and its rate against true time (RATE and oscillator), their
-                          mean, the compression master's SYNC_BIAS and the drift;
-                          PRECISION_ROUNDS=n sets the count of rounds;
-                          test-precision-short_cable runs it with every CABLE_DELAY
-                          register 20 ns below the real cable (0 for the 5 ns cable of
-                          ES0)
-test-net-sync_regs        SYNC_THRESH with a cold-start or integration threshold below 2,
-                          SYNC_TIMERS with CS_WINDOW not above LISTEN_TIMEOUT and a k of 3
-                          refused with SLVERR and the register kept; legal values taken
-test-net-faulty_alone     one master sending CS frames every cycle, then IN frames every
-                          cycle, then behaving correctly, alone: no CA or CP, no node in
-                          TENTATIVE or SYNC
-test-net-listen_phase     two masters powered up one cycle and 7 us apart meet in one
-                          cold-start window and synchronize
-test-net-k_short          k of 1 with two masters and k of 2 with four: the compression
-                          master never reports itself synchronized and leaves RATE at 0
-test-net-sync_frames      in a synchronized network, a CA, a CP with membership 0xFF, an IN
-                          and a CS with another master index and a type of 5 on a master's
-                          VL are dropped with FAULT_SYNC_PAYLOAD; an IN with a bad FCS counts
-                          CNT_RX_FCS_ERR; a master's VL on another port is dropped with
-                          FAULT_VL_PORT; no node reintegrates
-test-net-cliques          a client and then the compression master stepped away by the
-                          host rejoin the cluster within seven cycles without leaving SYNC
-test-net-master_loss      every master silent: every switch leaves SYNC and counts
-                          REINTEGRATIONS; the masters return and the network synchronizes
-                          again within 100 ns
-test-net-residence_step   a CS frame held behind a 9,216-byte BE frame on SW0 while the
-                          host steps SW0 by +2,500, -3,700 and +1,200 ns leaves with its
-                          residence time correct
-test-net-ca_instant       cold start as in test-precision: the CA leaves the compression
-                          master with its SFD at E + COMP_DELAY of its cycle, within 5 ns;
-                          the masters' offsets from the CPs that follow go to results.txt
-========================= ==================================================================
+=========================== ==================================================================
+Target                      Covers
+=========================== ==================================================================
+test-precision              cold start with the masters powered up across five cycles, then
+                            local time of all eight nodes sampled once per cycle for 200
+                            cycles; worst pairwise difference at most 100 ns, no
+                            reintegration, and in every round the mean rate of the nodes
+                            within +/-100 ppm of true time, no rate at its limit and the
+                            drift of the mean local time against true time over the last
+                            10 rounds within +/-100 ppm; results.txt of the run folder
+                            gives per round the spread, every node's offset from the mean
+                            and its rate against true time (RATE and oscillator), their
+                            mean, the compression master's SYNC_BIAS and the drift;
+                            PRECISION_ROUNDS=n sets the count of rounds
+test-precision-short_cable  the same run with every CABLE_DELAY register 20 ns below the
+                            real cable (0 for the 5 ns cable of ES0), which biases every
+                            permanence point by 20 ns per hop; the same checks
+test-net-sync_regs          SYNC_THRESH with a cold-start or integration threshold below 2,
+                            SYNC_TIMERS with CS_WINDOW not above LISTEN_TIMEOUT and a k of 3
+                            refused with SLVERR and the register kept; legal values taken
+test-net-faulty_alone       one master sending CS frames every cycle, then IN frames every
+                            cycle, then behaving correctly, alone: no CA or CP, no node in
+                            TENTATIVE or SYNC
+test-net-listen_phase       two masters powered up one cycle and 7 us apart meet in one
+                            cold-start window and synchronize
+test-net-k_short            k of 1 with two masters and k of 2 with four: the compression
+                            master never reports itself synchronized and leaves RATE at 0
+test-net-sync_frames        in a synchronized network, a CA, a CP with membership 0xFF, an IN
+                            and a CS with another master index and a type of 5 on a master's
+                            VL are dropped with FAULT_SYNC_PAYLOAD; an IN with a bad FCS counts
+                            CNT_RX_FCS_ERR; a master's VL on another port is dropped with
+                            FAULT_VL_PORT; no node reintegrates
+test-net-cliques            a client and then the compression master stepped away by the
+                            host rejoin the cluster within seven cycles without leaving SYNC
+test-net-master_loss        every master silent: every switch leaves SYNC and counts
+                            REINTEGRATIONS; the masters return and the network synchronizes
+                            again within 100 ns
+test-net-residence_step     a CS frame held behind a 9,216-byte BE frame on SW0 while the
+                            host steps SW0 by +2,500, -3,700 and +1,200 ns leaves with its
+                            residence time correct
+test-net-ca_instant         cold start as in test-precision: the CA leaves the compression
+                            master with its SFD at E + COMP_DELAY of its cycle, within 5 ns;
+                            the masters' offsets from the CPs that follow go to results.txt
+=========================== ==================================================================
 
 The results of the network runs are listed in the table below. Each ran once,
 on seed 1, with the RTL of this release before its latest time base and MAC
@@ -526,6 +536,22 @@ test-net-k_short          fails: with k = 1 and two masters the         -       
                           synchronized from cycle 6 (1,746 checks
                           pass, 48 fail)
 ========================= ============================================= ========= =========
+
+Lint and elaboration run on the chip top with the shipped sizes, once with
+every feature (``default`` in the target name) and once with all five
+features left out (``min``). ``make lint`` and ``make elab`` run both builds,
+and the checks are listed in the table below.
+
+=========================== ==================================================================
+Target                      Check
+=========================== ==================================================================
+lint-verilator-<build>      Verilator ``--lint-only -Wall``, with the waivers of
+                            ``lint/verilator_waivers.vlt``, each with its reason
+lint-slang-<build>          slang ``-Wextra -Werror``, with the waivers of
+                            ``lint/slang_waivers.f``
+elab-<build>                Yosys with read_slang (``scripts/elab.tcl``): no latch,
+                            combinational loop, undriven or multiply driven net
+=========================== ==================================================================
 
 3 Mutants
 =========
@@ -808,7 +834,8 @@ them built from the row's file with the fault applied and the module renamed,
 which ``scripts/mutants.py apply`` writes to ``build/formal/mutants``. Both
 copies take the same inputs, and the proof shows that every output agrees.
 ``make formal-equiv`` runs these proofs alone, and ``make formal`` runs them
-with the others.
+with the others. ``make formal-buffer-tail`` runs the two nk_buffer_tail
+tasks alone.
 
 A property that follows one element picks it through a free input in a
 proof and through a local LFSR in simulation, and counts the elements ahead
@@ -848,8 +875,8 @@ nk_buffer     each cell in exactly one place (free list,      bounded   24    pa
 nk_sync_mid   midpoint and its validity against a counting    bounded   18    pass   nk_sync_mid_close
               reference, from any sorted collection of up to
               five frames, k from 0 to 2
-nk_sync_mid   entries sorted, a valid prefix and never over- bounded   14    pass   nk_sync_mid_insert
-              filled, inserting from reset, no result
+nk_sync_mid   entries sorted, a valid prefix and never        bounded   14    pass   nk_sync_mid_insert
+              overfilled, inserting from reset, no result
               after a flush at any time
 nk_mac        XGMII front end and packer against their copy   unbounded       pass   nk_mac_rx_equiv
               with mutant M25 (lane view reset to lane 4):
@@ -935,14 +962,10 @@ synchronization section.
 7 Planned tests
 ===============
 
-The tests below wait for units or benches that are not built yet.
-
-=========================== ================================================================
-Test                        Case
-=========================== ================================================================
-test-top-sync_payload       a CA or CP on a master's VL, or a payload whose master index
-                            disagrees with its VL, is dropped and logged
-=========================== ================================================================
+No test is planned. The case of a CA or CP on a master's VL, or a payload
+whose master index disagrees with its VL, is checked at the pins of a running
+network by test-net-sync_frames (section 2), which runs outside ``make
+test``.
 
 8 Synthesis
 ===========
