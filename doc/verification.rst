@@ -128,8 +128,7 @@ test-nk_sync                      register rules and refusals (SYNC_K of 3, thre
                                   IN frames 40 ns late (SYNC_BIAS loads 40 ns and the CM never
                                   slews), the delay then raised to 100 ns (SYNC_BIAS 1/64 of the
                                   way per collection, still no slew) and a host step that clears
-                                  SYNC_BIAS,
-                                  and a random mix; 39 runs on fixed seeds
+                                  SYNC_BIAS, and a random mix; 39 runs on fixed seeds
 test-regs                         register header against the RTL package
 test-top-loop                     link-partner models and scoreboard in loopback, without the chip
 test-top-smoke, -min              one BE and one RC frame through the chip
