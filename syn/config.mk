@@ -96,3 +96,13 @@ export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+
+# ============================================================================
+# Timing repair
+# ============================================================================
+
+# Hold is repaired to a margin above zero, because the slack left by the
+# repair after clock tree synthesis and global routing shrinks again with the
+# extracted parasitics of the routed design. nk_queue ended at -1.3 ps at the
+# fast corner with no margin. The value is in picoseconds.
+export HOLD_SLACK_MARGIN = 20

@@ -18,16 +18,25 @@ set input_min_pct  0.05
 set output_max_pct 0.40
 set output_min_pct 0.05
 
-proc constrain_inputs {ports clock period} {
+# A reference pin, when given, times the ports from the clock at that pin
+proc constrain_inputs {ports clock period {reference {}}} {
   global input_max_pct input_min_pct
-  set_input_delay -max [expr {$period * $input_max_pct}] -clock $clock $ports
-  set_input_delay -min [expr {$period * $input_min_pct}] -clock $clock $ports
+  set options [list -clock $clock]
+  if {$reference ne {}} {
+    lappend options -reference_pin $reference
+  }
+  set_input_delay -max [expr {$period * $input_max_pct}] {*}$options $ports
+  set_input_delay -min [expr {$period * $input_min_pct}] {*}$options $ports
 }
 
-proc constrain_outputs {ports clock period} {
+proc constrain_outputs {ports clock period {reference {}}} {
   global output_max_pct output_min_pct
-  set_output_delay -max [expr {$period * $output_max_pct}] -clock $clock $ports
-  set_output_delay -min [expr {$period * $output_min_pct}] -clock $clock $ports
+  set options [list -clock $clock]
+  if {$reference ne {}} {
+    lappend options -reference_pin $reference
+  }
+  set_output_delay -max [expr {$period * $output_max_pct}] {*}$options $ports
+  set_output_delay -min [expr {$period * $output_min_pct}] {*}$options $ports
 }
 
 # Packed port arrays are flattened in the netlist, so lanes are picked by bit
@@ -105,8 +114,25 @@ if {[llength [get_ports -quiet i_core_clk]] > 0} {
   # Every other pin of a unit meets core logic of its neighbour
   set core_inputs [delete_from_list [all_inputs] [concat [get_ports i_clk] $phy_inputs]]
   set core_outputs [delete_from_list [all_outputs] $phy_outputs]
-  constrain_inputs $core_inputs core_clk $core_period
-  constrain_outputs $core_outputs core_clk $core_period
+
+  # The neighbour's flops hang on the same core clock tree as this unit's,
+  # so its launch and capture are timed from the clock pin of one flop of
+  # this unit, chosen by name. From the ideal edge at i_clk, every input that
+  # meets a flop or macro directly fails hold by the whole insertion delay
+  # once the tree is built (-209 ps on nk_mac), and every input's setup gains
+  # it. Before the tree is built the pin sees the ideal edge.
+  set core_flops {}
+  foreach pin [all_registers -clock core_clk -edge_triggered -clock_pins] {
+    if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend core_flops [list [get_full_name $pin] $pin]
+    }
+  }
+  set neighbour_clock {}
+  if {[llength $core_flops] > 0} {
+    set neighbour_clock [lindex [lsort -index 0 $core_flops] 0 1]
+  }
+  constrain_inputs $core_inputs core_clk $core_period $neighbour_clock
+  constrain_outputs $core_outputs core_clk $core_period $neighbour_clock
 }
 
 # ============================================================================
