@@ -63,11 +63,22 @@ def read_time(path):
     return seconds / 60, int(memory.group(1)) / 1024 / 1024, int(status.group(1))
 
 
+# The newest flow step log names the step a failed flow stopped in
+def last_step(unit_dir, unit):
+    logs = sorted((unit_dir / "logs" / "asap7" / unit / "base").glob("[0-9]*.log"),
+                  key=lambda path: path.stat().st_mtime)
+    if not logs:
+        return "unknown"
+    return logs[-1].name.split(".")[0]
+
+
 def unit_row(pnr_dir, unit, params):
     unit_dir = pnr_dir / unit
     minutes, peak_gb, status = read_time(unit_dir / "time.txt")
     if status != 0:
-        raise ReportError(f"flow exited with status {status} ({unit_dir / 'flow.log'})")
+        raise ReportError(f"flow exited with status {status} in step {last_step(unit_dir, unit)} "
+                          f"after {minutes:.0f} minutes, peak {peak_gb:.1f} GB "
+                          f"({unit_dir / 'flow.log'})")
     summary = read_summary(unit_dir / "pnr_summary.txt")
     drc = drc_count(unit_dir / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt")
     slacks = [float(summary[key]) for key in SUMMARY_KEYS[5:]]
