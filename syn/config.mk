@@ -64,6 +64,9 @@ include $(NK_HOME)/syn/units.mk
 # The constraints take the port clock periods of nk_mac from this
 export NK_PORT_GMII = $(if $(filter nk_mac_gmii,$(NK_UNIT)),1,0)
 
+# The constraints time these unit pins as pins of the chip
+export NK_UNIT_CHIP_PINS = $(if $(NK_UNIT),$(NK_CHIP_PINS) $(NK_CHIP_PINS_$(NK_UNIT)))
+
 # The gate-level test runs the top at the sizes of the test network. Its
 # netlist keeps every module, because the coarse passes over units flattened
 # to the 20,000 keep size did not end in 108 minutes. The front end makes a

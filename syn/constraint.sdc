@@ -111,9 +111,30 @@ if {[llength [get_ports -quiet i_core_clk]] > 0} {
     set phy_inputs [concat $phy_inputs [get_ports {i_rx_clk i_tx_clk i_tx_rst_n}]]
   }
 
+  # Pins of the chip itself keep the ideal edge of the whole-chip part,
+  # because the device outside is timed from the clock at the chip pin
+  set chip_inputs {}
+  set chip_outputs {}
+  if {[info exists ::env(NK_UNIT_CHIP_PINS)] && [string trim $::env(NK_UNIT_CHIP_PINS)] ne {}} {
+    foreach port [get_ports -quiet $::env(NK_UNIT_CHIP_PINS)] {
+      if {[get_property $port direction] eq "input"} {
+        lappend chip_inputs $port
+      } else {
+        lappend chip_outputs $port
+      }
+    }
+  }
+  if {[llength $chip_inputs] > 0} {
+    constrain_inputs $chip_inputs core_clk $core_period
+  }
+  if {[llength $chip_outputs] > 0} {
+    constrain_outputs $chip_outputs core_clk $core_period
+  }
+
   # Every other pin of a unit meets core logic of its neighbour
-  set core_inputs [delete_from_list [all_inputs] [concat [get_ports i_clk] $phy_inputs]]
-  set core_outputs [delete_from_list [all_outputs] $phy_outputs]
+  set core_inputs [delete_from_list [all_inputs] \
+    [concat [get_ports i_clk] $phy_inputs $chip_inputs]]
+  set core_outputs [delete_from_list [all_outputs] [concat $phy_outputs $chip_outputs]]
 
   # The neighbour's flops hang on the same core clock tree as this unit's,
   # so its launch and capture are timed from the clock pin of one flop of

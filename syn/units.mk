@@ -23,3 +23,12 @@ NK_PARAMS_nk_sched     := SCHED_DEPTH 16
 # default pin spacing of two tracks on M4 and M5 (nk_buffer has 9,178 pins
 # on an 816 um edge), so their pins go one track apart on M4 to M7.
 NK_DENSE_PINS := nk_buffer nk_ingress nk_lookup nk_egress nk_sched nk_sync
+
+# Unit pins that are pins of the chip keep the timing of the whole-chip
+# constraints. The core reset reaches every unit straight from its pin.
+NK_CHIP_PINS              := i_rst_n
+NK_CHIP_PINS_nk_mac       := i_phy_link_up
+NK_CHIP_PINS_nk_mac_xgmii := i_phy_link_up
+NK_CHIP_PINS_nk_mac_gmii  := i_phy_link_up
+NK_CHIP_PINS_nk_hostport  := i_axi_* o_axi_*
+NK_CHIP_PINS_nk_csr       := i_axil_* o_axil_* o_irq
