@@ -91,7 +91,7 @@ on a machine of its own. Its verdicts are its own output lines.
 | Sync startup model | `make model` | not rerun; the last run found no error in 264 states, and the three variants that break a limit failed as expected |
 | Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | every unit meets the core clock alone except nk_egress (-112.89 ps, known issue 1): nk_csr +474.70 ps, nk_lookup +503.93 ps, nk_queue +207 ps, nk_ingress +268.32 ps, nk_buffer +205.27 ps, nk_mac +122.43 ps (port clocks +3.7 ns or more, and no recovery miss with the reset-pin exception of the constraints), nk_hostport +64.25 ps, nk_sync +114.07 ps, nk_time +119.59 ps with the time base adder at +676.4 ps. nk_sched had +244.56 ps before this release's change of its step handling, which was not run alone. nk_sync's change of this release removes logic and was not run alone either |
 | Full-size synthesis, slow corner, before placement | `make synth` | not finished on this release's RTL when it was landed (still mapping unit by unit in ABC after 1 h 55 min on the shared machine); a run of the previous release's RTL in the same session was stopped for want of memory after 76 minutes; the last figure, from the release before, missed the core clock by 4,122 ps (known issue 1) |
-| Layout at reduced sizes | `make pnr` | no unit has finished on this release's constraints (known issue 2). `make pnr-nk_mac_xgmii` on the constraints before the chip pins kept their ideal edge passed clock tree synthesis with its hold repaired (774 buffers) and was in detailed routing when this release was landed. On the previous constraints nk_queue routed with no DRC violation and missed by -1.3 ps of fast-corner hold, and nk_time met every target on the RTL before this release's step request change |
+| Layout at reduced sizes | `make pnr` | nk_mac (XGMII) met every target (known issue 2): 22,905 cells and 24 macros, every net routed, no DRC violation, setup +62.6 ps (slow) and +225.9 ps (fast), hold +52.2 ps (slow) and +22.4 ps (fast), 161 minutes and 9.0 GB, on the constraints before the reset and PHY link status pins kept their ideal edge (`make pnr-nk_mac_xgmii`). On the previous constraints nk_queue routed with no DRC violation and missed by -1.3 ps of fast-corner hold, and nk_time met every target on the RTL before this release's step request change. The other units have not finished |
 
 ## Building and testing
 
@@ -156,7 +156,7 @@ release for tape-out.
 | # | Issue | Reason or figure |
 |---|---|---|
 | 1 | The core clock is not met by nk_egress alone: -112.89 ps (`make synth-unit UNIT=nk_egress`), on 28 endpoints of one path, from the queues' occupancy (`i_rq_nonempty`) to the picked head register. This is the best of two attempts on the egress paths in this release (-185.75 ps at its start, -165.96 ps after the first). The full-size `make synth` of this release's RTL had not finished when it was landed, so the full design's figure is not known; a run of the previous release's RTL made in the same session was stopped by the kernel for want of memory after 76 minutes, beside a layout and the gate-level synthesis. | registering the choice a cycle earlier would add a cycle to the delay from a choice to the first word (D_START), which was not analysed. The schedule unit's change of this release (the floor compare of each port) was not synthesized alone, because its run did not finish. Worst hold before placement is -2.28 ps (nk_egress) and -1.94 ps (nk_csr), flops driving macro enable pins, left to the hold repair after clock tree synthesis |
-| 2 | `make pnr` has no unit laid out on this release's constraints. The pins of a unit alone that meet a neighbour's core logic were timed from the ideal edge of `i_clk`, so after clock tree synthesis every such input that reaches a flop or a macro directly failed hold by the insertion delay, and in `make pnr-nk_mac_xgmii` the repair stopped at 5,035 buffers (RSZ-0060) with -109.9 ps left. Those pins are now timed from the clock pin of one flop of the unit's own tree, because the neighbour hangs on the same tree, while the pins that are pins of the chip (the core reset, the PHY link status, the host memory bus and the register bus) keep the ideal edge of the whole-chip constraints. A scratch OpenROAD run outside the make targets, which builds the clock tree on the nk_mac placement of that run, gives 1,341 failing input endpoints at the fast corner and 1,317 at the slow one (worst -208.8 and -283.0 ps) from the ideal edge, and none from the flop's clock pin (worst +4.6 and +36.9 ps), while the register-launched paths are the same in both (worst -14.1 ps fast on two synchronizer flops, +16.0 ps slow). Hold is also repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`), for the fast-corner miss of nk_queue. A `make pnr-nk_mac_xgmii` run on the constraints before the chip pins kept their ideal edge repaired hold after clock tree synthesis with 774 buffers, had +1.9 ps setup after global routing, and was in detailed routing after 2 h 20 min when this release was landed. On the same constraints nk_hostport repaired hold with 2,177 buffers, and after global routing 503 endpoints failed setup (worst -85.9 ps) before the repair brought them to +0.1 ps, while the global-route report still listed -28.0 ps from a host memory bus input (`i_axi_bvalid`) timed from the flop. That input comes from outside the chip, which is why the chip pins now keep the ideal edge, and the run was stopped. The first `make pnr-nk_mac_gmii` was stopped by the kernel for want of memory in detailed routing (69 minutes, 6.0 GB). On the previous constraints nk_queue (256 cells, 64 VLs) routed with 21,148 cells and no DRC violation, setup +22.8 ps (slow) and +193.9 ps (fast), hold +48.3 ps (slow) and -1.3 ps (fast), in 158 minutes and 8.9 GB, and nk_time met every target on the RTL before this release's change of the step request (6,937 cells). The pin placement of six pin-heavy units one track apart on M4 to M7 has not been run, and the other units have not been laid out | the machine was shared by the CI run, a full-size synthesis, the gate-level synthesis and the network runs, with a load of 16 to 23 on 8 cores, and the detailed routing of one unit of about 22,000 cells took over an hour and up to 8.9 GB on two threads. nk_sched and nk_egress are laid out last because their RTL changes in this release |
+| 2 | `make pnr` has laid out one of the twelve layout units on this release's unit pin timing, nk_mac (XGMII), which met every target. The pins of a unit alone that meet a neighbour's core logic were timed from the ideal edge of `i_clk`, so after clock tree synthesis every such input that reaches a flop or a macro directly failed hold by the insertion delay, and in `make pnr-nk_mac_xgmii` the repair stopped at 5,035 buffers (RSZ-0060) with -109.9 ps left. Those pins are now timed from the clock pin of one flop of the unit's own tree, because the neighbour hangs on the same tree, while the pins that are pins of the chip (the core reset, the PHY link status, the host memory bus and the register bus) keep the ideal edge of the whole-chip constraints. A scratch OpenROAD run outside the make targets, which builds the clock tree on the nk_mac placement of that run, gives 1,341 failing input endpoints at the fast corner and 1,317 at the slow one (worst -208.8 and -283.0 ps) from the ideal edge, and none from the flop's clock pin (worst +4.6 and +36.9 ps), while the register-launched paths are the same in both (worst -14.1 ps fast on two synchronizer flops, +16.0 ps slow). Hold is also repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`), for the fast-corner miss of nk_queue. `make pnr-nk_mac_xgmii`, run before the chip pins kept their ideal edge (two of its pins, `i_rst_n` and `i_phy_link_up`, were timed from the flop), repaired hold after clock tree synthesis with 774 buffers and ended with 22,905 cells and 24 macros, every net routed, no DRC violation, setup +62.6 ps (slow) and +225.9 ps (fast) and hold +52.2 ps (slow) and +22.4 ps (fast), in 161 minutes and 9.0 GB; it has not been run again on the final constraints. On the same constraints nk_hostport repaired hold with 2,177 buffers, and after global routing 503 endpoints failed setup (worst -85.9 ps) before the repair brought them to +0.1 ps, while the global-route report still listed -28.0 ps from a host memory bus input (`i_axi_bvalid`) timed from the flop. That input comes from outside the chip, which is why the chip pins now keep the ideal edge, and the run was stopped. The first `make pnr-nk_mac_gmii` was stopped by the kernel for want of memory in detailed routing (69 minutes, 6.0 GB). On the previous constraints nk_queue (256 cells, 64 VLs) routed with 21,148 cells and no DRC violation, setup +22.8 ps (slow) and +193.9 ps (fast), hold +48.3 ps (slow) and -1.3 ps (fast), in 158 minutes and 8.9 GB, and nk_time met every target on the RTL before this release's change of the step request (6,937 cells). The pin placement of six pin-heavy units one track apart on M4 to M7 has not been run, and the other units have not been laid out | the machine was shared by the CI run, a full-size synthesis, the gate-level synthesis and the network runs, with a load of 16 to 23 on 8 cores, and the detailed routing of nk_mac alone took 1 h 49 min and 9.0 GB on two threads. nk_sched and nk_egress are laid out last because their RTL changes in this release |
 | 3 | The gate-level test (`make gate`) has not run on a netlist. The synthesis of the reduced top with every module kept ends its Yosys passes in 57 minutes, but the front end makes a module of each of its 1,839 instances, and ABC, started once per module, had mapped 93 of them after 26 minutes when it was stopped. The area script of ABC is now selected for this synthesis and has not been run on the top. `make gate-rtl` passes with traffic of every class, the host port included (9,846 core cycles) | mapping identical instances once, or flattening the small modules before ABC, has not been tried |
 | 4 | The precision target has not been measured on this release's RTL. The network runs were made on an intermediate merge, which has this release's synchronization rule and unit but not its egress, schedule, time base and host port changes. There `make test-precision` gave a worst difference of 7.7 ns over the first 173 rounds after integration (synchronized 149.4 us after power-up), with the mean rate of the nodes against true time at +14.1 to +77.0 ppm (limit +/-100 ppm), the drift of their mean local time at +28.0 to +49.0 ppm and no rate value above 228 ppm (limit 500 ppm); the run had not reached round 200, and its pass or fail line had not been written, when this release was landed, and `make test-precision-short_cable`, stopped after 78 rounds, a worst difference of 24.1 ns with the same mean rate (+14.1 to +75.6 ppm). The other `test-net-*` runs were not made | the three-switch network took 26 minutes to build and a 200-round run over an hour on the shared machine; the model of the loop (`scripts/sync_loop_model.py`) predicts a mean rate of -54 to -7 ppm and a difference of 6 ns (25 ns short-cable) over 200 rounds and ten seeds |
 | 5 | CI does not reach 30 minutes on 8 cores, and a run held to two cores was not made. The CI run of this release, on a fresh clone on 8 cores shared with a full-size synthesis, a layout and the network runs, took 119 minutes of wall time and 463 CPU-minutes, the prebuild 1,071 s (2,099 CPU-s) and the mutants 124.3 CPU-minutes of it | about 200 CPU-minutes are estimated for a quiet 2-core run, so about 100 minutes, at the limit of the aim. A top-level run at 4,096 cells saves 13 of 45 CPU-s in `test-top-smoke`, less than a build costs, so no test moved to a reduced build; the dispatch, overload, step and look-ahead tests alone take about 51 CPU-minutes |
