@@ -7,3 +7,14 @@
 MUTANT_NAMES := sched_readback
 
 $(eval $(call top_targets,$(MUTANT_NAMES),,,))
+
+# ----------------------------------------------------------------------------
+# Builds of the named tests
+# ----------------------------------------------------------------------------
+
+# One line per top-level target: the target, its build and that build's
+# binary. scripts/mutants.py runs each row on the build of its test.
+.PHONY: mutant-builds
+mutant-builds:
+	@$(foreach target,$(TOP_TESTS),$(if $(TOP_CONFIG_$(target)),\
+	  echo "$(target) $(TOP_CONFIG_$(target)) $(TOP_BUILD)/$(TOP_CONFIG_$(target))/Vnk_tb_top";))

@@ -567,10 +567,8 @@ def cache_counts(environment):
 
 
 def mutant_environment(work):
-    environment = dict(os.environ)
     # Make runs for the copies start afresh, outside any make that started this script
-    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKE"):
-        environment.pop(name, None)
+    environment = clean_make_environment()
     # Simulations write their logs line by line, so that the first failure is
     # seen while the test still runs
     for library in ("/usr/libexec/coreutils/libstdbuf.so", "/usr/lib/coreutils/libstdbuf.so"):
@@ -591,6 +589,27 @@ def mutant_environment(work):
     return environment
 
 
+def test_builds():
+    """Build folder of each top-level target, as the make files name it."""
+    result = subprocess.run(["make", "--no-print-directory", "-s", "mutant-builds"], cwd=ROOT,
+                            capture_output=True, text=True, env=clean_make_environment())
+    if result.returncode != 0:
+        sys.exit(f"make mutant-builds failed: {result.stderr.strip()[:200]}")
+    builds = {}
+    for line in result.stdout.splitlines():
+        fields = line.split()
+        if len(fields) == 3:
+            builds[fields[0]] = (fields[1], fields[2])
+    return builds
+
+
+def clean_make_environment():
+    environment = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKE"):
+        environment.pop(name, None)
+    return environment
+
+
 def run(args):
     table = ROOT / args.table
     rows = read_table(table)
@@ -607,6 +626,8 @@ def run(args):
     work = ROOT / args.work
     work.mkdir(parents=True, exist_ok=True)
     environment = mutant_environment(work)
+    if args.build_jobs:
+        environment["NK_MUTANT_BUILD_JOBS"] = str(args.build_jobs)
     started = time.monotonic()
     cache_before = cache_counts(environment)
 
@@ -625,6 +646,11 @@ def run(args):
             results[row["id"]] = ("gone", note, 0, 0)
             print(f"{row['id']}: gone {note}", flush=True)
     selected_live = [row for row in selected if row["id"] not in results]
+
+    # Each row runs on the build of its test: a unit bench, or the chip build
+    # that TOP_CONFIG_<target> names
+    builds = test_builds()
+    build_of = {row["id"]: builds.get(row["target"], ("unit", ""))[0] for row in rows}
 
     # A row can be judged only against a test that passes on the unmodified
     # tree. Inside make ci the results of the same run are used. Alone, the
@@ -670,6 +696,20 @@ def run(args):
 
     active = [row for row in selected_live if row["target"] not in known
               and status.get(row["target"]) != "fail"]
+
+    # Copies build on the objects of the chip build in this tree, so a missing
+    # one is built here once rather than whole in every copy
+    missing = sorted({builds[row["target"]][1] for row in active if row["target"] in builds
+                      and not (ROOT / builds[row["target"]][1]).exists()})
+    for binary in missing:
+        before = os.times()
+        built = subprocess.run(["make", "--no-print-directory", binary], cwd=ROOT,
+                               env=clean_make_environment(), stdout=subprocess.DEVNULL,
+                               stderr=subprocess.STDOUT)
+        after = os.times()
+        baseline_cpu += (after.children_user + after.children_system
+                         - before.children_user - before.children_system)
+        print(f"prebuild {binary}: {'built' if built.returncode == 0 else 'failed'}", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {row["id"]: pool.submit(run_mutant, row, work, args.time_limit, environment)
                    for row in active}
@@ -683,7 +723,7 @@ def run(args):
     if given and given.exists():
         read_status(given)
 
-    report = [["id", "unit", "target", "result", "CPU s", "note"]]
+    report = [["id", "unit", "target", "build", "result", "CPU s", "note"]]
     counts = dict.fromkeys(["killed", "survived", "waived", "known issue", "not judged",
                             "no build", "gone", "timeout", "no verdict"], 0)
     kept = []
@@ -692,23 +732,27 @@ def run(args):
         cpu = 0
         if row["id"] in results:
             outcome, note, _, cpu = results[row["id"]]
-            if outcome not in ("gone", "no build") and blocker(row):
+            if outcome != "gone" and blocker(row):
                 outcome, note = blocker(row)
         elif row in selected:
             outcome, note = blocker(row)
         else:
             kept.append(row)
             continue
-        if outcome in ("gone", "no build"):
-            removed.append(dict(row, reason=f"{outcome}: {note}"))
+        # Only a row whose text is gone leaves the table here. A copy that
+        # does not build fails the target, because the draw's lint admits
+        # only faults that build.
+        if outcome == "gone":
+            removed.append(dict(row, reason=f"gone: {note}"))
         else:
             kept.append(row)
         if outcome == "survived" and row["id"] in waivers:
             outcome, note = "waived", waivers[row["id"]]
         counts[outcome] += 1
-        report.append([row["id"], row["unit"], row["target"], outcome, f"{cpu:.0f}", note])
+        report.append([row["id"], row["unit"], row["target"], build_of.get(row["id"], ""),
+                       outcome, f"{cpu:.0f}", note])
         if outcome == "survived":
-            report.append(["", "", "", "", "", f"{row['file']}:{row['line']} "
+            report.append(["", "", "", "", "", "", f"{row['file']}:{row['line']} "
                            f"'{row['old']}' -> '{row['new']}'"])
 
     if removed and not args.target:
@@ -721,11 +765,11 @@ def run(args):
             for row in removed))
         print(f"{len(removed)} rows left {args.table}, see removed.tsv")
 
-    widths = [max(len(str(line[column])) for line in report) for column in range(5)]
+    widths = [max(len(str(line[column])) for line in report) for column in range(6)]
     print()
     for line in report:
         print("  ".join(str(value).ljust(width) for value, width in zip(line, widths))
-              + "  " + line[5])
+              + "  " + line[6])
 
     # The processes of a row stopped at its first failure are never reaped
     # here, so each row counts its own
@@ -747,7 +791,7 @@ def run(args):
         print("no mutant could be judged")
         return 1
     # A row that cannot be judged fails the target like a survivor
-    unsettled = ("survived", "timeout", "no verdict", "not judged", "known issue")
+    unsettled = ("survived", "timeout", "no verdict", "no build", "not judged", "known issue")
     return 1 if any(counts[name] for name in unsettled) else 0
 
 
@@ -758,25 +802,118 @@ def run(args):
 # Lines of a Verilator header that only group members
 LAYOUT_LINE = re.compile(r"^(struct \{|union \{|\};|)$")
 
+# A member of a model class, with its type, name and array bounds
+MEMBER_LINE = re.compile(r"^(?!(class|struct|union|friend|typedef|static|using|return)\b)"
+                         r"(?P<type>[^();{}]*?\S)\s*\b(?P<name>[A-Za-z_]\w*)"
+                         r"(?P<bounds>(\[\d+\])*)(?P<init>\{\})?;$")
+
 # Changed C++ above this size is compiled unoptimized
 UNOPTIMIZED_BYTES = 4_000_000
 
 
-def header_subset(mutant_header, base_header):
-    """True when every member and function of the copy's header is in the base."""
-    base = set(line.strip() for line in base_header.read_text().splitlines())
-    return all(LAYOUT_LINE.match(line.strip()) or line.strip() in base
-               for line in mutant_header.read_text().splitlines())
+def class_body(lines, name):
+    """Index range of the body of class name in a generated header, or None."""
+    start = next((index for index, line in enumerate(lines)
+                  if re.match(rf"^class\b.*\b{re.escape(name)} final\b.*\{{$", line)), None)
+    if start is None:
+        return None
+    end = next((index for index in range(start + 1, len(lines)) if lines[index] == "};"), None)
+    return None if end is None else range(start + 1, end)
+
+
+def members(lines, body):
+    found = {}
+    for index in body:
+        match = MEMBER_LINE.match(lines[index].strip())
+        if match:
+            found[match.group("name")] = lines[index].strip()
+    return found
+
+
+def merge_header(header, base_header, class_name):
+    """The prebuild's header with the copy's new members added as static members.
+
+    Returns the merged text, the static members as (type, name, bounds,
+    initializer) and the renamed members, or None and the reason. The
+    prebuild's objects keep fitting because the class layout stays that of the
+    prebuild. A member that the fault removed stays as unused storage, and a
+    member that it added (often a renumbered temporary) becomes a static
+    member, which is the same storage for the one model in the process. A
+    member whose name the prebuild gives another type is renamed, so that
+    every file that uses it is compiled again.
+    """
+    base_lines = base_header.read_text().splitlines()
+    lines = header.read_text().splitlines()
+    base_set = set(line.strip() for line in base_lines)
+    base_body = class_body(base_lines, class_name)
+    body = class_body(lines, class_name)
+    base_members = members(base_lines, base_body) if base_body else {}
+    added = []
+    renamed = {}
+    for index, line in enumerate(lines):
+        text = line.strip()
+        if LAYOUT_LINE.match(text) or text in base_set:
+            continue
+        match = MEMBER_LINE.match(text) if body and index in body else None
+        if not match or not base_body:
+            return None, f"{header.name} differs from the prebuild beyond class members", {}
+        name = match.group("name")
+        if "VlClassRef" in match.group("type"):
+            return None, f"{header.name}: new class handle {name}", {}
+        if name in base_members:
+            renamed[name] = f"{name}__Vmutant"
+            name = renamed[name]
+        added.append((match.group("type"), name, match.group("bounds"),
+                      match.group("init") or ""))
+    if not added:
+        return "\n".join(base_lines) + "\n", [], {}
+    marker = next((index for index in base_body
+                   if base_lines[index].strip() == "// INTERNAL VARIABLES"), None)
+    if marker is None:
+        return None, f"{base_header.name} has no internal variables section", {}
+    statics = [f"    static {kind} {name}{bounds}{init};" for kind, name, bounds, init in added]
+    merged = base_lines[:marker] + ["    // MEMBERS ADDED BY THE FAULT"] + statics + [""] + \
+        base_lines[marker:]
+    return "\n".join(merged) + "\n", added, renamed
+
+
+def write_statics(objects, prefix, class_name, added):
+    """Define the static members of a merged header in a file of their own."""
+    name = f"{class_name}__Mutant__Slow"
+    definitions = [f'#include "{prefix}__pch.h"', ""]
+    definitions += [f"{kind} {class_name}::{member}{bounds}{init};"
+                    for kind, member, bounds, init in added]
+    (objects / f"{name}.cpp").write_text("\n".join(definitions) + "\n")
+    with open(objects / f"{prefix}_classes.mk", "a") as stream:
+        stream.write(f"VM_CLASSES_SLOW += {name}\n")
+    return f"{name}.o"
+
+
+def rename_members(objects, renamed):
+    """Rename members in every generated C++ file of the copy that uses them."""
+    listing = objects / "renamed_members.txt"
+    listing.write_text("\n".join(renamed) + "\n")
+    # grep finds the few files among tens of megabytes far faster than Python
+    found = subprocess.run(["grep", "-lwF", "-f", str(listing)] +
+                           sorted(str(path) for path in objects.glob("*.cpp")),
+                           capture_output=True, text=True)
+    if found.returncode > 1:
+        return False
+    pattern = re.compile(r"\b(" + "|".join(re.escape(name) for name in renamed) + r")\b")
+    for path in found.stdout.split():
+        text = Path(path).read_text()
+        Path(path).write_text(pattern.sub(lambda match: renamed[match.group(1)], text))
+    return True
 
 
 def reuse_objects(objects, base, tree, root, prefix):
     """Take the prebuild's objects for every generated file the fault left alone.
 
     Returns the objects that must be compiled, or None when nothing can be
-    taken. A header of the copy that only lacks members of the base header is
-    replaced by the base header, because the members the fault removed are
-    then just unused storage and every file still compiles against one class
-    layout. Any other header change rebuilds the whole model.
+    taken, with a note. Each header of the copy is replaced by the prebuild's,
+    with any member the fault added made static (merge_header), so that every
+    file compiles against the prebuild's class layout. A header that changed
+    in any other way rebuilds the whole model.
     """
     if not (base / f"{prefix}.mk").exists():
         return None, "no prebuild objects"
@@ -787,15 +924,28 @@ def reuse_objects(objects, base, tree, root, prefix):
     # A small model is compiled as one file, which leaves nothing to take
     if "VM_PARALLEL_BUILDS = 1" not in (objects / f"{prefix}_classes.mk").read_text():
         return None, "model compiled as one file"
+    merged = {}
+    statics = []
     for header in sorted(objects.glob("*.h")):
         base_header = base / header.name
         if not base_header.exists():
             return None, f"{header.name} is new"
         if header.read_bytes() == base_header.read_bytes():
             continue
-        if not header_subset(header, base_header):
-            return None, f"{header.name} differs from the prebuild beyond removed members"
-        shutil.copyfile(base_header, header)
+        text, added, renamed = merge_header(header, base_header, header.stem)
+        if text is None:
+            return None, added
+        merged[header] = (base_header, text if added else None)
+        if added:
+            statics.append((header.stem, added))
+        if renamed and not rename_members(objects, renamed):
+            return None, "renamed members could not be searched"
+    for header, (base_header, text) in merged.items():
+        if text is None:
+            shutil.copyfile(base_header, header)
+        else:
+            header.write_text(text)
+    extra = [write_statics(objects, prefix, class_name, added) for class_name, added in statics]
 
     # Objects are copied after the headers, so that make finds them newer. A
     # grouped file only includes others, which must all be unchanged.
@@ -824,7 +974,11 @@ def reuse_objects(objects, base, tree, root, prefix):
         if not (objects / base_object.name).exists() \
                 and not (objects / base_object.with_suffix(".cpp").name).exists():
             shutil.copyfile(base_object, objects / base_object.name)
-    return changed, f"{len(changed)} files compiled"
+    count = sum(len(added) for _, added in statics)
+    note = f"{len(changed)} files compiled"
+    if count:
+        note += f", {count} added members made static"
+    return changed + extra, note
 
 
 def verilate(arguments):
@@ -841,7 +995,7 @@ def verilate(arguments):
 
     objects = tree / value("--Mdir", "-Mdir", default="obj_dir")
     prefix = value("--prefix", default="V" + (value("--top-module", "--top") or "top"))
-    jobs = value("-j", "--build-jobs", default="1")
+    jobs = os.environ.get("NK_MUTANT_BUILD_JOBS") or value("-j", "--build-jobs", default="1")
     make_flags = [flag for index, argument in enumerate(arguments[:-1])
                   if argument == "-MAKEFLAGS" for flag in shlex.split(arguments[index + 1])]
 
@@ -929,6 +1083,8 @@ def main():
     run_parser.add_argument("--work", default="build/mutants")
     run_parser.add_argument("--jobs", type=int,
                             default=int(os.environ.get("NK_JOBS", os.cpu_count() or 2)))
+    run_parser.add_argument("--build-jobs", type=int,
+                            help="compile jobs of each copy, in place of the build's own")
     run_parser.add_argument("--time-limit", type=int, default=TIME_LIMIT,
                             help="wall-clock seconds for one row, build included")
     run_parser.add_argument("--only", nargs="*", help="run these ids alone")

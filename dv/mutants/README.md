@@ -3,11 +3,14 @@
 The rows of `mutants.tsv` are deliberate test bugs: one-line faults planted in
 the RTL to show that the named test catches them. They are never part of the
 product. `make mutants` applies each row to its own copy of the tree, builds
-the copy and runs the row's test there.
+the copy on the build that the row's test uses and runs that test there.
 
-## Verdicts
+## 1 Verdicts
 
-Each row's verdict comes from its test's own result in the copy.
+Each row's verdict comes from its test's own result in the copy. The test is
+stopped at its first reported failure, because every `FAIL` line of the
+testbenches is also counted in the test's closing count. The verdicts are
+listed in the table below.
 
 | Verdict | Meaning |
 |---|---|
@@ -16,45 +19,62 @@ Each row's verdict comes from its test's own result in the copy.
 | waived | a survivor listed in `waivers.tsv` with its reason (at most two) |
 | not judged | the row's test fails on the unmodified tree |
 | known issue | the row's test is listed in `dv/known_issues.tsv` |
-| no build | the copy did not build; the row moves to `removed.tsv` |
+| no build | the copy did not build, with the Verilator or compiler error |
 | gone | the row's text is no longer in its file; the row moves to `removed.tsv` |
 | timeout | the row reached the fixed wall-clock limit of `scripts/mutants.py` (3,600 s) |
-| no verdict | the simulation ended on a signal or crashed |
+| no verdict | the simulation ended on a signal, or the build failed without a Verilator error |
 
-The target fails on any row that is not killed, waived, gone or removed for
-not building. A row is judged only when its test passes on the unmodified
-tree. Inside `make ci` that result comes from the same run. Alone, the target
-first runs the needed tests in the tree itself. The test stops at its first
-reported failure. Rows proved equivalent or harmless (`make formal-equiv`,
-`make formal-buffer-tail`) stay in `removed.tsv` with the proof that settles
-them.
+The target fails on any row that is not killed, waived or gone. A build error,
+a crash and a time-out are never a kill and never a pass. A fault that does not
+build is refused by the lint at the draw, so a copy that does not build points
+to the build of the copies and fails the target until it is understood. A row
+is judged only when its test passes on the unmodified tree. Inside `make ci`
+that result comes from the same run. Alone, the target first runs the needed
+tests in the tree itself. Rows proved equivalent or harmless (`make
+formal-equiv`, `make formal-buffer-tail`) stay in `removed.tsv` with the proof
+that settles them.
 
-## Builds
+## 2 Builds
 
-A copy builds on the objects that the prebuild left in this tree. In the copy
+A row runs on the smallest build that holds its test. A unit test builds its
+own bench. A top-level test runs on the chip build that `TOP_CONFIG_<target>`
+names in the make files, which `make mutant-builds` lists, so a test that
+moves to a reduced build takes its rows along. A chip build that the tree does
+not hold yet is built there once, before the rows.
+
+A copy builds on the objects that the tree's own build left. In the copy
 `VERILATOR` points to `scripts/mutants.py verilate`, which runs Verilator
-without its build step and compares the generated files with those of the
-same build folder in this tree. Every object whose C++ file (and every file
-it includes) is unchanged is copied from there, so only the files that hold
-the changed logic are compiled. Changed C++ above 4 MB, which only the chip
-model reaches, is compiled unoptimized, because gcc takes about four times as
-long at `-O1` and the run to the first failure is short.
+without its build step on one thread (which gives the same files as the
+tree's build) and compares the generated files with those of the same build
+folder in the tree. Every object whose C++ file (and every file it includes)
+is unchanged is copied from there, so only the files that hold the changed
+logic are compiled. Changed C++ above 4 MB, which only the chip model reaches,
+is compiled unoptimized, because gcc takes about four times as long at `-O1`
+and the run to the first failure is short.
 
-A fault that lets Verilator drop a signal also removes it from the model's
-header, which every file includes. When the header of the copy differs from
-the prebuild's only by such removed members, the prebuild's header is used
-instead, so the unchanged objects still fit. A header with other changes (for
-example renumbered temporaries) compiles the whole model with the prebuild's
-flags, because an unoptimized model runs several times slower. The
-copy builds from scratch when the tree holds no prebuild of that folder, or
-when its generated makefiles differ.
+Every file of the chip model includes its class header, so a change there
+would compile the whole model. A one-line fault changes that header in three
+ways. Signals that Verilator can now drop leave it, new temporaries join it,
+and its numbered temporaries (`__VdfgRegularize_...`) are numbered afresh, so
+that a name can return with another type. The copy is therefore compiled
+against the header of the tree's build, changed as follows:
 
-A row runs on the build that its named target uses, so a test that moves to
-a smaller build takes its rows along. The build with the five features left
-out holds 69 MB of model C++ against 73 MB, which saves too little for rows to
-name its `-min` targets.
+- A member that the fault removed stays, as unused storage.
+- A member that the fault added is declared static and defined in a file of
+  its own (`<class>__Mutant__Slow.cpp`).
+- A member whose name the tree's build gives another type is renamed in the
+  copy's C++ (suffix `__Vmutant`), so every file that uses it compiles again.
 
-## Drawing
+The class layout thus stays that of the tree's build, so the copied objects
+still fit, and every name in the copy refers to storage of its own type. A
+static member is the same storage as a member here, because the testbench
+holds exactly one model. A header that changed in any other way (a new
+structure type, a new class handle) compiles the whole model with the build's
+flags, because an unoptimized model runs several times slower. A copy also
+builds from scratch when the tree holds no build of that folder, or when its
+generated makefiles differ.
+
+## 3 Drawing
 
 `make mutants-draw` first moves rows whose text is gone to `removed.tsv`, then
 draws new lines with shuf from a fixed seed until the table holds 30 live rows,
