@@ -544,6 +544,12 @@ def run_mutant(row, work, timeout, environment):
         return "gone", note, 0, 0
     outcome, detail, cpu = run_target(tree, row["target"], timeout, environment)
     seconds = time.monotonic() - started
+    built = [line[len("mutant build: "):].strip()
+             for path in sorted((tree / "build").rglob("build.log"))
+             for line in path.read_text(errors="replace").splitlines()
+             if line.startswith("mutant build: ")] if (tree / "build").exists() else []
+    if built:
+        print(f"{row['id']}: build {'; '.join(built)}", flush=True)
     # The logs stay for a look at the rows that were not killed
     for objects in list((tree / "build").rglob("obj")):
         shutil.rmtree(objects, ignore_errors=True)

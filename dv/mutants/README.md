@@ -19,15 +19,15 @@ listed in the table below.
 | waived | a survivor listed in `waivers.tsv` with its reason (at most two) |
 | not judged | the row's test fails on the unmodified tree |
 | known issue | the row's test is listed in `dv/known_issues.tsv` |
-| no build | the copy did not build, with the Verilator or compiler error |
+| no build | Verilator rejected the copy's source, with its error |
 | gone | the row's text is no longer in its file; the row moves to `removed.tsv` |
 | timeout | the row reached the fixed wall-clock limit of `scripts/mutants.py` (3,600 s) |
-| no verdict | the simulation ended on a signal, or the build failed without a Verilator error |
+| no verdict | the simulation ended on a signal, or the build failed without a Verilator error (for example in gcc) |
 
 The target fails on any row that is not killed, waived or gone. A build error,
-a crash and a time-out are never a kill and never a pass. A fault that does not
-build is refused by the lint at the draw, so a copy that does not build points
-to the build of the copies and fails the target until it is understood. A row
+a crash and a time-out are never a kill and never a pass. The lint at the draw
+refuses a fault that does not build, so a copy that does not build fails the
+target with its error, and the row stays in the table. A row
 is judged only when its test passes on the unmodified tree. Inside `make ci`
 that result comes from the same run. Alone, the target first runs the needed
 tests in the tree itself. Rows proved equivalent or harmless (`make
