@@ -545,7 +545,7 @@ def run_mutant(row, work, timeout, environment):
     outcome, detail, cpu = run_target(tree, row["target"], timeout, environment)
     seconds = time.monotonic() - started
     built = [line[len("mutant build: "):].strip()
-             for path in sorted((tree / "build").rglob("build.log"))
+             for path in sorted((tree / "build").rglob("*build.log"))
              for line in path.read_text(errors="replace").splitlines()
              if line.startswith("mutant build: ")] if (tree / "build").exists() else []
     if built:

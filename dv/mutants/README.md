@@ -84,3 +84,47 @@ Draws only ever add rows. After RTL changes are merged, the draw is run again,
 the table is committed, and the new rows are then run with `make mutants`.
 A row's test is changed to a shorter one only after a run of the row against
 that test killed it (`scripts/mutants.py run --only <id> --target <test>`).
+
+## 4 Last run
+
+The table below gives each row of the last run of the whole table, made with
+`scripts/mutants.py run --jobs 3 --build-jobs 1` (the command of `make
+mutants` with its jobs limited) on this release's RTL, outside CI. The named
+tests had passed on the unmodified tree in separate runs of the same tree.
+The CPU time runs from the copy to the verdict, and the files compiled are
+the chip model's or the unit bench's generated C++ files that the fault
+changed, unoptimized (-O0) above 4 MB. The build lines of the nk_lookup bench
+were not recorded in that run.
+
+| Row | Test | Build | Verdict | CPU s | Files compiled | Cause |
+|---|---|---|---|---|---|---|
+| M04 | `test-top-full_load` | default | killed | 114 | 15 (28.6 MB, -O0, 1 static members) | assertion in nk_mac_rx_core |
+| M05 | `test-nk_buffer` | unit bench | killed | 39 | 1 | check |
+| M06 | `test-nk_buffer` | unit bench | killed | 74 | 1 | check |
+| M07 | `test-nk_buffer` | unit bench | killed | 37 | 1 | check |
+| M08 | `test-nk_csr` | unit bench | killed | 24 | 3 (1.6 MB) | check |
+| M09 | `test-top-drops` | default | waived | 125 | 1 (1.4 MB) |  |
+| M10 | `test-nk_csr` | unit bench | killed | 22 | 2 (0.9 MB) | cycle watchdog |
+| M11 | `test-top-full_load` | default | killed | 73 | 2 (3.5 MB) | assertion in nk_ingress_port |
+| M12 | `test-top-smoke` | default | killed | 112 | 3 (2.9 MB) | check |
+| M17 | `test-nk_queue` | unit bench | killed | 40 | 2 (0.8 MB) | check |
+| M18 | `test-top-drops` | default | killed | 88 | 4 (9.4 MB, -O0) | assertion in nk_ingress_port |
+| M19 | `test-nk_lookup` | unit bench | killed | 37 | not recorded | check |
+| M20 | `test-top-drops` | default | killed | 66 | 1 (1.4 MB) | check |
+| M21 | `test-top-full_load` | default | waived | 147 | 3 (5.6 MB, -O0) |  |
+| M23 | `test-top-mac_tx_short` | default | killed | 141 | 3 (4.5 MB, -O0) | check |
+| M24 | `test-top-smoke` | default | killed | 285 | 29 (42.1 MB, -O0, 123 static members) | check |
+| M26 | `test-top-policing` | default | killed | 175 | 20 (38.1 MB, -O0) | check |
+| M31 | `test-top-full_load` | default | killed | 75 | 4 (5.3 MB, -O0) | check |
+| M35 | `test-nk_sync` | unit bench | killed | 61 | 1 | check |
+| M36 | `test-top-slew_dispatch` | default | killed | 203 | 1 (1.4 MB) | check |
+| M39 | `test-top-host_rings` | default | killed | 95 | 4 (9.0 MB, -O0) | assertion in nk_host_tx |
+| M40 | `test-top-sched_readback` | default | killed | 172 | 29 (46.8 MB, -O0, 98 static members) | check |
+| M42 | `test-nk_sync` | unit bench | killed | 23 | 1 | check |
+| M43 | `test-top-host_rings` | default | killed | 288 | 1 (1.4 MB) | check |
+| M45 | `test-top-rc_long_gap` | default | killed | 187 | 1 (2.5 MB) | check |
+| M46 | `test-nk_sync` | unit bench | killed | 19 | 1 | assertion in nk_sync_regs |
+| M47 | `test-nk_csr` | unit bench | killed | 9 | 1 (0.8 MB) | check |
+| M48 | `test-nk_lookup` | unit bench | killed | 15 | not recorded | check |
+| M49 | `test-top-window_edge` | default | killed | 135 | 1 (1.4 MB) | check |
+| M50 | `test-top-sched_swap` | default | killed | 82 | 5 (8.5 MB, -O0) | check |
