@@ -74,6 +74,11 @@ flags, because an unoptimized model runs several times slower. A copy also
 builds from scratch when the tree holds no build of that folder, or when its
 generated makefiles differ.
 
+The merged header was checked on row M40, whose copy compiles 29 files and
+makes 98 members static. Run against `test-top-smoke`, which never reads the
+schedule back, that copy wrote the same simulation log as the tree's build
+(731 checks passed, 0 failed).
+
 ## 3 Drawing
 
 `make mutants-draw` first moves rows whose text is gone to `removed.tsv`, then
