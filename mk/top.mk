@@ -48,15 +48,23 @@ TOP_MIN_PARAMS := -GEN_LEARNING=0 -GEN_HOSTPORT=0 -GEN_RC_POLICING=0 \
 
 TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +SEED=$(TOP_SEED)
 
-# Builds of the chip testbench. Every run starts with the free list linked
-# one cell per core cycle, which takes 27 us of simulated time at 16,384
-# cells. The reduced builds have 4,096 cells, linked in the same 4,096 cycles
-# in which the VLAN table is cleared, so smaller tables would start no sooner,
-# and they keep every table at full size. A short test took 13 CPU s less
-# there, while a build takes about 1,100, so a reduced build pays only where
-# it replaces a full-size one. A test moves to one, through the lists of its
-# fragment, once it passes there with the same checks.
-TOP_REDUCED_PARAMS := -GNUM_CELLS=4096
+# Builds of the chip testbench. A run costs about the same at any table
+# size, because every core and port clock edge evaluates the whole chip,
+# samples the values of its assertions and counts coverage. Only the start
+# is shorter: the free list is linked one cell per core cycle (27 us at
+# 16,384 cells), and at 4,096 cells within the 4,096 cycles of the VLAN
+# table clear. A short test saves about 8 CPU s on a reduced build and a
+# long one 5 to 12%, while a build costs about 700, so a reduced build pays
+# only in place of a full-size one. Reduced-min could replace the min build,
+# but test-top-rc_long_gap-min fails there and passes on min, so every test
+# runs at shipped sizes.
+#
+# The reduced builds halve NUM_VLS, because nk_queue copies its count of
+# every TT queue for the assertions at every edge (about 5% of a full-size
+# run). Every VL that the tests send frames on is below 'h800, and the
+# model has no VL count. The BE and schedule tables keep their shipped
+# sizes, which some tests take from the package.
+TOP_REDUCED_PARAMS := -GNUM_CELLS=4096 -GNUM_VLS=2048
 
 TOP_CONFIGS := default min reduced reduced-min
 
@@ -68,6 +76,14 @@ TOP_PARAMS_reduced-min := $(TOP_REDUCED_PARAMS) $(TOP_MIN_PARAMS)
 TOP_BINARIES := $(foreach config,$(TOP_CONFIGS),$(TOP_BUILD)/$(config)/Vnk_tb_top)
 
 # TOP_CONFIG_<target> names the build that a top-level target runs on
+
+# The four lists of the fragments run on these builds. Any of them can be
+# set on the command line, for example TOP_MIN_BUILD=reduced-min to time the
+# -min tests at reduced sizes.
+TOP_FULL_BUILD        ?= default
+TOP_REDUCED_BUILD     ?= reduced
+TOP_MIN_BUILD         ?= min
+TOP_REDUCED_MIN_BUILD ?= reduced-min
 
 TEST_BINARIES += $(TOP_BUILD)/loop/Vnk_tb_phy_loop
 
@@ -127,10 +143,10 @@ endef
 # and $(4) names on the full-size and reduced builds without the five
 # features
 define top_targets
-$(foreach name,$(1),$(eval $(call top_target,$(name),default,,)))
-$(foreach name,$(2),$(eval $(call top_target,$(name),reduced,,)))
-$(foreach name,$(3),$(eval $(call top_target,$(name),min,-min,)))
-$(foreach name,$(4),$(eval $(call top_target,$(name),reduced-min,-min,)))
+$(foreach name,$(1),$(eval $(call top_target,$(name),$(TOP_FULL_BUILD),,)))
+$(foreach name,$(2),$(eval $(call top_target,$(name),$(TOP_REDUCED_BUILD),,)))
+$(foreach name,$(3),$(eval $(call top_target,$(name),$(TOP_MIN_BUILD),-min,)))
+$(foreach name,$(4),$(eval $(call top_target,$(name),$(TOP_REDUCED_MIN_BUILD),-min,)))
 endef
 
 TOP_TESTS += test-top-loop
