@@ -122,14 +122,23 @@ first.
 
 The top-level tests run on the builds of the chip testbench below, which
 `mk/top.mk` defines. Each top-level target's build is given by the make
-variable `TOP_CONFIG_<target>`.
+variable `TOP_CONFIG_<target>`, and `TOP_FULL_BUILD`, `TOP_MIN_BUILD`,
+`TOP_REDUCED_BUILD` and `TOP_REDUCED_MIN_BUILD` on the command line move a
+fragment's list to another build (for example `make test-top-smoke-min
+TOP_MIN_BUILD=reduced-min`). A run costs about the same at any table size,
+because every clock edge evaluates the whole chip, and only its start (the
+free list is linked one cell per core cycle) is shorter on a reduced build.
+A reduced build would therefore pay only in place of a full-size one, so CI
+runs every test at shipped sizes. The reduced builds keep every VL that the
+tests send frames on (all below 0x800), and the BE and schedule tables keep
+their shipped sizes.
 
 | Build | Parameters | Tests |
 |---|---|---|
 | default | shipped sizes | `test-dispatch`, `test-dispatch-overload` and every `test-top-*` target without `-min`, seed 2 runs included |
 | min | shipped sizes, the five features left out | every `test-top-*-min` target |
-| reduced | `NUM_CELLS` 4,096 | none: a run there saved 13 of 45 CPU-s in `test-top-smoke`, less than the build costs (known issue 5) |
-| reduced-min | `NUM_CELLS` 4,096, the five features left out | none, for the same reason |
+| reduced | `NUM_CELLS` 4,096, `NUM_VLS` 2,048 | none: `test-top-smoke` took 19 CPU-s there against 27 on the default build and `test-top-lookahead` 568 against 597, while a build takes about 700 CPU-s (known issue 5) |
+| reduced-min | `NUM_CELLS` 4,096, `NUM_VLS` 2,048, the five features left out | none: `test-top-rc_long_gap-min` fails there and passes on min (known issue 25), so the min build would stay and the reduced one would add a build |
 
 The tools are Verilator 5.052, Icarus Verilog 13, slang, Yosys with
 read_slang, Verible, rumur, scapy and tshark, and the OpenROAD flow with ASAP7.
@@ -159,7 +168,7 @@ release for tape-out.
 | 2 | `make pnr` has laid out two of the twelve layout units. nk_queue (this release's RTL, 256 cells, 64 VLs) misses by the fast-corner hold: 21,148 cells, every net routed, no DRC violation, setup +22.8 ps (slow) and +193.9 ps (fast), hold +48.3 ps (slow) and -1.3 ps (fast), 158 minutes and 8.9 GB. nk_time met every target on the RTL before this release's change of the step request (6,937 cells, setup +275.6 and +682.1 ps, hold +24.6 and +40.7 ps). The first nk_buffer layout stopped at pin placement (9,178 pins for 8,432 places at two-track spacing), so six units now place their pins one track apart on M4 to M7; this has not been run. The other units have not been laid out | the machine was shared by the CI run, a full-size synthesis and the network runs, and one layout took up to 2 h 38 min. The hold repair works at the slow corner only, and a hold margin there (for example the flow's `HOLD_SLACK_MARGIN`) has not been tried for the fast corner |
 | 3 | The gate-level test (`make gate`) has not run on a netlist. The synthesis of the reduced top with every module kept ends its Yosys passes in 57 minutes, but the front end makes a module of each of its 1,839 instances, and ABC, started once per module, had mapped 93 of them after 26 minutes when it was stopped. The area script of ABC is now selected for this synthesis and has not been run on the top. `make gate-rtl` passes with traffic of every class, the host port included (9,846 core cycles) | mapping identical instances once, or flattening the small modules before ABC, has not been tried |
 | 4 | The precision target has not been measured on this release's RTL. The network runs were made on an intermediate merge, which has this release's synchronization rule and unit but not its egress, schedule, time base and host port changes. There `make test-precision` gave a worst difference of 7.7 ns over the first 173 rounds after integration (synchronized 149.4 us after power-up), with the mean rate of the nodes against true time at +14.1 to +77.0 ppm (limit +/-100 ppm), the drift of their mean local time at +28.0 to +49.0 ppm and no rate value above 228 ppm (limit 500 ppm); the run had not reached round 200, and its pass or fail line had not been written, when this release was landed, and `make test-precision-short_cable`, stopped after 78 rounds, a worst difference of 24.1 ns with the same mean rate (+14.1 to +75.6 ppm). The other `test-net-*` runs were not made | the three-switch network took 26 minutes to build and a 200-round run over an hour on the shared machine; the model of the loop (`scripts/sync_loop_model.py`) predicts a mean rate of -54 to -7 ppm and a difference of 6 ns (25 ns short-cable) over 200 rounds and ten seeds |
-| 5 | CI does not reach 30 minutes on 8 cores, and a run held to two cores was not made. The CI run of this release, on a fresh clone on 8 cores shared with a full-size synthesis, a layout and the network runs, took 119 minutes of wall time and 463 CPU-minutes, the prebuild 1,071 s (2,099 CPU-s) and the mutants 124.3 CPU-minutes of it | about 200 CPU-minutes are estimated for a quiet 2-core run, so about 100 minutes, at the limit of the aim. A top-level run at 4,096 cells saves 13 of 45 CPU-s in `test-top-smoke`, less than a build costs, so no test moved to a reduced build; the dispatch, overload, step and look-ahead tests alone take about 51 CPU-minutes |
+| 5 | CI does not reach 30 minutes on 8 cores, and a run held to two cores was not made. The CI run of this release, on a fresh clone on 8 cores shared with a full-size synthesis, a layout and the network runs, took 119 minutes of wall time and 463 CPU-minutes, the prebuild 1,071 s (2,099 CPU-s) and the mutants 124.3 CPU-minutes of it | about 200 CPU-minutes are estimated for a quiet 2-core run, so about 100 minutes, at the limit of the aim. The dispatch, overload, step and look-ahead tests alone take about 51 CPU-minutes. A top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. In runs on the shared 8-core machine at a load of about 20, at 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27, `test-top-window_edge` 28 against 36, `test-top-lookahead` 568 against 597 and `test-top-order_strict-min` 165 against 178, while a top-level build takes about 700 CPU-s, so no test moved to a reduced build. Of the copies, nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. The fast C++ at `-O2` ran no faster than at `-O1` and doubled the compile time of a build. With the mutant rows' 49.4 CPU-minutes in place of 124.3, the CI run above comes to about 388 CPU-minutes |
 | 6 | The mutant rows took 49.4 CPU-minutes in a run outside CI (mutant row of the measured results), against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows). A fault that renumbers the model's temporaries no longer compiles the whole model, but its row still compiles the 15 to 29 files that changed (28 to 47 MB of C++, unoptimized) for M04, M24, M26 and M40. Rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45, 187 to 288 CPU-s), and the waived rows run their tests whole (M09 125 and M21 147 CPU-s). M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
 | 7 | `test-top-step_load` fails (50,669 checks passed, 230 failed): about 46 us after a backward step of -22,487 ns that followed one of -33,149 ns, frames were on the wire inside other classes' TT windows on every port, and two TT frames missed their windows and were then sent after later frames of their VLs | not isolated. nk_sched passes backward steps to no port, so windows passed by a catch-up can still fire after a backward step (`test-nk_sched`, item 8), and the guard band drops the reservation of a window taken but not yet open at a backward step (shown in a scratch testbench of the guard band). Either breaks the window invariant. The earlier faults of this test (a replacing step request applied as a second step, windows of a fired cycle fired again after a forward step) are fixed |
 | 8 | `test-nk_sched` fails on random run seed 8 (4,406 checks passed, 11 failed over its nine runs): a backward step that comes while the windows passed by a catch-up after ENABLE are still being offered lets 11 of them fire on port 6 | the fix is to pass backward steps to the ports and drop a window at or before the raised floor, which has not been made |
@@ -179,3 +188,4 @@ release for tape-out.
 | 22 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
 | 23 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
 | 24 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
+| 25 | `test-top-rc_long_gap` and `test-top-rc_long_gap-min` fail on the reduced builds (`make test-top-rc_long_gap TOP_FULL_BUILD=reduced` and `make test-top-rc_long_gap-min TOP_MIN_BUILD=reduced-min`, outside CI) in the same way: a 1,500-byte RC frame of queue 7 reached the head at 89,100 ns and left port 1 in long gap 9, where the rule allows gap 8 (3,022 checks passed, 1 failed). Both pass on the full-size builds, whose start after reset is longer because they link 16,384 cells | not analysed. Both tests stay on the full-size builds |
