@@ -56,22 +56,21 @@ module nk_sched
   // Time, registered once for every port
   // ==========================================================================
 
-  // Only a forward step moves the schedules
   nk_time_t now_r;
-  logic     step_fwd;
   logic     step_r;
+  logic     step_back_r;
   logic     tt_enable_r;
-
-  assign step_fwd = i_step_valid && !i_step_delta[TIME_NS_W-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       now_r       <= '0;
       step_r      <= 1'b0;
+      step_back_r <= 1'b0;
       tt_enable_r <= 1'b0;
     end else begin
       now_r       <= i_now;
-      step_r      <= step_fwd;
+      step_r      <= i_step_valid;
+      step_back_r <= i_step_valid && i_step_delta[TIME_NS_W-1];
       tt_enable_r <= i_synced || i_cfg.free_run;
     end
   end
@@ -270,6 +269,7 @@ module nk_sched
         .i_rst_n       (i_rst_n),
         .i_now         (now_r),
         .i_step_valid  (step_r),
+        .i_step_back   (step_back_r),
         .i_tt_enable   (tt_enable_r),
         .i_reg_read    (reg_read[p]),
         .i_reg_write   (reg_write[p]),
@@ -305,7 +305,7 @@ module nk_sched
 
   // Windows are withdrawn from the cycle that shows the stepped time, ahead
   // of the flush that the step starts in every port
-  assign o_win_valid = (step_fwd || step_r) ? '0 : win_valid;
+  assign o_win_valid = (i_step_valid || step_r) ? '0 : win_valid;
   assign o_running   = running;
 
   // ==========================================================================

@@ -17,6 +17,7 @@ module nk_sched_port
     // Registered local time and step
     input nk_time_t i_now,
     input logic     i_step_valid,
+    input logic     i_step_back,
     input logic     i_tt_enable,
 
     // Register access, one strobe per access
@@ -233,8 +234,9 @@ module nk_sched_port
   // A catch-up walks whole cycles forward on shadow copies of the cycle start
   // and count. The remaining distance and the start are each kept as two
   // halves whose borrow or carry reaches the upper half one cycle later. A
-  // backward step leaves the cycle where it is, because a window that has
-  // fired must not fire again.
+  // backward step measures again too but leaves the cycle where it is, and
+  // the current and previous cycles stay known unless a boundary passes
+  // meanwhile.
   logic        from_enable_r;
   logic [ 1:0] diff_step_r;
   logic [32:0] diff_lo_r;
@@ -289,7 +291,8 @@ module nk_sched_port
   assign advance       = reached && (state_r == TRACK_RUN || state_r == TRACK_WAIT) && !step_in
                       && !stop_run;
   assign swap_now = write_swap && !enable_r;
-  assign swap_retime = commit_catch && swap_pend_r;
+  // A backward step that leaves the cycle known keeps the request time
+  assign swap_retime = commit_catch && swap_pend_r && !cyc_known_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -366,7 +369,7 @@ module nk_sched_port
               from_enable_r <= 1'b0;
               cur_start_r   <= {shadow_hi_r, shadow_lo_r};
               cycle_count_r <= shadow_count_r;
-              prev_valid_r  <= 1'b0;
+              prev_valid_r  <= prev_valid_r && cyc_known_r;
               cyc_known_r   <= 1'b1;
               next_step_r   <= 1'b0;
               state_r       <= TRACK_NEXT;
@@ -376,6 +379,8 @@ module nk_sched_port
 
         TRACK_CATCH: begin
           if (catch_go) begin
+            cyc_known_r    <= 1'b0;
+            prev_valid_r   <= 1'b0;
             rem_lo_r       <= rem_lo_sub[31:0];
             rem_hi_r       <= rem_hi_r - 32'(rem_pend_r);
             rem_pend_r     <= rem_lo_sub[32];
@@ -429,10 +434,12 @@ module nk_sched_port
 
       // A step measures the distance again from a settled start
       if (step_in) begin
-        cyc_known_r  <= 1'b0;
-        prev_valid_r <= 1'b0;
-        diff_step_r  <= '0;
-        state_r      <= TRACK_DIFF;
+        if (!i_step_back) begin
+          cyc_known_r  <= 1'b0;
+          prev_valid_r <= 1'b0;
+        end
+        diff_step_r <= '0;
+        state_r     <= TRACK_DIFF;
         case (state_r)
           TRACK_CATCH: begin
             shadow_hi_r <= shadow_hi_r + 32'(shadow_pend_r);
@@ -538,15 +545,60 @@ module nk_sched_port
     above_lo_gt_r <= i_now.ns[31:0] > reached_r[31:0];
   end
 
-  // Every window at or before the floor has fired or been passed, so a walk
-  // reloaded after a step offers none of them. The mark taken at a step is
-  // the one from before it, so the windows that a forward step passes are
-  // still offered and skipped by the egress.
+  // Every window at or before the floor has fired, been passed or been taken,
+  // so a walk reloaded after a step offers none of them. A forward step takes
+  // the mark from before it, so the windows that it passes are still offered
+  // and skipped by the egress, and the windows taken ahead of it are offered
+  // again, because the egress drops them. A backward step raises the floor to
+  // the latest of the mark, the local time just before the step and the last
+  // window taken, because the egress keeps what it has taken. Its three
+  // compares are made in halves a cycle after the step, and the floor is set
+  // a cycle later, well before the reloaded walk checks a window.
+  logic [TIME_NS_W-1:0] take_last_r;
+  logic [TIME_NS_W-1:0] back_mark_r;
+  logic [TIME_NS_W-1:0] back_now_r;
+  logic [TIME_NS_W-1:0] back_take_r;
+  logic [          1:0] back_calc_r;
+  logic [          2:0] back_hi_gt_r;
+  logic [          2:0] back_hi_eq_r;
+  logic [          2:0] back_lo_gt_r;
+  logic [          2:0] back_above;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_run || (step_in && !i_step_back)) begin
+      take_last_r <= '0;
+    end else if (i_win_take) begin
+      take_last_r <= o_win.start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_in && i_step_back) begin
+      back_mark_r <= reached_r;
+      back_now_r  <= reached_now_r;
+      back_take_r <= take_last_r;
+    end
+
+    // Mark over now, mark over take, now over take
+    back_hi_gt_r <= {back_now_r[63:32] > back_take_r[63:32],
+                     back_mark_r[63:32] > back_take_r[63:32],
+                     back_mark_r[63:32] > back_now_r[63:32]};
+    back_hi_eq_r <= {back_now_r[63:32] == back_take_r[63:32],
+                     back_mark_r[63:32] == back_take_r[63:32],
+                     back_mark_r[63:32] == back_now_r[63:32]};
+    back_lo_gt_r <= {back_now_r[31:0] > back_take_r[31:0],
+                     back_mark_r[31:0] > back_take_r[31:0],
+                     back_mark_r[31:0] > back_now_r[31:0]};
+  end
+
+  assign back_above = back_hi_gt_r | (back_hi_eq_r & back_lo_gt_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reached_r     <= '0;
       reached_age_r <= 1'b0;
       floor_r       <= '0;
+      back_calc_r   <= '0;
     end else begin
       reached_age_r <= 1'b1;
       if (start_run) begin
@@ -557,10 +609,23 @@ module nk_sched_port
         reached_age_r <= 1'b0;
       end
 
+      back_calc_r <= {back_calc_r[0], 1'b0};
       if (start_run) begin
-        floor_r <= '0;
-      end else if (step_in || (commit_catch && diff_neg)) begin
-        floor_r <= reached_r;
+        floor_r     <= '0;
+        back_calc_r <= '0;
+      end else if (step_in && !i_step_back) begin
+        floor_r     <= reached_r;
+        back_calc_r <= '0;
+      end else if (step_in) begin
+        back_calc_r <= 2'b01;
+      end else if (back_calc_r[1]) begin
+        if (back_above[0] && back_above[1]) begin
+          floor_r <= back_mark_r;
+        end else if (!back_above[0] && back_above[2]) begin
+          floor_r <= back_now_r;
+        end else begin
+          floor_r <= back_take_r;
+        end
       end
     end
   end

@@ -229,8 +229,9 @@ module tb_nk_sched;
     end
   end
 
-  // Steps first, then fires, then the takes of this cycle. A step drops the
-  // taken windows that have not started, as the egress does.
+  // Steps first, then fires, then the takes of this cycle. A forward step
+  // drops the taken windows that have not started, as the egress does, and
+  // a backward step leaves them to fire at their starts.
   int late_takes;
 
   always @(posedge clk) begin
@@ -238,10 +239,6 @@ module tb_nk_sched;
       for (int i = 0; i < NUM_USED; i++) begin
         if (models[i] == null) continue;
         if (step_valid && step_delta > 0) models[i].jump(now);
-        else if (step_valid) begin
-          models[i].pending.delete();
-          models[i].pending_vl.delete();
-        end
         models[i].tick(now);
         if (win_take[USED_PORT[i]]) begin
           if (longint'(win[USED_PORT[i]].start) >= now) begin
@@ -255,11 +252,10 @@ module tb_nk_sched;
     end
   end
 
-  // A backward step waits while a taken window has not started or a take is
-  // near, as it waits in the chip for a staged frame
+  // A backward step waits while a take is near, as it waits in the chip, and
+  // comes while the windows taken before it have not started
   function automatic bit back_hold();
     for (int i = 0; i < NUM_USED; i++) begin
-      if (models[i] != null && models[i].pending.size() != 0) return 1;
       if (win_valid[USED_PORT[i]] && now + L_TT + 200 >= longint'(win[USED_PORT[i]].start))
         return 1;
     end
