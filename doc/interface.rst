@@ -790,11 +790,13 @@ the last port becomes clear.
 Every instant that the egress holds moves with a step, forward or backward.
 F, F_U, the end of a window that has opened and the end of a launched timed
 frame all get D added, so the hold until a window's or a timed frame's end
-ends at the same real instant as without the step. A window that has been taken
-and has not opened keeps its start in local time and stays reserved after a
-backward step, because the schedule leaves it in place. A window whose start a
-forward step passes is skipped (section 10.4). It is not reserved, and it is
-no TT window of the port in that cycle.
+ends at the same real instant as without the step. A window that has been
+taken and has not opened keeps its start in local time and stays reserved
+after a backward step, and the schedule does not offer it again (section
+10.4). After a forward step it is offered and taken again unless the step
+passes its start. A window whose start a forward step passes is skipped
+(section 10.4). It is not reserved, and it is no TT window of the port in
+that cycle.
 
 6.5 Launch latency and timestamps
 ---------------------------------
@@ -1603,17 +1605,21 @@ A forward step that moves local time past the start of a window skips that
 window, also when the window lies in the cycle that contains the new local
 time. Its frame stays at the head of its queue for the next window of its VL,
 where the staleness check of section 6.2 applies. A backward step does not
-repeat a window that has already fired. Each entry fires again only in the
-next cycle, when local time reaches its start.
+repeat a window that has already fired, and it does not offer again a window
+that the egress has taken, which stays reserved there (section 6.4). Each
+entry fires again only in the next cycle, when local time reaches its start.
 
 A backward step therefore leaves the current cycle and the next window where
 they are, and CYCLE_COUNT does not count down. A forward step that still
 leaves local time before the start of the current cycle changes neither. A
 forward step past that start skips only the windows whose start it passes, and
-a window that fired before the backward step is not offered again. While a
-catch-up runs the port has no current cycle, and after it the previous cycle
-is unknown until the next boundary, so a TT frame stamped before the start of
-the reached cycle is outside. A swap that is pending at a forward step stays
+a window that fired before the backward step is not offered again. After a
+backward step the scheduler measures local time against the current cycle
+again and offers no window for a few core cycles, but the current and
+previous cycles stay known unless local time reaches the next boundary
+meanwhile. While a catch-up runs the port has no current cycle, and after it
+the previous cycle is unknown until the next boundary, so a TT frame stamped
+before the start of the reached cycle is outside. A swap that is pending at a forward step stays
 pending, and its t_req becomes the local time at which the catch-up ends. A
 step while the schedule waits for START is measured against START again.
 

@@ -92,7 +92,10 @@ test-nk_sched             the window stream of ports 0 and 6 across forward and 
                           clock steps, small and large and of whole cycles, against the
                           windows unrolled in the testbench from the entries and the steps:
                           no window fires twice, none is missed that section 10.4 fires,
-                          and the VL of each matches
+                          and the VL of each matches. A backward step may come while
+                          windows taken before it have not started, which then fire once
+                          at their starts, and while the windows passed by the catch-up
+                          after ENABLE are still being offered
 test-nk_csr               stand-in units answering at random delays, a unit answering in
                           the last cycle before the time-out and one cycle later, a unit
                           that takes a request and never answers, one that never takes it,

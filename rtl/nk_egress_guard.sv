@@ -99,14 +99,17 @@ module nk_egress_guard
 
   (* keep *) logic step_r;
   (* keep *) logic step_take_r;
+  logic step_fwd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r      <= 1'b0;
       step_take_r <= 1'b0;
+      step_fwd_r  <= 1'b0;
     end else begin
       step_r      <= i_step_valid;
       step_take_r <= i_step_valid;
+      step_fwd_r  <= i_step_valid && !i_step_delta[TIME_NS_W-1];
     end
   end
 
@@ -173,8 +176,12 @@ module nk_egress_guard
   // stream inputs, and each reads its own kept copy of the step flag so that
   // synthesis does not merge them. FIFO room is taken from the counts,
   // because the ready flags also carry the flush.
+  //
+  // A forward step drops the taken windows, which the schedule offers again.
+  // A backward step keeps them, because they keep their starts in local time
+  // and the schedule does not offer them again.
   assign res_in = '{start: i_win.start[31:0], finish: win_free_r};
-  assign flush = step_r || !i_sched_running;
+  assign flush = step_fwd_r || !i_sched_running;
   assign take_ready = take_due_r && (win_age_r == 2'd2) && (res_count < 4'(RES_DEPTH))
                     && (tt_count < 4'(RES_DEPTH)) && i_job_room;
   assign o_win_take = i_win_valid && i_sched_running && take_ready && !step_r;
@@ -288,8 +295,10 @@ module nk_egress_guard
   logic [31:0] sync_start_r;
   logic [31:0] sync_win_end_r;
 
+  // An open sync window ends at an instant that a step would move, so it is
+  // given up at every step and sync frames wait for the next one
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
+    if (!i_rst_n || step_r || !i_sched_running) begin
       sync_open_r <= 1'b0;
     end else if (take && i_win.sync) begin
       sync_open_r <= 1'b1;
@@ -461,6 +470,23 @@ module nk_egress_guard
 
   assign res_over_launched = res_pop_r && later(res_finish_r, launched_end_r);
 
+  // A window that opens in the cycle of a backward step leaves its FIFO
+  // then, and its end is moved with the step and taken into F a cycle later
+  logic        pop_step_r;
+  logic [31:0] pop_step_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pop_step_r <= 1'b0;
+    end else begin
+      pop_step_r <= step_r && res_pop_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pop_step_end_r <= res_finish_r + step_delta_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       deq_pend_r    <= 1'b0;
@@ -495,6 +521,8 @@ module nk_egress_guard
         free_res_r <= launched_end_r;
       end else if (res_pop_r && later(res_finish_r, free_res_r)) begin
         free_res_r <= res_finish_r;
+      end else if (pop_step_r && later(pop_step_end_r, free_res_r)) begin
+        free_res_r <= pop_step_end_r;
       end else if (res_past_r) begin
         free_res_r <= now_r;
       end
@@ -517,9 +545,8 @@ module nk_egress_guard
           free_frames_r, now_r
       );
       untimed_past_r <= !step_r && !deq_untimed_r && !deq_event && !later(free_untimed_r, now_r);
-      res_past_r <= !step_r && !launched_r && !res_pop_r && !i_launched_valid && !later(
-          free_res_r, now_r
-      );
+      res_past_r <= !step_r && !launched_r && !res_pop_r && !pop_step_r && !i_launched_valid
+                  && !later(free_res_r, now_r);
     end
   end
 
@@ -533,7 +560,7 @@ module nk_egress_guard
     free_sync_r <= later(free_res_r, free_frames_r) ? free_res_r : free_frames_r;
     start_r     <= later(free_all_r, now_start_r) ? free_all_r : now_start_r;
     slack_r     <= $signed(next_r - start_r);
-    reserved_r  <= later(free_res_r, now_r) || res_pop_r || launched_r;
+    reserved_r  <= later(free_res_r, now_r) || res_pop_r || pop_step_r || launched_r;
   end
 
   // Forward step waiting
