@@ -1619,9 +1619,10 @@ again and offers no window for a few core cycles, but the current and
 previous cycles stay known unless local time reaches the next boundary
 meanwhile. While a catch-up runs the port has no current cycle, and after it
 the previous cycle is unknown until the next boundary, so a TT frame stamped
-before the start of the reached cycle is outside. A swap that is pending at a forward step stays
-pending, and its t_req becomes the local time at which the catch-up ends. A
-step while the schedule waits for START is measured against START again.
+before the start of the reached cycle is outside. A swap that is pending at a
+forward step stays pending, and its t_req becomes the local time at which the
+catch-up ends. A step while the schedule waits for START is measured against
+START again.
 
 11 Registers
 ============

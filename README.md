@@ -43,11 +43,11 @@ finding, and the Verification Plan.
 |---|---|
 | nk_mac (8) | XGMII or GMII per port by `PORT_GMII`; lane-0 and lane-4 starts; preamble, SFD and FCS check and generation; 64 to 9,216-byte frames; /E/ and RX_ER; received local and remote fault handled as a 10G reconciliation sublayer does (link down, a frame on the wire cut with a column of /E/, remote fault or idle sent back, both counted); SFD timestamps (local and monotonic) centred on local time with the crossing compensated and scaled by the rate of local time; untimed and timed transmit crossings; timed frames started in lane 0 on each launch, a launch held until its frame has crossed; deficit idle count for full line rate; frames counted as sent when they leave the pins; link-down flush with every held frame counted as drained |
 | nk_ingress | nine port parsers (DA, SA, 802.1Q, EtherType), CT marker and VL classification, PCP-to-queue map, cell FIFOs, shared request pipeline (one request every two cycles, round robin), TT acceptance windows in the current or previous cycle of the ingress port at whole-ns edges, sync payload checks against the VL and one record per good sync frame to nk_sync, RC gap and jitter policing on the monotonic count (port 8 included), updates held until the frame ends good, per-VL statistics |
-| nk_sched (8) | two banks per port in a 1R1W RAM with staged entry writes, cycle lengths from 10 us to 1 s, start, stop, swap at the first boundary the swap rule allows (at once while stopped), window stream in start order with look-ahead across the boundary and into the next bank, entries walked one per cycle, out-of-order entries skipped and logged once per swap or start, catch-up of one cycle per core cycle after a step or a past START (forward and backward), no window offered at or before the latest local time reached before a forward step, so that no window fires twice, longest gap of each bank found by a scan after every write so that it is known before the bank runs, current and previous cycle for the ingress, SLVERR for refused writes |
+| nk_sched (8) | two banks per port in a 1R1W RAM with staged entry writes, cycle lengths from 10 us to 1 s, start, stop, swap at the first boundary the swap rule allows (at once while stopped), window stream in start order with look-ahead across the boundary and into the next bank, entries walked one per cycle, out-of-order entries skipped and logged once per swap or start, catch-up of one cycle per core cycle after a step or a past START (forward and backward), the current cycle kept across a backward step, no window offered at or before the latest local time reached before a step, nor one taken by the egress before a backward step, so that no window fires twice, longest gap of each bank found by a scan after every write so that it is known before the bank runs, current and previous cycle for the ingress, SLVERR for refused writes |
 | nk_lookup | VL table with atomic 8-word writes, VLAN membership, 2,048-set 4-way BE table with hash, flooding, host insert and delete, learning and aging, all through one serialized read-modify-write pipeline with forwarding; table addresses taken from registered request fields and host addresses decoded a cycle ahead; a learn takes effect before the same port's next lookup, and a request that waits for its own port's learn is held aside while other ports' requests pass it; a learn lost to a full 16-deep queue is counted in LEARN_LOST |
 | nk_buffer | 16,384 cells in two single-port banks driven from register copies at the RAM tiles, (72,64) SECDED, linked free list with prefetch, multicast reference counts with forwarding, class quotas, per-port backlog limits, round-robin write and read arbiters |
 | nk_queue (9) | one TT queue per VL, 8 RC, 8 BE and a sync queue per port, exact results when enqueue and dequeue meet, per-VL TT queue limit |
-| nk_egress (9) | windows taken L_TT ahead; TT heads staged with stale and length drops and launched at the window start (T_FIX 36.4 ns on XGMII, 43.5 ns on GMII); guard band with each head's wire time and rate margin, window reservation to the window end plus T_FIX, the wire-free instant moved at each timed launch and by each step, untimed choices held after a step until the schedule shows its next window, a forward step held until every port's wire is clear of its next window (heads chosen while it waits are checked with the step added), every held instant moved with a step, the next untimed frame chosen only once the frame ahead has been passed to the MAC, a drop of heads longer than the usable part of the longest gap, and RC heads skipped for a cycle served first; sync frames as timed frames with the residence patch; generated sync frames launched T_FIX and 7 byte times ahead so that their SFD leaves at the protocol's instant; port 8 frame details and ring drops; RC round robin, BE strict priority and deficit round robin (several frames a visit, held while the round waits for a head's guard-band margin), cell fetch, release, double-error abort, link-down drain; TT queues drained one read a cycle after a TT stop, within 7 us on an idle port |
+| nk_egress (9) | windows taken L_TT ahead; TT heads staged with stale and length drops and launched at the window start (T_FIX 36.4 ns on XGMII, 43.5 ns on GMII); guard band with each head's wire time and rate margin, window reservation to the window end plus T_FIX, taken windows that have not opened dropped at a forward step and offered again, and kept reserved across a backward step, the wire-free instant moved at each timed launch and by each step, untimed choices held after a step until the schedule shows its next window, a forward step held until every port's wire is clear of its next window (heads chosen while it waits are checked with the step added), every held instant moved with a step, the next untimed frame chosen only once the frame ahead has been passed to the MAC, a drop of heads longer than the usable part of the longest gap, and RC heads skipped for a cycle served first; sync frames as timed frames with the residence patch; generated sync frames launched T_FIX and 7 byte times ahead so that their SFD leaves at the protocol's instant; port 8 frame details and ring drops; RC round robin, BE strict priority and deficit round robin (several frames a visit, held while the round waits for a head's guard-band margin), cell fetch, release, double-error abort, link-down drain; TT queues drained one read a cycle after a TT stop, within 7 us on an idle port |
 | nk_hostport | three transmit and three receive descriptor rings (TT, RC, BE) in host memory, descriptor prefetch per ring, 128-bit AXI4 master with up to eight frame reads outstanding under their own IDs and an eight-slot reorder buffer, frames at any byte alignment with byte strobes, bursts of up to 32 beats that never cross 4 KiB, write-back after the write responses, AXI error stop and restart, length check of transmit descriptors, entry timestamps in local time and the monotonic count |
 | nk_time | 64-bit ns with 32-bit fraction, two-stage adder, rate correction (+/-500 ppm), bounded slew, step held while a timed frame is staged or a port's wire is not clear of a forward step, a request that arrives in the cycle the waiting one would be applied replacing it, atomic read, monotonic count; rate, slew and step commands from nk_sync |
 | nk_sync | compression master and client roles; integration cycles derived from local time; permanence points with cable delay; collection of the first frame of up to 8 masters per cycle into a sorted register array; fault-tolerant midpoint with k from 0 to 2; largest agreeing group for integration and clique joining; INTEGRATE, COLDSTART, TENTATIVE and SYNC with the model's timers; a collection counts toward SYNCED and the clique rules only when it can form a fault-tolerant midpoint, and SYNC_THRESH is kept at least 2 x SYNC_K + 1; the compression master makes no correction at all in SYNC, so its oscillator sets the network's time and rate, sends its CP at E + COMP_DELAY and keeps SYNC_BIAS as a running mean of its midpoint; slewed offset and shift-gain rate correction on clients, at a quarter of the previous release's gain; CA and CP offered to the egress with their launch instants; SYNC_* registers with the setting rules |
@@ -73,7 +73,7 @@ on a machine of its own. Its verdicts are its own output lines.
 |---|---|---|
 | Lint, default build and build with all five features left out | `make lint` | clean in the CI run (Verilator `-Wall`, slang `-Wextra -Werror`) |
 | Elaboration | `make elab` | no latch, combinational loop, undriven or multiply driven net, both builds, in the CI run |
-| Unit and top-level tests | `make test` | in the CI run every unit and top-level target passed except `test-top-step_load` (known issue 7) and `test-nk_sched` (known issue 8), both listed in `dv/known_issues.tsv`; with lint, elab, formal and coverage the run counted 101 passed and 1 failed, the failure being `mutants` (row below) |
+| Unit and top-level tests | `make test` | in the CI run every unit and top-level target passed except `test-top-step_load` (known issue 7) and `test-nk_sched`, both listed then in `dv/known_issues.tsv`. The change of backward steps made after that run makes `test-nk_sched` pass on all nine runs (4,229 checks) and leaves 4 failures in `test-top-step_load`, each run alone; with lint, elab, formal and coverage the run counted 101 passed and 1 failed, the failure being `mutants` (row below) |
 | Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under RC and BE load over its line rate | `make test-dispatch` | met in the CI run: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; no TT or RC loss; 75,030 checks, 0 failed. RC and BE were offered at 103.6 to 107.9% of line rate on every XGMII port (RC 2.0 to 2.3 Gb/s, BE 8.3 to 8.5 Gb/s) and 304.6 and 306.9% on the GMII ports, from two or more network ports and the host port each |
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
 | Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | not measured on this release's RTL (known issue 4). On an intermediate merge with this release's synchronization rule: worst difference 7.7 ns over the first 173 of 200 rounds, mean rate of the nodes +14.1 to +77.0 ppm (limit +/-100 ppm), no rate value at its limit; the run had not ended when this release was landed (known issue 4). The last 200-round figure, 13.6 ns, is from an earlier release's RTL |
@@ -84,7 +84,7 @@ on a machine of its own. Its verdicts are its own output lines.
 | Sustained load: every port and the host port offering 65 and 69-byte frames back to back | `make test-top-sustained` | passes in the CI run, also on the build with the five features left out |
 | Random mix, 2,000 frames per 10G port | `make test-top-random_mix`, `-s2` | both pass in the CI run |
 | Look-ahead: RC behind 9,216-byte BE on XGMII port 1 and GMII port 7 | `make test-top-lookahead` | passes in the CI run, 1,635 checks, 0 failed |
-| Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | fails in the CI run, 50,669 checks passed and 230 failed (known issue 7) |
+| Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | fails when run alone on this release's RTL: the testbench's checks 50,615 passed and 4 failed (96,427 and 4 with the capture checks), no frame in another class's TT window (known issue 7). The CI run, before the change of backward steps, had 230 failures |
 | Formal proofs | `make formal` | 13 of 13 pass in the CI run: FIFO and pulse synchronizer unbounded, nk_queue, nk_buffer (8 cells, and 4 cells for the empty free list) and the midpoint bounded at 13 to 24 cycles, and unbounded proofs that mutant rows M25 and M29 change nothing at their units' outputs |
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,040 of 6,193) and 95.9% of branches (2,517 of 2,624) from 136 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 88.5% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows. In the CI run 27 were killed, M09 and M21 survived as waived, and M49 (the distance of a frame into its TT acceptance window held at all ones) survived `test-top-drops`, which failed the target. A run of M49 alone against `test-top-window_edge` killed it (a check of the frames expected, 280 CPU-s), and the table now names that test. The rows took 124.3 CPU-minutes, M04, M24 and M40 about 17 to 21 each, because their faults recompile the whole chip model |
@@ -159,21 +159,20 @@ release for tape-out.
 | 4 | The precision target has not been measured on this release's RTL. The network runs were made on an intermediate merge, which has this release's synchronization rule and unit but not its egress, schedule, time base and host port changes. There `make test-precision` gave a worst difference of 7.7 ns over the first 173 rounds after integration (synchronized 149.4 us after power-up), with the mean rate of the nodes against true time at +14.1 to +77.0 ppm (limit +/-100 ppm), the drift of their mean local time at +28.0 to +49.0 ppm and no rate value above 228 ppm (limit 500 ppm); the run had not reached round 200, and its pass or fail line had not been written, when this release was landed, and `make test-precision-short_cable`, stopped after 78 rounds, a worst difference of 24.1 ns with the same mean rate (+14.1 to +75.6 ppm). The other `test-net-*` runs were not made | the three-switch network took 26 minutes to build and a 200-round run over an hour on the shared machine; the model of the loop (`scripts/sync_loop_model.py`) predicts a mean rate of -54 to -7 ppm and a difference of 6 ns (25 ns short-cable) over 200 rounds and ten seeds |
 | 5 | CI does not reach 30 minutes on 8 cores, and a run held to two cores was not made. The CI run of this release, on a fresh clone on 8 cores shared with a full-size synthesis, a layout and the network runs, took 119 minutes of wall time and 463 CPU-minutes, the prebuild 1,071 s (2,099 CPU-s) and the mutants 124.3 CPU-minutes of it | about 200 CPU-minutes are estimated for a quiet 2-core run, so about 100 minutes, at the limit of the aim. A top-level run at 4,096 cells saves 13 of 45 CPU-s in `test-top-smoke`, less than a build costs, so no test moved to a reduced build; the dispatch, overload, step and look-ahead tests alone take about 51 CPU-minutes |
 | 6 | The mutant rows cost 124.3 CPU-minutes in the CI run, against a budget of about 30, and row M49 was judged against `test-top-window_edge` only in a run of that row alone, after it survived `test-top-drops` in the CI run | M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved. A fault that renumbers the model's temporaries (M24, M26) still compiles the whole chip model, and a test that checks only at its end makes its row cost the whole test |
-| 7 | `test-top-step_load` fails (50,669 checks passed, 230 failed): about 46 us after a backward step of -22,487 ns that followed one of -33,149 ns, frames were on the wire inside other classes' TT windows on every port, and two TT frames missed their windows and were then sent after later frames of their VLs | not isolated. nk_sched passes backward steps to no port, so windows passed by a catch-up can still fire after a backward step (`test-nk_sched`, item 8), and the guard band drops the reservation of a window taken but not yet open at a backward step (shown in a scratch testbench of the guard band). Either breaks the window invariant. The earlier faults of this test (a replacing step request applied as a second step, windows of a fired cycle fired again after a forward step) are fixed |
-| 8 | `test-nk_sched` fails on random run seed 8 (4,406 checks passed, 11 failed over its nine runs): a backward step that comes while the windows passed by a catch-up after ENABLE are still being offered lets 11 of them fire on port 6 | the fix is to pass backward steps to the ports and drop a window at or before the raised floor, which has not been made |
-| 9 | The deficit round robin of BE now compares the weighted deficit with the head length a cycle ahead, so a weighted decision waits a cycle after a grant, a charge or a head change | the guard band's choice allowance (GAP_LOSS_NS, 32 ns) was not checked again against the added cycle; the tests of the CI run pass |
-| 10 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
-| 11 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
-| 12 | The lead check of a generated sync frame compares 32 bits of launch minus local time, which is exact only while COMP_DELAY plus one cycle stays below 2^31 ns | |
-| 13 | `test-top-rc_long_gap` sends frames of one stream out of order when built with a 1,024-cell buffer (not a shipped size, and not run in CI) | not analysed |
-| 14 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set | completions after the error are discarded so that CONS stays in order; software posts them again before it restarts the ring |
-| 15 | The proofs of `make formal` on nk_queue, nk_buffer and the sync midpoint are bounded at depths of 13 to 24 cycles with at most 4 frames or 8 cells, and the guard band has no proof | the deeper runs did not finish |
-| 16 | nk_reset_sync and the asynchronous FIFO pointers use asynchronous reset assertion | either side's reset must clear both sides even when the other clock is slow or stopped |
-| 17 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
-| 18 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
-| 19 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
-| 20 | Top-level tests run on seed 1, except the random mix, full load and drop tests, which also run on seed 2 | |
-| 21 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
-| 22 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
-| 23 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
-| 24 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
+| 7 | `test-top-step_load` fails (50,615 checks passed, 4 failed, run alone): a TT frame of VL 292 (port 5 to port 4, 96 bytes) whose SFD reached the pins about 6 ns before the backward step of -33,149 ns was applied (local time 466,065 ns against 466,071 ns) is stamped 432,915 ns instead of 466,065 ns. The egress finds it 36.6 us old at its window 469,478 ns and drops it as stale, where the model sends it (age 3,413 ns), and the next frame of the VL then leaves first. The same happens to VL 2b2 on port 5. No frame was on the wire in another class's TT window | nk_mac_rx_core samples local time about 16 ns after the SFD (two to three core cycles after the pulse, plus three port cycles) and subtracts a constant, so a step applied in between is carried into the stamp, against the bound of section 6.5 of the Interface Specification. The fix, taking D off the stamp when the step is applied between the SFD instant and the capture, needs the step strobe and D at each MAC and has not been made. The window violations of the previous release's run came from backward steps, which the schedule did not see and at which the guard band dropped the windows already taken; both are fixed |
+| 8 | The deficit round robin of BE now compares the weighted deficit with the head length a cycle ahead, so a weighted decision waits a cycle after a grant, a charge or a head change | the guard band's choice allowance (GAP_LOSS_NS, 32 ns) was not checked again against the added cycle; the tests of the CI run pass |
+| 9 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
+| 10 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
+| 11 | The lead check of a generated sync frame compares 32 bits of launch minus local time, which is exact only while COMP_DELAY plus one cycle stays below 2^31 ns | |
+| 12 | `test-top-rc_long_gap` sends frames of one stream out of order when built with a 1,024-cell buffer (not a shipped size, and not run in CI) | not analysed |
+| 13 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set | completions after the error are discarded so that CONS stays in order; software posts them again before it restarts the ring |
+| 14 | The proofs of `make formal` on nk_queue, nk_buffer and the sync midpoint are bounded at depths of 13 to 24 cycles with at most 4 frames or 8 cells, and the guard band has no proof | the deeper runs did not finish |
+| 15 | nk_reset_sync and the asynchronous FIFO pointers use asynchronous reset assertion | either side's reset must clear both sides even when the other clock is slow or stopped |
+| 16 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
+| 17 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
+| 18 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
+| 19 | Top-level tests run on seed 1, except the random mix, full load and drop tests, which also run on seed 2 | |
+| 20 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
+| 21 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
+| 22 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
+| 23 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
