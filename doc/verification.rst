@@ -1053,10 +1053,22 @@ changes.
 ``make gate`` synthesizes the top at the sizes of the test network
 (NUM_CELLS 256, NUM_VLS 64, BE_TABLE_SETS 16, SCHED_DEPTH 16, selected by
 ``NK_REDUCED=1`` in ``syn/config.mk``) and runs a directed test on the
-netlist. Every module with logic is kept as a module in this synthesis
-(``SYNTH_MINIMUM_KEEP_SIZE`` 0), so no pass works on a flattened unit. Note
-that constants are then not propagated across module boundaries, and the
-netlist holds logic that the full-size flow removes.
+netlist. ``make gate-synth`` takes the front end of the OpenROAD flow at these
+sizes (its canonical RTLIL, read by slang with the register copies of
+``syn/keep_copies.tcl`` kept), so the netlist holds the same RTL, parameters
+and ASAP7 cells as the flow's synthesis. ``syn/gate_synth.tcl`` then runs the
+flow's coarse and fine passes on the flattened top and maps the flops with
+dfflibmap, and ``syn/gate_map.tcl`` maps the logic to the slow-corner
+libraries with ABC, the flow's excluded cells, tie cells and buffers. The
+memory macros stay black boxes.
+
+Two steps differ from the flow's synth step, because that step did not end
+at these sizes. The top is mapped flat, because the front end makes a module
+of each of the 1,839 instances and the flow starts ABC once per kept module.
+ABC makes one mapping pass without choices (``strash; dretime; map``),
+because the flow's area script needed 9.8 GB on the flat top. The netlist is
+therefore not the one the flow would time, and its cell count is no figure
+of area.
 
 The testbench (``dv/gate/nk_gate_tb.sv``) is run twice on the same netlist.
 ``make gate-x`` runs it in Icarus Verilog with the PDK's cell models, read
@@ -1122,31 +1134,46 @@ values, so RTL assertions reported in the first 200 ns are ignored, because
 the RAM wrapper's read-address check fires on random state in reset.
 
 The runs are listed in the table below. The machine was shared with other
-work, at a load of 30 to 50 on 8 cores during the runs with every module
-kept.
+work, at a load of 15 to 50 on 8 cores.
 
 =========================== ===========================================================
 Run                         Result
 =========================== ===========================================================
-``make gate-synth``,        Stopped after 1 h 48 min, still in the second coarse
+Flow's synth step,          Stopped after 1 h 48 min, still in the second coarse
 modules under 20,000 gate   pass.
 equivalents flattened
-``make gate-synth``, every  The coarse and fine passes took 57 minutes. ABC then maps
-module kept, ABC speed      the 1,839 kept modules one at a time, since the front end
-script                      makes a module of each instance. It took about a second
-                            for each small module and about 8 minutes for
-                            nk_csr_stats, and was stopped after 26 minutes of ABC
-                            at module 93 of 1,839. No netlist was written.
+Flow's synth step, every    The coarse and fine passes took 57 minutes. ABC then maps
+module kept, ABC speed      the 1,839 kept modules one at a time. It was stopped after
+script                      26 minutes of ABC at module 93 of 1,839.
+Flow's synth step, flat,    The coarse and fine passes took 39 minutes. ABC was ended
+ABC area script             by the kernel's out-of-memory handler at 9.8 GB after 20
+                            minutes, on an input of 1,215,231 gates. No netlist was
+                            written.
+``make gate-synth``         1,626,680 cells, of which 249,242 flops (248,330
+                            DFFHQx4 and 912 DFFASRHQNx1) and 582 macros. The generic
+                            passes took 37 min 56 s (1,625 CPU-s, 6.6 GB) and the
+                            mapping 8 min 11 s (417 CPU-s, ABC 6.4 GB). ``check``
+                            found no problem.
+``make gate-x``             Not completed. The Icarus compiler (ivl) reached 10.8 GB
+                            within a minute, still growing, and was stopped by hand
+                            when 0.4 GB was left on the machine.
+``make gate-vl``            Not completed. Verilator, run with a 7 GB address-space
+                            cap, failed at the cap while reading the netlist.
 ABC area script, nk_mac     ABC took 33 s of CPU time instead of 71 s with the speed
 alone                       script (``make synth-unit SYNTH_UNIT=nk_mac`` with
                             ``ABC_AREA=1``).
 Icarus, nk_mac netlist      5,000 core cycles took 81 s, about 60 core cycles a second
 alone                       for 21,917 cells, which is why the traffic runs in
                             Verilator.
-``make gate-rtl``           PASS, 9,846 core cycles (16.4 us) in 6.3 s.
-``make gate-x``,            Not run, because no netlist was written.
-``make gate-vl``
+``make gate-rtl``           PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation
+                            after a build of 354 CPU-s.
 =========================== ===========================================================
+
+Most flops of the netlist are the FIFO arrays under the 4,096-bit macro
+threshold, which the reduced sizes do not shrink, so a gate-level run of the
+whole top needs a simulator with more memory than the shared machine had
+free. A run on a machine of its own, or the test of one unit's netlist at a
+time, has not been made.
 
 8.2 Layout
 ----------

@@ -64,11 +64,8 @@ include $(NK_HOME)/syn/units.mk
 # The constraints take the port clock periods of nk_mac from this
 export NK_PORT_GMII = $(if $(filter nk_mac_gmii,$(NK_UNIT)),1,0)
 
-# The gate-level test runs the top at the sizes of the test network. Its
-# netlist keeps every module, because the coarse passes over units flattened
-# to the 20,000 keep size did not end in 108 minutes. The front end makes a
-# module of each instance, so ABC is then started some 1,800 times, and the
-# single-pass area script is used to shorten each call.
+# The gate-level test takes the front end of the flow at the sizes of the test
+# network, and maps it flat in its own steps (mk/gate.mk)
 NK_PARAMS_reduced := NUM_CELLS 256 NUM_VLS 64 BE_TABLE_SETS 16 SCHED_DEPTH 16
 
 ifneq ($(NK_UNIT),)
@@ -76,10 +73,8 @@ ifneq ($(NK_PARAMS_$(NK_UNIT)),)
 export VERILOG_TOP_PARAMS = $(NK_PARAMS_$(NK_UNIT))
 endif
 else ifeq ($(NK_REDUCED),1)
-export VERILOG_TOP_PARAMS      = $(NK_PARAMS_reduced)
-export FLOW_VARIANT            = reduced
-export SYNTH_MINIMUM_KEEP_SIZE = 0
-export ABC_AREA                = 1
+export VERILOG_TOP_PARAMS = $(NK_PARAMS_reduced)
+export FLOW_VARIANT       = reduced
 endif
 
 # ============================================================================

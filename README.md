@@ -78,6 +78,9 @@ on a machine of its own. Its verdicts are its own output lines.
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
 | Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | not measured on this release's RTL (known issue 4). On an intermediate merge with this release's synchronization rule: worst difference 7.7 ns over the first 173 of 200 rounds, mean rate of the nodes +14.1 to +77.0 ppm (limit +/-100 ppm), no rate value at its limit; the run had not ended when this release was landed (known issue 4). The last 200-round figure, 13.6 ns, is from an earlier release's RTL |
 | Precision with every CABLE_DELAY register 20 ns short | `make test-precision-short_cable` | on the same intermediate merge, stopped after 78 rounds: worst difference 24.1 ns, mean rate of the nodes +14.1 to +75.6 ppm (limit +/-100 ppm), drift of the mean local time +31.5 to +49.0 ppm, no rate value at its limit; not run on this release's RTL |
+| Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes) | `make gate-synth` | 1,626,680 cells (249,242 flops, 220,222 um2 without macros) and 582 macros, in 46 minutes (2,042 CPU-s), at most 6.6 GB for Yosys and 6.4 GB for ABC |
+| Gate-level test: netlist out of reset with every control output known, and traffic of every class | `make gate-x`, `make gate-vl` | not run: neither simulator could read the netlist in the memory of the shared machine (known issue 3) |
+| The same test on the RTL at the same sizes | `make gate-rtl` | PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation |
 | Host port, 1,518-byte frames both ways with 500 ns memory reads (target 10 Gb/s each way), and the register answer time under that load (bound 8 core cycles, section 3.3 of the Interface Specification) | `make test-top-host_throughput` | passes in the CI run: 19.9 Gb/s host to network and 20.4 Gb/s network to host, the whole load offered; worst register answer 7 core cycles over 3,421 timed accesses, 3,067 of them with DMA reads open. The same monitor runs in every test that starts the host port |
 | Critical traffic under BE overload (no TT or RC loss, no window violation) | `make test-top-be_overload` | passes in the CI run, 4,113 checks, 0 failed |
 | Full load: every port offered line rate, 64 to 9,216-byte frames, unicast, multicast and flooded BE and RC, no schedule | `make test-top-full_load` | passes in the CI run (also seed 2), every frame matches the model, no loss |
@@ -115,7 +118,7 @@ first.
 | `make test-net` | the three-switch test network at reduced sizes (`NUM_CELLS` 256, `NUM_VLS` 64, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 16, learning, host port and RC policing left out): `test-precision` (200 rounds after integration, figures in `build/net/precision/results.txt`) and the `test-net-*` synchronization tests (outside CI); `make test-net-ci` runs the three shortest |
 | `make synth`, `make synth-unit SYNTH_UNIT=<module>` | ASAP7 synthesis of the full-size design, or of one unit alone with its own clocks, through the OpenROAD flow, with a report of the worst slack per clock and the worst failing endpoints (outside CI) |
 | `make pnr`, `make pnr-<unit>` | layout of every unit in turn, or of one, at the reduced sizes of `syn/units.mk`, from one configuration (`syn/config.mk`) and one constraint file (`syn/constraint.sdc`), then `scripts/pnr_report.py` prints one row per unit and fails on a missing report or an unmet target (outside CI) |
-| `make gate`, `make gate-x`, `make gate-vl`, `make gate-rtl` | synthesis of the top at the test network's sizes, then an Icarus run of the netlist from unknown state that checks every control output after reset (`gate-x`) and a Verilator run of the same netlist with traffic of every class (`gate-vl`), with the project's macro models (`dv/gate/`); `gate-rtl` runs the same test on the RTL. Outside CI, and the netlist runs have not been made (known issue 3) test on the RTL (outside CI) |
+| `make gate-synth`, `make gate`, `make gate-x`, `make gate-vl`, `make gate-rtl` | flat ASAP7 netlist of the top at the test network's sizes, made from the flow's own front end (`syn/gate_synth.tcl`, `syn/gate_map.tcl`), then an Icarus run of the netlist from unknown state that checks every control output after reset (`gate-x`) and a Verilator run of the same netlist with traffic of every class (`gate-vl`), with the project's macro models (`dv/gate/`); `gate-rtl` runs the same test on the RTL. Outside CI, and the netlist runs have not been made (known issue 3) |
 | `make test-precision-short_cable` | the precision run with every CABLE_DELAY register 20 ns below the real cable (outside CI) |
 
 The top-level tests run on the builds of the chip testbench below, which
@@ -155,7 +158,7 @@ release for tape-out.
 |---|---|---|
 | 1 | The core clock is not met by nk_egress alone: -112.89 ps (`make synth-unit UNIT=nk_egress`), on 28 endpoints of one path, from the queues' occupancy (`i_rq_nonempty`) to the picked head register. This is the best of two attempts on the egress paths in this release (-185.75 ps at its start, -165.96 ps after the first). The full-size `make synth` of this release's RTL had not finished when it was landed, so the full design's figure is not known; a run of the previous release's RTL made in the same session was stopped by the kernel for want of memory after 76 minutes, beside a layout and the gate-level synthesis. | registering the choice a cycle earlier would add a cycle to the delay from a choice to the first word (D_START), which was not analysed. The schedule unit's change of this release (the floor compare of each port) was not synthesized alone, because its run did not finish. Worst hold before placement is -2.28 ps (nk_egress) and -1.94 ps (nk_csr), flops driving macro enable pins, left to the hold repair after clock tree synthesis |
 | 2 | `make pnr` has laid out two of the twelve layout units. nk_queue (this release's RTL, 256 cells, 64 VLs) misses by the fast-corner hold: 21,148 cells, every net routed, no DRC violation, setup +22.8 ps (slow) and +193.9 ps (fast), hold +48.3 ps (slow) and -1.3 ps (fast), 158 minutes and 8.9 GB. nk_time met every target on the RTL before this release's change of the step request (6,937 cells, setup +275.6 and +682.1 ps, hold +24.6 and +40.7 ps). The first nk_buffer layout stopped at pin placement (9,178 pins for 8,432 places at two-track spacing), so six units now place their pins one track apart on M4 to M7; this has not been run. The other units have not been laid out | the machine was shared by the CI run, a full-size synthesis and the network runs, and one layout took up to 2 h 38 min. The hold repair works at the slow corner only, and a hold margin there (for example the flow's `HOLD_SLACK_MARGIN`) has not been tried for the fast corner |
-| 3 | The gate-level test (`make gate`) has not run on a netlist. The synthesis of the reduced top with every module kept ends its Yosys passes in 57 minutes, but the front end makes a module of each of its 1,839 instances, and ABC, started once per module, had mapped 93 of them after 26 minutes when it was stopped. The area script of ABC is now selected for this synthesis and has not been run on the top. `make gate-rtl` passes with traffic of every class, the host port included (9,846 core cycles) | mapping identical instances once, or flattening the small modules before ABC, has not been tried |
+| 3 | The gate-level test (`make gate`) has not run on the netlist. `make gate-synth` writes it in 46 minutes: 1,626,680 cells, of which 249,242 are flops, and 582 memory macros. Neither simulator could read it within the memory of the shared machine. The Icarus compiler had reached 10.8 GB within a minute and was stopped by hand with 0.4 GB left on the machine, and Verilator failed at a 7 GB address-space cap while still reading the netlist. `make gate-rtl` passes with traffic of every class, the host port included (9,846 core cycles) | most flops are the FIFO arrays under the 4,096-bit macro threshold, which the reduced sizes do not shrink. A run on a machine with more free memory, or a netlist of one unit at a time, has not been tried. The netlist is mapped flat with one ABC pass, because the flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top |
 | 4 | The precision target has not been measured on this release's RTL. The network runs were made on an intermediate merge, which has this release's synchronization rule and unit but not its egress, schedule, time base and host port changes. There `make test-precision` gave a worst difference of 7.7 ns over the first 173 rounds after integration (synchronized 149.4 us after power-up), with the mean rate of the nodes against true time at +14.1 to +77.0 ppm (limit +/-100 ppm), the drift of their mean local time at +28.0 to +49.0 ppm and no rate value above 228 ppm (limit 500 ppm); the run had not reached round 200, and its pass or fail line had not been written, when this release was landed, and `make test-precision-short_cable`, stopped after 78 rounds, a worst difference of 24.1 ns with the same mean rate (+14.1 to +75.6 ppm). The other `test-net-*` runs were not made | the three-switch network took 26 minutes to build and a 200-round run over an hour on the shared machine; the model of the loop (`scripts/sync_loop_model.py`) predicts a mean rate of -54 to -7 ppm and a difference of 6 ns (25 ns short-cable) over 200 rounds and ten seeds |
 | 5 | CI does not reach 30 minutes on 8 cores, and a run held to two cores was not made. The CI run of this release, on a fresh clone on 8 cores shared with a full-size synthesis, a layout and the network runs, took 119 minutes of wall time and 463 CPU-minutes, the prebuild 1,071 s (2,099 CPU-s) and the mutants 124.3 CPU-minutes of it | about 200 CPU-minutes are estimated for a quiet 2-core run, so about 100 minutes, at the limit of the aim. A top-level run at 4,096 cells saves 13 of 45 CPU-s in `test-top-smoke`, less than a build costs, so no test moved to a reduced build; the dispatch, overload, step and look-ahead tests alone take about 51 CPU-minutes |
 | 6 | The mutant rows cost 124.3 CPU-minutes in the CI run, against a budget of about 30, and row M49 was judged against `test-top-window_edge` only in a run of that row alone, after it survived `test-top-drops` in the CI run | M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved. A fault that renumbers the model's temporaries (M24, M26) still compiles the whole chip model, and a test that checks only at its end makes its row cost the whole test |
