@@ -598,107 +598,20 @@ needed tests in the tree itself, which also builds the objects that the copies
 start from. The last lines of its output give the wall time, the CPU time of
 the rows and of those tests apart, and the count of each outcome.
 
-3.1 Builds of the copies
-------------------------
+3.1 Builds and results
+----------------------
 
-A copy builds on the objects that the prebuild left in the tree. In the copy,
-``VERILATOR`` names ``scripts/mutants.py verilate``, which runs Verilator
-without its build step and compares the generated files with those of the
-same build folder in the tree. Every object whose C++ file, and every file
-that it includes, is unchanged is copied from there, so only the files that
-hold the changed logic are compiled. Changed C++ above 4 MB, which only the
-chip model reaches, is compiled unoptimized, because gcc takes about four
-times as long at ``-O1`` (47 s against 11 s for one 3.3 MB file of the chip
-model).
+A row runs on the smallest build that holds its test, and its copy is
+compiled on the objects of the tree's own build of that test, so only the
+files that hold the changed logic are compiled again. A fault that changes
+the chip model's class header is compiled against the header of the tree's
+build, with the members that it adds made static and the temporaries that
+change type renamed, so the unchanged objects still fit. The rules of these
+builds, the verdicts and CPU time of each row in the last run, and the totals
+are given in sections 2 and 4 of the notes of the mutant table (Mutants),
+and the README gives the verdicts of the CI run.
 
-A fault that lets Verilator drop a signal also removes it from the model's
-header, which every file includes. When the header of the copy differs from
-the prebuild's only by removed members, the prebuild's header is used
-instead, so the unchanged objects still fit and the removed members are just
-unused storage. A header with other changes, such as renumbered temporaries,
-compiles the whole model with the prebuild's flags. This is the case for
-M24 and M26, whose faults renumber the temporaries of the model, and it is the
-weakness of the scheme. Compiled unoptimized in the measured run, M26 took
-1,055 CPU-seconds, most of it in the slower simulation, so a whole model now
-keeps ``-O1``. Verilating the chip model takes about 40 CPU-seconds for every
-top-level row.
-
-Row M04 shows the effect. Its fault removes ``sub1_valid_r`` from all eight
-MACs, and the copy used to compile all 315 files again (about ten
-CPU-minutes). It now compiles 11 files with the prebuild's header, and the
-row took 2.0 CPU-minutes from the copy to its kill.
-
-A row runs on the build that its named target uses, so a test that moves to
-a smaller build takes its rows along. The build with the five features left
-out holds 69 MB of model C++ against 73 MB for the full build, which saves too
-little for rows to name its ``-min`` targets.
-
-3.2 Results
------------
-
-The rows were run with ``scripts/mutants.py run`` (the command of ``make
-mutants``) on this release's RTL, two rows at a time in each of two
-invocations, on 8 cores shared with other work at a load of 33 to 50. Rows
-M04 to M31 ran in one invocation and M35 to M48 in the other, started later
-so that every row could finish in the time available. 23 of the 30 rows
-reached a verdict, with 21 killed and the two waived rows surviving as
-expected, and they took 68.2 CPU-minutes. The other 7 rows were
-still running or waiting when the runs were stopped. Of these, the new rows
-M46, M47 and M48 were killed in runs of each row alone (``test-nk_sync`` in 30
-CPU-seconds, ``test-nk_csr`` in 15 and ``test-nk_lookup`` in 120), and M24,
-M40, M43 and M45 have no verdict on this release's RTL. The tests that the rows name passed on the unmodified tree in
-separate runs of the same tree. The table below lists each row with the test
-that it ran, its verdict, the CPU time from the copy to the verdict and the
-cause of the kill.
-
-===== =========== ======================== ============ ====== ========================
-Row   Unit        Test run                 Verdict      CPU s  Cause
-===== =========== ======================== ============ ====== ========================
-M04   nk_mac      test-top-full_load       killed       104    assertion of nk_mac_rx_core
-M05   nk_buffer   test-nk_buffer           killed       44     check
-M06   nk_buffer   test-nk_buffer           killed       105    check
-M07   nk_buffer   test-nk_buffer           killed       45     check
-M08   nk_csr      test-nk_csr              killed       7      check
-M09   nk_ingress  test-top-drops           waived       221
-M10   nk_csr      test-nk_csr              killed       11     cycle watchdog
-M11   nk_mac      test-top-full_load       killed       113    assertion of nk_ingress_port
-M12   nk_mac      test-top-full_load       killed       490    check
-M17   nk_queue    test-nk_queue            killed       55     check
-M18   nk_ingress  test-top-drops           killed       125    assertion of nk_ingress_port
-M19   nk_lookup   test-nk_lookup           killed       33     check
-M20   nk_mac      test-top-drops           killed       114    check
-M21   nk_mac      test-top-full_load       waived       313
-M23   nk_mac      test-top-mac_tx_short    killed       292    check
-M24   nk_mac      test-top-full_load       not finished -
-M26   nk_mac      test-top-policing        killed       1055   check
-M28   nk_egress   test-nk_queue            killed       42     assertion of nk_egress_select
-M31   nk_mac      test-top-full_load       killed       144    check
-M35   nk_sync     test-nk_sync             killed       94     check
-M36   nk_time     test-top-slew_dispatch   killed       477    check
-M38   nk_sync     test-nk_sync             killed       31     check
-M39   nk_hostport test-top-host_rings      killed       143    assertion of nk_host_tx
-M40   nk_sched    test-top-sched_readback  not finished -
-M42   nk_sync     test-nk_sync             killed       34     check
-M43   nk_hostport test-top-host_rings      not finished -
-M45   nk_sched    test-top-rc_long_gap     not finished -
-M46   nk_sync     test-nk_sync             not finished -
-M47   nk_csr      test-nk_csr              not finished -
-M48   nk_lookup   test-nk_lookup           not finished -
-===== =========== ======================== ============ ====== ========================
-
-Some of these rows found compiled objects in the compiler cache from earlier
-trials of the same faults (M04, M08, M10, M28, M46, M47 and M48), so a fresh
-clone spends more on them. M28 took 131 CPU-seconds on its first trial
-against 42 here. The budget of 30 CPU-minutes for the whole table in CI is
-not met. Most of the time goes to three kinds of row: rows whose test checks
-only at its end, which then runs whole (M12 and M36, 490 and 477
-CPU-seconds), the two waived rows, which also run their tests whole (M09 and
-M21, 534 CPU-seconds together), and rows whose fault renumbers the model's
-temporaries, which compile the whole model (M26, 1,055 CPU-seconds
-unoptimized). The last CI run before this scheme spent 7,778 CPU-seconds on
-27 rows.
-
-3.3 Settled rows
+3.2 Settled rows
 ----------------
 
 Several rows name a test other than the one drawn, each after a run of the
