@@ -96,3 +96,55 @@ if {[llength $time_cells] > 0} {
 }
 
 report_tns -digits 1 >> $report_dir/summary.txt
+
+# ============================================================================
+# Failing endpoints by clock and unit
+# ============================================================================
+
+# A unit is the instance path up to its first u_ level, with the port or
+# ring index kept, for example g_port[2].u_egress
+proc unit_of {pin_name} {
+  set path [lindex [split $pin_name "/"] 0]
+  set unit {}
+  foreach level [split $path "."] {
+    lappend unit $level
+    if {[string match "u_*" $level]} {
+      break
+    }
+  }
+  return [join $unit "."]
+}
+
+set failing [find_timing_paths -path_delay max -group_path_count 1000000 \
+  -endpoint_path_count 1 -slack_max 0]
+set clock_count [dict create]
+set unit_count [dict create]
+set unit_worst [dict create]
+foreach path $failing {
+  set slack [get_property $path slack]
+  set clock [get_name [get_property $path endpoint_clock]]
+  set unit "$clock [unit_of [get_full_name [get_property $path endpoint]]]"
+  dict incr clock_count $clock
+  dict incr unit_count $unit
+  if {![dict exists $unit_worst $unit] || $slack < [dict get $unit_worst $unit]} {
+    dict set unit_worst $unit $slack
+  }
+}
+
+set summary [open $report_dir/summary.txt a]
+puts $summary "\nFailing setup endpoints per clock"
+puts $summary [format "%-24s %10s" Clock Endpoints]
+puts $summary [string repeat "-" 35]
+foreach clock [lsort [get_name [all_clocks]]] {
+  set count [expr {[dict exists $clock_count $clock] ? [dict get $clock_count $clock] : 0}]
+  puts $summary [format "%-24s %10d" $clock $count]
+}
+puts $summary "\nFailing setup endpoints per unit"
+puts $summary [format "%-12s %-40s %10s %12s" Clock Unit Endpoints "Worst (ps)"]
+puts $summary [string repeat "-" 77]
+foreach unit [lsort [dict keys $unit_count]] {
+  puts $summary [format "%-12s %-40s %10d %12.2f" [lindex $unit 0] [lindex $unit 1] \
+    [dict get $unit_count $unit] [dict get $unit_worst $unit]]
+}
+puts $summary "Failing setup endpoints in all [llength $failing]"
+close $summary
