@@ -135,7 +135,11 @@ set summary [open $report_dir/summary.txt a]
 puts $summary "\nFailing setup endpoints per clock"
 puts $summary [format "%-24s %10s" Clock Endpoints]
 puts $summary [string repeat "-" 35]
-foreach clock [lsort [get_name [all_clocks]]] {
+set clock_names {}
+foreach clock [all_clocks] {
+  lappend clock_names [get_name $clock]
+}
+foreach clock [lsort $clock_names] {
   set count [expr {[dict exists $clock_count $clock] ? [dict get $clock_count $clock] : 0}]
   puts $summary [format "%-24s %10d" $clock $count]
 }
