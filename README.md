@@ -76,8 +76,9 @@ on a machine of its own. Its verdicts are its own output lines.
 | Unit and top-level tests | `make test` | in the CI run every unit and top-level target passed except `test-top-step_load` (known issue 7) and `test-nk_sched`, both listed then in `dv/known_issues.tsv`. The change of backward steps made after that run makes `test-nk_sched` pass on all nine runs (4,229 checks) and leaves 4 failures in `test-top-step_load`, each run alone; with lint, elab, formal and coverage the run counted 101 passed and 1 failed, the failure being `mutants` (row below) |
 | Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under RC and BE load over its line rate | `make test-dispatch` | met in the CI run: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; no TT or RC loss; 75,030 checks, 0 failed. RC and BE were offered at 103.6 to 107.9% of line rate on every XGMII port (RC 2.0 to 2.3 Gb/s, BE 8.3 to 8.5 Gb/s) and 304.6 and 306.9% on the GMII ports, from two or more network ports and the host port each |
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
-| Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | not measured on this release's RTL (known issue 4). On an intermediate merge with this release's synchronization rule: worst difference 7.7 ns over the first 173 of 200 rounds, mean rate of the nodes +14.1 to +77.0 ppm (limit +/-100 ppm), no rate value at its limit; the run had not ended when this release was landed (known issue 4). The last 200-round figure, 13.6 ns, is from an earlier release's RTL |
-| Precision with every CABLE_DELAY register 20 ns short | `make test-precision-short_cable` | on the same intermediate merge, stopped after 78 rounds: worst difference 24.1 ns, mean rate of the nodes +14.1 to +75.6 ppm (limit +/-100 ppm), drift of the mean local time +31.5 to +49.0 ppm, no rate value at its limit; not run on this release's RTL |
+| Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | met, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed (4,689 s on the shared machine). Run on the RTL before this release's change of backward steps in the schedule and the guard band (known issue 4) |
+| Precision with every CABLE_DELAY register 20 ns short | `make test-precision-short_cable` | passes, 24.13 ns worst over 200 rounds, mean rate of the nodes +14.1 to +77.2 ppm (limit +/-100 ppm), SYNC_BIAS of the CM up to 51.2 ns, 7,639 checks, 0 failed (4,716 s), on the same RTL as the precision run |
+| Synchronization tests of the test network | `make test-net-<name>` | all nine pass on the same RTL as the precision run: `k_short` (1,667 s, the CM with two masters and k = 1 stays out of SYNCED), `sync_regs`, `faulty_alone`, `listen_phase`, `sync_frames`, `cliques`, `master_loss`, `residence_step` and `ca_instant` |
 | Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes) | `make gate-synth` | 1,626,680 cells (249,242 flops, 220,222 um2 without macros) and 582 macros, in 46 minutes (2,042 CPU-s), at most 6.6 GB for Yosys and 6.4 GB for ABC |
 | Gate-level test: netlist out of reset with every control output known, and traffic of every class | `make gate-x`, `make gate-vl` | not run: neither simulator could read the netlist in the memory of the shared machine (known issue 3) |
 | The same test on the RTL at the same sizes | `make gate-rtl` | PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation |
@@ -92,7 +93,7 @@ on a machine of its own. Its verdicts are its own output lines.
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,040 of 6,193) and 95.9% of branches (2,517 of 2,624) from 136 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 88.5% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows. This table's figures come from a run of this release's RTL outside CI, three rows at a time (`scripts/mutants.py run --jobs 3 --build-jobs 1`, the command of `make mutants` with its jobs limited) on the shared machine, with the results of the named tests on the unmodified tree from separate runs of the same tree, all of which passed. 28 rows were killed and M09 and M21 survived as waived, so the target passed. The rows took 49.4 CPU-minutes (2,563 CPU-s for the 18 top-level rows and 400 for the 12 unit rows) and 29.7 minutes of wall time, against 124.3 CPU-minutes in the CI run. M04, M24 and M40, which compiled the whole chip model in the CI run (17 to 21 CPU-minutes each), took 114, 285 and 172 CPU-s. M24 now names `test-top-smoke`, which killed it in 312 CPU-s in a run of that row alone, where `test-top-full_load` took 661. M49 was killed by `test-top-window_edge` in 135 CPU-s. The CI run has not been repeated on this table |
 | Sync startup model | `make model` | not rerun; the last run found no error in 264 states, and the three variants that break a limit failed as expected |
-| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | every unit meets the core clock alone except nk_egress (-112.89 ps, known issue 1): nk_csr +474.70 ps, nk_lookup +503.93 ps, nk_queue +207 ps, nk_ingress +268.32 ps, nk_buffer +205.27 ps, nk_mac +122.43 ps (port clocks +3.7 ns or more, and no recovery miss with the reset-pin exception of the constraints), nk_hostport +64.25 ps, nk_sync +114.07 ps, nk_time +119.59 ps with the time base adder at +676.4 ps. nk_sched had +244.56 ps before this release's change of its step handling, which was not run alone. nk_sync's change of this release removes logic and was not run alone either |
+| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | run on this release's RTL: nk_egress -9.63 ps (24 endpoints, known issue 1), nk_sync -24.20 ps (5 endpoints, known issue 1), and every other unit meets the core clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_time +119.59 ps with the time base adder at +676.4 ps, nk_sched +71.67 ps, nk_hostport +64.25 ps. Worst hold before placement -2.28 ps. nk_mac's run is given in known issue 1 |
 | Full-size synthesis, slow corner, before placement | `make synth` | not finished on this release's RTL when it was landed (still mapping unit by unit in ABC after 1 h 55 min on the shared machine); a run of the previous release's RTL in the same session was stopped for want of memory after 76 minutes; the last figure, from the release before, missed the core clock by 4,122 ps (known issue 1) |
 | Layout at reduced sizes | `make pnr` | two units (known issue 2): nk_queue routed with no DRC violation and misses by -1.3 ps of fast-corner hold; nk_time met every target on the RTL before this release's step request change |
 
@@ -170,7 +171,7 @@ release for tape-out.
 | 1 | The core clock is not met by nk_egress alone: -112.89 ps (`make synth-unit UNIT=nk_egress`), on 28 endpoints of one path, from the queues' occupancy (`i_rq_nonempty`) to the picked head register. This is the best of two attempts on the egress paths in this release (-185.75 ps at its start, -165.96 ps after the first). The full-size `make synth` of this release's RTL had not finished when it was landed, so the full design's figure is not known; a run of the previous release's RTL made in the same session was stopped by the kernel for want of memory after 76 minutes, beside a layout and the gate-level synthesis. | registering the choice a cycle earlier would add a cycle to the delay from a choice to the first word (D_START), which was not analysed. The schedule unit's change of this release (the floor compare of each port) was not synthesized alone, because its run did not finish. Worst hold before placement is -2.28 ps (nk_egress) and -1.94 ps (nk_csr), flops driving macro enable pins, left to the hold repair after clock tree synthesis |
 | 2 | `make pnr` has laid out two of the twelve layout units. nk_queue (this release's RTL, 256 cells, 64 VLs) misses by the fast-corner hold: 21,148 cells, every net routed, no DRC violation, setup +22.8 ps (slow) and +193.9 ps (fast), hold +48.3 ps (slow) and -1.3 ps (fast), 158 minutes and 8.9 GB. nk_time met every target on the RTL before this release's change of the step request (6,937 cells, setup +275.6 and +682.1 ps, hold +24.6 and +40.7 ps). The first nk_buffer layout stopped at pin placement (9,178 pins for 8,432 places at two-track spacing), so six units now place their pins one track apart on M4 to M7; this has not been run. The other units have not been laid out | the machine was shared by the CI run, a full-size synthesis and the network runs, and one layout took up to 2 h 38 min. The hold repair works at the slow corner only, and a hold margin there (for example the flow's `HOLD_SLACK_MARGIN`) has not been tried for the fast corner |
 | 3 | The gate-level test (`make gate`) has not run on the netlist. `make gate-synth` writes it in 46 minutes: 1,626,680 cells, of which 249,242 are flops, and 582 memory macros. Neither simulator could read it within the memory of the shared machine. The Icarus compiler had reached 10.8 GB within a minute and was stopped by hand with 0.4 GB left on the machine, and Verilator failed at a 7 GB address-space cap while still reading the netlist. `make gate-rtl` passes with traffic of every class, the host port included (9,846 core cycles) | most flops are the FIFO arrays under the 4,096-bit macro threshold, which the reduced sizes do not shrink. A run on a machine with more free memory, or a netlist of one unit at a time, has not been tried. The netlist is mapped flat with one ABC pass, because the flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top |
-| 4 | The precision target has not been measured on this release's RTL. The network runs were made on an intermediate merge, which has this release's synchronization rule and unit but not its egress, schedule, time base and host port changes. There `make test-precision` gave a worst difference of 7.7 ns over the first 173 rounds after integration (synchronized 149.4 us after power-up), with the mean rate of the nodes against true time at +14.1 to +77.0 ppm (limit +/-100 ppm), the drift of their mean local time at +28.0 to +49.0 ppm and no rate value above 228 ppm (limit 500 ppm); the run had not reached round 200, and its pass or fail line had not been written, when this release was landed, and `make test-precision-short_cable`, stopped after 78 rounds, a worst difference of 24.1 ns with the same mean rate (+14.1 to +75.6 ppm). The other `test-net-*` runs were not made | the three-switch network took 26 minutes to build and a 200-round run over an hour on the shared machine; the model of the loop (`scripts/sync_loop_model.py`) predicts a mean rate of -54 to -7 ppm and a difference of 6 ns (25 ns short-cable) over 200 rounds and ten seeds |
+| 4 | The precision, short-cable and network synchronization runs (measured results) were made on the RTL before this release's change of backward steps, which touches the schedule (nk_sched, nk_sched_port) and the guard band (nk_egress_guard) and none of the time base, synchronization or MAC logic. They have not been repeated on this release's RTL | the network took 57 minutes to build and a 200-round run 78 minutes on the shared machine, so a repeat did not fit the time left after the change was merged |
 | 5 | CI does not reach 30 minutes on 8 cores, and a run held to two cores was not made. The CI run of this release, on a fresh clone on 8 cores shared with a full-size synthesis, a layout and the network runs, took 119 minutes of wall time and 463 CPU-minutes, the prebuild 1,071 s (2,099 CPU-s) and the mutants 124.3 CPU-minutes of it | about 200 CPU-minutes are estimated for a quiet 2-core run, so about 100 minutes, at the limit of the aim. The dispatch, overload, step and look-ahead tests alone take about 51 CPU-minutes. A top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. In runs on the shared 8-core machine at a load of about 20, at 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27, `test-top-window_edge` 28 against 36, `test-top-lookahead` 568 against 597 and `test-top-order_strict-min` 165 against 178, while a top-level build takes about 700 CPU-s, so no test moved to a reduced build. Of the copies, nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. The fast C++ at `-O2` ran no faster than at `-O1` and doubled the compile time of a build. With the mutant rows' 49.4 CPU-minutes in place of 124.3, the CI run above comes to about 388 CPU-minutes |
 | 6 | The mutant rows took 49.4 CPU-minutes in a run outside CI (mutant row of the measured results), against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows). A fault that renumbers the model's temporaries no longer compiles the whole model, but its row still compiles the 15 to 29 files that changed (28 to 47 MB of C++, unoptimized) for M04, M24, M26 and M40. Rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45, 187 to 288 CPU-s), and the waived rows run their tests whole (M09 125 and M21 147 CPU-s). M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
 | 7 | `test-top-step_load` fails (50,615 checks passed, 4 failed, run alone): a TT frame of VL 292 (port 5 to port 4, 96 bytes) whose SFD reached the pins about 6 ns before the backward step of -33,149 ns was applied (local time 466,065 ns against 466,071 ns) is stamped 432,915 ns instead of 466,065 ns. The egress finds it 36.6 us old at its window 469,478 ns and drops it as stale, where the model sends it (age 3,413 ns), and the next frame of the VL then leaves first. The same happens to VL 2b2 on port 5. No frame was on the wire in another class's TT window | nk_mac_rx_core samples local time about 16 ns after the SFD (two to three core cycles after the pulse, plus three port cycles) and subtracts a constant, so a step applied in between is carried into the stamp, against the bound of section 6.5 of the Interface Specification. The fix, taking D off the stamp when the step is applied between the SFD instant and the capture, needs the step strobe and D at each MAC and has not been made. The window violations of the previous release's run came from backward steps, which the schedule did not see and at which the guard band dropped the windows already taken; both are fixed |
