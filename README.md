@@ -93,7 +93,7 @@ on a machine of its own. Its verdicts are its own output lines.
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,040 of 6,193) and 95.9% of branches (2,517 of 2,624) from 136 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 88.5% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows. This table's figures come from a run of this release's RTL outside CI, three rows at a time (`scripts/mutants.py run --jobs 3 --build-jobs 1`, the command of `make mutants` with its jobs limited) on the shared machine, with the results of the named tests on the unmodified tree from separate runs of the same tree, all of which passed. 28 rows were killed and M09 and M21 survived as waived, so the target passed. The rows took 49.4 CPU-minutes (2,563 CPU-s for the 18 top-level rows and 400 for the 12 unit rows) and 29.7 minutes of wall time, against 124.3 CPU-minutes in the CI run. M04, M24 and M40, which compiled the whole chip model in the CI run (17 to 21 CPU-minutes each), took 114, 285 and 172 CPU-s. M24 now names `test-top-smoke`, which killed it in 312 CPU-s in a run of that row alone, where `test-top-full_load` took 661. M49 was killed by `test-top-window_edge` in 135 CPU-s. The CI run has not been repeated on this table |
 | Sync startup model | `make model` | not rerun; the last run found no error in 264 states, and the three variants that break a limit failed as expected |
-| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | run on this release's RTL: nk_egress -9.63 ps (24 endpoints, known issue 1), nk_sync -24.20 ps (5 endpoints, known issue 1), and every other unit meets the core clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_time +119.59 ps with the time base adder at +676.4 ps, nk_sched +71.67 ps, nk_hostport +64.25 ps. Worst hold before placement -2.28 ps. nk_mac's run is given in known issue 1 |
+| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | run on this release's RTL: nk_egress -9.63 ps (24 endpoints, known issue 1), nk_sync -24.20 ps (5 endpoints, known issue 1), and every other unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_time +119.59 ps with the time base adder at +676.4 ps, nk_sched +71.67 ps, nk_hostport +64.25 ps, nk_mac +122.43 ps with its port clocks at +3,742 ps or more. Worst hold before placement -2.28 ps |
 | Full-size synthesis, slow corner, before placement | `make synth` | not finished on this release's RTL when it was landed (still mapping unit by unit in ABC after 1 h 55 min on the shared machine); a run of the previous release's RTL in the same session was stopped for want of memory after 76 minutes; the last figure, from the release before, missed the core clock by 4,122 ps (known issue 1) |
 | Layout at reduced sizes | `make pnr` | two units (known issue 2): nk_queue routed with no DRC violation and misses by -1.3 ps of fast-corner hold; nk_time met every target on the RTL before this release's step request change |
 
