@@ -102,8 +102,11 @@ test-nk_sched                     the window stream of ports 0 and 6 across forw
                                   clock steps, small and large and of whole cycles, against the
                                   windows unrolled in the testbench from the entries and the steps:
                                   no window fires twice, none is missed that section 10.4 fires,
-                                  and the VL of each matches; a directed run and eight random
-                                  seeds
+                                  and the VL of each matches. A backward step may come while
+                                  windows taken before it have not started, which then fire once
+                                  at their starts, and while the windows passed by the catch-up
+                                  after ENABLE are still being offered; a directed run and eight
+                                  random seeds
 test-nk_csr                       stand-in units answering at random delays, a unit answering in
                                   the last cycle before the time-out and one cycle later, a unit
                                   that takes a request and never answers, one that never takes it,
@@ -595,107 +598,20 @@ needed tests in the tree itself, which also builds the objects that the copies
 start from. The last lines of its output give the wall time, the CPU time of
 the rows and of those tests apart, and the count of each outcome.
 
-3.1 Builds of the copies
-------------------------
+3.1 Builds and results
+----------------------
 
-A copy builds on the objects that the prebuild left in the tree. In the copy,
-``VERILATOR`` names ``scripts/mutants.py verilate``, which runs Verilator
-without its build step and compares the generated files with those of the
-same build folder in the tree. Every object whose C++ file, and every file
-that it includes, is unchanged is copied from there, so only the files that
-hold the changed logic are compiled. Changed C++ above 4 MB, which only the
-chip model reaches, is compiled unoptimized, because gcc takes about four
-times as long at ``-O1`` (47 s against 11 s for one 3.3 MB file of the chip
-model).
+A row runs on the smallest build that holds its test, and its copy is
+compiled on the objects of the tree's own build of that test, so only the
+files that hold the changed logic are compiled again. A fault that changes
+the chip model's class header is compiled against the header of the tree's
+build, with the members that it adds made static and the temporaries that
+change type renamed, so the unchanged objects still fit. The rules of these
+builds, the verdicts and CPU time of each row in the last run, and the totals
+are given in sections 2 and 4 of the notes of the mutant table (Mutants),
+and the README gives the verdicts of the CI run.
 
-A fault that lets Verilator drop a signal also removes it from the model's
-header, which every file includes. When the header of the copy differs from
-the prebuild's only by removed members, the prebuild's header is used
-instead, so the unchanged objects still fit and the removed members are just
-unused storage. A header with other changes, such as renumbered temporaries,
-compiles the whole model with the prebuild's flags. This is the case for
-M24 and M26, whose faults renumber the temporaries of the model, and it is the
-weakness of the scheme. Compiled unoptimized in the measured run, M26 took
-1,055 CPU-seconds, most of it in the slower simulation, so a whole model now
-keeps ``-O1``. Verilating the chip model takes about 40 CPU-seconds for every
-top-level row.
-
-Row M04 shows the effect. Its fault removes ``sub1_valid_r`` from all eight
-MACs, and the copy used to compile all 315 files again (about ten
-CPU-minutes). It now compiles 11 files with the prebuild's header, and the
-row took 2.0 CPU-minutes from the copy to its kill.
-
-A row runs on the build that its named target uses, so a test that moves to
-a smaller build takes its rows along. The build with the five features left
-out holds 69 MB of model C++ against 73 MB for the full build, which saves too
-little for rows to name its ``-min`` targets.
-
-3.2 Results
------------
-
-The rows were run with ``scripts/mutants.py run`` (the command of ``make
-mutants``) on this release's RTL, two rows at a time in each of two
-invocations, on 8 cores shared with other work at a load of 33 to 50. Rows
-M04 to M31 ran in one invocation and M35 to M48 in the other, started later
-so that every row could finish in the time available. 23 of the 30 rows
-reached a verdict, with 21 killed and the two waived rows surviving as
-expected, and they took 68.2 CPU-minutes. The other 7 rows were
-still running or waiting when the runs were stopped. Of these, the new rows
-M46, M47 and M48 were killed in runs of each row alone (``test-nk_sync`` in 30
-CPU-seconds, ``test-nk_csr`` in 15 and ``test-nk_lookup`` in 120), and M24,
-M40, M43 and M45 have no verdict on this release's RTL. The tests that the rows name passed on the unmodified tree in
-separate runs of the same tree. The table below lists each row with the test
-that it ran, its verdict, the CPU time from the copy to the verdict and the
-cause of the kill.
-
-===== =========== ======================== ============ ====== ========================
-Row   Unit        Test run                 Verdict      CPU s  Cause
-===== =========== ======================== ============ ====== ========================
-M04   nk_mac      test-top-full_load       killed       104    assertion of nk_mac_rx_core
-M05   nk_buffer   test-nk_buffer           killed       44     check
-M06   nk_buffer   test-nk_buffer           killed       105    check
-M07   nk_buffer   test-nk_buffer           killed       45     check
-M08   nk_csr      test-nk_csr              killed       7      check
-M09   nk_ingress  test-top-drops           waived       221
-M10   nk_csr      test-nk_csr              killed       11     cycle watchdog
-M11   nk_mac      test-top-full_load       killed       113    assertion of nk_ingress_port
-M12   nk_mac      test-top-full_load       killed       490    check
-M17   nk_queue    test-nk_queue            killed       55     check
-M18   nk_ingress  test-top-drops           killed       125    assertion of nk_ingress_port
-M19   nk_lookup   test-nk_lookup           killed       33     check
-M20   nk_mac      test-top-drops           killed       114    check
-M21   nk_mac      test-top-full_load       waived       313
-M23   nk_mac      test-top-mac_tx_short    killed       292    check
-M24   nk_mac      test-top-full_load       not finished -
-M26   nk_mac      test-top-policing        killed       1055   check
-M28   nk_egress   test-nk_queue            killed       42     assertion of nk_egress_select
-M31   nk_mac      test-top-full_load       killed       144    check
-M35   nk_sync     test-nk_sync             killed       94     check
-M36   nk_time     test-top-slew_dispatch   killed       477    check
-M38   nk_sync     test-nk_sync             killed       31     check
-M39   nk_hostport test-top-host_rings      killed       143    assertion of nk_host_tx
-M40   nk_sched    test-top-sched_readback  not finished -
-M42   nk_sync     test-nk_sync             killed       34     check
-M43   nk_hostport test-top-host_rings      not finished -
-M45   nk_sched    test-top-rc_long_gap     not finished -
-M46   nk_sync     test-nk_sync             not finished -
-M47   nk_csr      test-nk_csr              not finished -
-M48   nk_lookup   test-nk_lookup           not finished -
-===== =========== ======================== ============ ====== ========================
-
-Some of these rows found compiled objects in the compiler cache from earlier
-trials of the same faults (M04, M08, M10, M28, M46, M47 and M48), so a fresh
-clone spends more on them. M28 took 131 CPU-seconds on its first trial
-against 42 here. The budget of 30 CPU-minutes for the whole table in CI is
-not met. Most of the time goes to three kinds of row: rows whose test checks
-only at its end, which then runs whole (M12 and M36, 490 and 477
-CPU-seconds), the two waived rows, which also run their tests whole (M09 and
-M21, 534 CPU-seconds together), and rows whose fault renumbers the model's
-temporaries, which compile the whole model (M26, 1,055 CPU-seconds
-unoptimized). The last CI run before this scheme spent 7,778 CPU-seconds on
-27 rows.
-
-3.3 Settled rows
+3.2 Settled rows
 ----------------
 
 Several rows name a test other than the one drawn, each after a run of the
@@ -1075,10 +991,22 @@ changes.
 ``make gate`` synthesizes the top at the sizes of the test network
 (NUM_CELLS 256, NUM_VLS 64, BE_TABLE_SETS 16, SCHED_DEPTH 16, selected by
 ``NK_REDUCED=1`` in ``syn/config.mk``) and runs a directed test on the
-netlist. Every module with logic is kept as a module in this synthesis
-(``SYNTH_MINIMUM_KEEP_SIZE`` 0), so no pass works on a flattened unit. Note
-that constants are then not propagated across module boundaries, and the
-netlist holds logic that the full-size flow removes.
+netlist. ``make gate-synth`` takes the front end of the OpenROAD flow at these
+sizes (its canonical RTLIL, read by slang with the register copies of
+``syn/keep_copies.tcl`` kept), so the netlist holds the same RTL, parameters
+and ASAP7 cells as the flow's synthesis. ``syn/gate_synth.tcl`` then runs the
+flow's coarse and fine passes on the flattened top and maps the flops with
+dfflibmap, and ``syn/gate_map.tcl`` maps the logic to the slow-corner
+libraries with ABC, the flow's excluded cells, tie cells and buffers. The
+memory macros stay black boxes.
+
+Two steps differ from the flow's synth step, because that step did not end
+at these sizes. The top is mapped flat, because the front end makes a module
+of each of the 1,839 instances and the flow starts ABC once per kept module.
+ABC makes one mapping pass without choices (``strash; dretime; map``),
+because the flow's area script needed 9.8 GB on the flat top. The netlist is
+therefore not the one the flow would time, and its cell count is no figure
+of area.
 
 The testbench (``dv/gate/nk_gate_tb.sv``) is run twice on the same netlist.
 ``make gate-x`` runs it in Icarus Verilog with the PDK's cell models, read
@@ -1144,31 +1072,46 @@ values, so RTL assertions reported in the first 200 ns are ignored, because
 the RAM wrapper's read-address check fires on random state in reset.
 
 The runs are listed in the table below. The machine was shared with other
-work, at a load of 30 to 50 on 8 cores during the runs with every module
-kept.
+work, at a load of 15 to 50 on 8 cores.
 
 =========================== ===========================================================
 Run                         Result
 =========================== ===========================================================
-``make gate-synth``,        Stopped after 1 h 48 min, still in the second coarse
+Flow's synth step,          Stopped after 1 h 48 min, still in the second coarse
 modules under 20,000 gate   pass.
 equivalents flattened
-``make gate-synth``, every  The coarse and fine passes took 57 minutes. ABC then maps
-module kept, ABC speed      the 1,839 kept modules one at a time, since the front end
-script                      makes a module of each instance. It took about a second
-                            for each small module and about 8 minutes for
-                            nk_csr_stats, and was stopped after 26 minutes of ABC
-                            at module 93 of 1,839. No netlist was written.
+Flow's synth step, every    The coarse and fine passes took 57 minutes. ABC then maps
+module kept, ABC speed      the 1,839 kept modules one at a time. It was stopped after
+script                      26 minutes of ABC at module 93 of 1,839.
+Flow's synth step, flat,    The coarse and fine passes took 39 minutes. ABC was ended
+ABC area script             by the kernel's out-of-memory handler at 9.8 GB after 20
+                            minutes, on an input of 1,215,231 gates. No netlist was
+                            written.
+``make gate-synth``         1,626,680 cells, of which 249,242 flops (248,330
+                            DFFHQx4 and 912 DFFASRHQNx1) and 582 macros. The generic
+                            passes took 37 min 56 s (1,625 CPU-s, 6.6 GB) and the
+                            mapping 8 min 11 s (417 CPU-s, ABC 6.4 GB). ``check``
+                            found no problem.
+``make gate-x``             Not completed. The Icarus compiler (ivl) reached 10.8 GB
+                            within a minute, still growing, and was stopped by hand
+                            when 0.4 GB was left on the machine.
+``make gate-vl``            Not completed. Verilator, run with a 7 GB address-space
+                            cap, failed at the cap while reading the netlist.
 ABC area script, nk_mac     ABC took 33 s of CPU time instead of 71 s with the speed
 alone                       script (``make synth-unit SYNTH_UNIT=nk_mac`` with
                             ``ABC_AREA=1``).
 Icarus, nk_mac netlist      5,000 core cycles took 81 s, about 60 core cycles a second
 alone                       for 21,917 cells, which is why the traffic runs in
                             Verilator.
-``make gate-rtl``           PASS, 9,846 core cycles (16.4 us) in 6.3 s.
-``make gate-x``,            Not run, because no netlist was written.
-``make gate-vl``
+``make gate-rtl``           PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation
+                            after a build of 354 CPU-s.
 =========================== ===========================================================
+
+Most flops of the netlist are the FIFO arrays under the 4,096-bit macro
+threshold, which the reduced sizes do not shrink, so a gate-level run of the
+whole top needs a simulator with more memory than the shared machine had
+free. A run on a machine of its own, or the test of one unit's netlist at a
+time, has not been made.
 
 8.2 Layout
 ----------
