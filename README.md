@@ -11,13 +11,14 @@ egress with TT dispatch and guard band, the schedules, the time base, the
 synchronization unit, the host DMA port and the registers. The dispatch target
 is met over 10,184 TT frames in `make test-dispatch`, with RC and BE offered
 over every port's line rate, and again with BE at over twice the line rate.
-The compression master is now the network's time and rate reference, and on
-an intermediate merge of this release the network held its mean rate within
-the oscillators' range and its nodes within 7.7 ns of each other over 173 rounds, but the precision
-target has not been measured on this release's RTL. Clock steps under load
-still put frames inside other classes' TT windows after some backward steps,
-the egress misses the core clock alone by 112.89 ps, and two of the twelve
-layout units have been laid out, so this is not yet a release for tape-out.
+The precision target is met with a worst difference of 7.66 ns over 200
+rounds, the network's mean rate held within the oscillators' range, on the
+RTL before this release's change of backward steps. Backward steps no longer
+put frames inside other classes' TT windows, but a receive stamp taken across
+a step still carries it. The full-size synthesis misses the core clock by
+tens of picoseconds on a few paths, CI takes over two hours on two cores, one
+of the twelve layout units has been laid out, and the gate-level test has not
+run on the netlist, so this is not yet a release for tape-out.
 The known issues list the faults that the tests still find and the checks not
 yet run. The documents in `doc/` are the Interface Specification, which
 specifies the behaviour at the pins and registers, the Architecture
@@ -65,15 +66,19 @@ elaboration run on the default build and on the build with all five left out.
 
 The results below were measured on the default build unless stated, with the
 make target named beside each. "The CI run" is one `.ci/run` on a fresh clone
-of this release's RTL, started on 2026-12-21 on 8 cores shared with a
-full-size synthesis, a layout and a network run, so its times are longer than
-on a machine of its own. Its verdicts are its own output lines.
+of this release's RTL, started on 2026-12-21 and held to two cores
+(`taskset -c 0,1`) of the 8-core machine while other work ran on the other
+six. It took 113 minutes of wall time and 207 CPU-minutes, and it counted 103
+passed and 0 failed, with `test-top-step_load` failing as a listed known
+issue. Its verdicts are its own output lines. The clone was taken before the
+last changes of the documents, the layout constraints and the synthesis
+report, which no CI target reads.
 
 | Result | Target | Value |
 |---|---|---|
 | Lint, default build and build with all five features left out | `make lint` | clean in the CI run (Verilator `-Wall`, slang `-Wextra -Werror`) |
 | Elaboration | `make elab` | no latch, combinational loop, undriven or multiply driven net, both builds, in the CI run |
-| Unit and top-level tests | `make test` | in the CI run every unit and top-level target passed except `test-top-step_load` (known issue 7) and `test-nk_sched`, both listed then in `dv/known_issues.tsv`. The change of backward steps made after that run makes `test-nk_sched` pass on all nine runs (4,229 checks) and leaves 4 failures in `test-top-step_load`, each run alone; with lint, elab, formal and coverage the run counted 101 passed and 1 failed, the failure being `mutants` (row below) |
+| Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run except `test-top-step_load`, listed in `dv/known_issues.tsv` (known issue 7). `test-nk_sched` passes its nine runs |
 | Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under RC and BE load over its line rate | `make test-dispatch` | met in the CI run: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; no TT or RC loss; 75,030 checks, 0 failed. RC and BE were offered at 103.6 to 107.9% of line rate on every XGMII port (RC 2.0 to 2.3 Gb/s, BE 8.3 to 8.5 Gb/s) and 304.6 and 306.9% on the GMII ports, from two or more network ports and the host port each |
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
 | Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | met, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed (4,689 s on the shared machine). Run on the RTL before this release's change of backward steps in the schedule and the guard band (known issue 4) |
@@ -88,14 +93,14 @@ on a machine of its own. Its verdicts are its own output lines.
 | Sustained load: every port and the host port offering 65 and 69-byte frames back to back | `make test-top-sustained` | passes in the CI run, also on the build with the five features left out |
 | Random mix, 2,000 frames per 10G port | `make test-top-random_mix`, `-s2` | both pass in the CI run |
 | Look-ahead: RC behind 9,216-byte BE on XGMII port 1 and GMII port 7 | `make test-top-lookahead` | passes in the CI run, 1,635 checks, 0 failed |
-| Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | fails when run alone on this release's RTL: the testbench's checks 50,615 passed and 4 failed (96,427 and 4 with the capture checks), no frame in another class's TT window (known issue 7). The CI run, before the change of backward steps, had 230 failures |
+| Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | fails in the CI run with 96,427 checks passed and 4 failed, none of them a frame inside another class's TT window (known issue 7). The previous release's run had 230 failures |
 | Formal proofs | `make formal` | 13 of 13 pass in the CI run: FIFO and pulse synchronizer unbounded, nk_queue, nk_buffer (8 cells, and 4 cells for the empty free list) and the midpoint bounded at 13 to 24 cycles, and unbounded proofs that mutant rows M25 and M29 change nothing at their units' outputs |
-| Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,040 of 6,193) and 95.9% of branches (2,517 of 2,624) from 136 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 88.5% |
-| Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows. This table's figures come from a run of this release's RTL outside CI, three rows at a time (`scripts/mutants.py run --jobs 3 --build-jobs 1`, the command of `make mutants` with its jobs limited) on the shared machine, with the results of the named tests on the unmodified tree from separate runs of the same tree, all of which passed. 28 rows were killed and M09 and M21 survived as waived, so the target passed. The rows took 49.4 CPU-minutes (2,563 CPU-s for the 18 top-level rows and 400 for the 12 unit rows) and 29.7 minutes of wall time, against 124.3 CPU-minutes in the CI run. M04, M24 and M40, which compiled the whole chip model in the CI run (17 to 21 CPU-minutes each), took 114, 285 and 172 CPU-s. M24 now names `test-top-smoke`, which killed it in 312 CPU-s in a run of that row alone, where `test-top-full_load` took 661. M49 was killed by `test-top-window_edge` in 135 CPU-s. The CI run has not been repeated on this table |
+| Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,085 of 6,242) and 95.9% of branches (2,530 of 2,639) from 136 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 88.5% |
+| Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 40.3 CPU-minutes and 21.0 minutes of wall time (against 124.3 CPU-minutes in the previous release's CI run), and no row compiled the whole chip model |
 | Sync startup model | `make model` | not rerun; the last run found no error in 264 states, and the three variants that break a limit failed as expected |
 | Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | run on this release's RTL: nk_egress -9.63 ps (24 endpoints, known issue 1), nk_sync -24.20 ps (5 endpoints, known issue 1), and every other unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_time +119.59 ps with the time base adder at +676.4 ps, nk_sched +71.67 ps, nk_hostport +64.25 ps, nk_mac +122.43 ps with its port clocks at +3,742 ps or more. Worst hold before placement -2.28 ps |
-| Full-size synthesis, slow corner, before placement | `make synth` | not finished on this release's RTL when it was landed (still mapping unit by unit in ABC after 1 h 55 min on the shared machine); a run of the previous release's RTL in the same session was stopped for want of memory after 76 minutes; the last figure, from the release before, missed the core clock by 4,122 ps (known issue 1) |
-| Layout at reduced sizes | `make pnr` | nk_mac (XGMII) met every target (known issue 2): 22,905 cells and 24 macros, every net routed, no DRC violation, setup +62.6 ps (slow) and +225.9 ps (fast), hold +52.2 ps (slow) and +22.4 ps (fast), 161 minutes and 9.0 GB, on the constraints before the reset and PHY link status pins kept their ideal edge (`make pnr-nk_mac_xgmii`). On the previous constraints nk_queue routed with no DRC violation and missed by -1.3 ps of fast-corner hold, and nk_time met every target on the RTL before this release's step request change. The other units have not finished |
+| Full-size synthesis, slow corner, before placement | `make synth` | misses the core clock by 87.60 ps on 17 endpoints, all in nk_hostport's descriptor ring FIFO counts, with a total negative slack of 616.1 ps (known issue 1). 1,477,017 cells, 245,126 flops and 5,184 macros. The time base adder has +555.5 ps, every port clock +3,742 ps or more, and the worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 98 minutes |
+| Layout at reduced sizes | `make pnr` | one of twelve units (known issue 2): nk_mac (XGMII) met every target with 22,905 cells and 24 macros, every net routed, no DRC violation, setup +62.6 ps (slow) and +225.9 ps (fast), hold +52.2 ps (slow) and +22.4 ps (fast), in 161 minutes and 9.0 GB (`make pnr-nk_mac_xgmii`), on the constraints before the core reset and PHY link status pins kept their ideal edge |
 
 ## Building and testing
 
@@ -163,17 +168,17 @@ testbench writes with tshark.
 
 Each line below is a target not met, a test that fails, a check not run or a
 weakness found, with its reason. The tests that fail are listed, with their
-issue, in `dv/known_issues.tsv`. Items 1, 2, 4 and 7 keep this from being a
+issue, in `dv/known_issues.tsv`. Items 1 to 5 and 7 keep this from being a
 release for tape-out.
 
 | # | Issue | Reason or figure |
 |---|---|---|
-| 1 | The core clock is not met by nk_egress alone: -112.89 ps (`make synth-unit UNIT=nk_egress`), on 28 endpoints of one path, from the queues' occupancy (`i_rq_nonempty`) to the picked head register. This is the best of two attempts on the egress paths in this release (-185.75 ps at its start, -165.96 ps after the first). The full-size `make synth` of this release's RTL had not finished when it was landed, so the full design's figure is not known; a run of the previous release's RTL made in the same session was stopped by the kernel for want of memory after 76 minutes, beside a layout and the gate-level synthesis. | registering the choice a cycle earlier would add a cycle to the delay from a choice to the first word (D_START), which was not analysed. The schedule unit's change of this release (the floor compare of each port) was not synthesized alone, because its run did not finish. Worst hold before placement is -2.28 ps (nk_egress) and -1.94 ps (nk_csr), flops driving macro enable pins, left to the hold repair after clock tree synthesis |
-| 2 | `make pnr` has laid out one of the twelve layout units on this release's unit pin timing, nk_mac (XGMII), which met every target. The pins of a unit alone that meet a neighbour's core logic were timed from the ideal edge of `i_clk`, so after clock tree synthesis every such input that reaches a flop or a macro directly failed hold by the insertion delay, and in `make pnr-nk_mac_xgmii` the repair stopped at 5,035 buffers (RSZ-0060) with -109.9 ps left. Those pins are now timed from the clock pin of one flop of the unit's own tree, because the neighbour hangs on the same tree, while the pins that are pins of the chip (the core reset, the PHY link status, the host memory bus and the register bus) keep the ideal edge of the whole-chip constraints. A scratch OpenROAD run outside the make targets, which builds the clock tree on the nk_mac placement of that run, gives 1,341 failing input endpoints at the fast corner and 1,317 at the slow one (worst -208.8 and -283.0 ps) from the ideal edge, and none from the flop's clock pin (worst +4.6 and +36.9 ps), while the register-launched paths are the same in both (worst -14.1 ps fast on two synchronizer flops, +16.0 ps slow). Hold is also repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`), for the fast-corner miss of nk_queue. `make pnr-nk_mac_xgmii`, run before the chip pins kept their ideal edge (two of its pins, `i_rst_n` and `i_phy_link_up`, were timed from the flop), repaired hold after clock tree synthesis with 774 buffers and ended with 22,905 cells and 24 macros, every net routed, no DRC violation, setup +62.6 ps (slow) and +225.9 ps (fast) and hold +52.2 ps (slow) and +22.4 ps (fast), in 161 minutes and 9.0 GB; it has not been run again on the final constraints. On the same constraints nk_hostport repaired hold with 2,177 buffers, and after global routing 503 endpoints failed setup (worst -85.9 ps) before the repair brought them to +0.1 ps, while the global-route report still listed -28.0 ps from a host memory bus input (`i_axi_bvalid`) timed from the flop. That input comes from outside the chip, which is why the chip pins now keep the ideal edge, and the run was stopped. The first `make pnr-nk_mac_gmii` was stopped by the kernel for want of memory in detailed routing (69 minutes, 6.0 GB). On the previous constraints nk_queue (256 cells, 64 VLs) routed with 21,148 cells and no DRC violation, setup +22.8 ps (slow) and +193.9 ps (fast), hold +48.3 ps (slow) and -1.3 ps (fast), in 158 minutes and 8.9 GB, and nk_time met every target on the RTL before this release's change of the step request (6,937 cells). The pin placement of six pin-heavy units one track apart on M4 to M7 has not been run, and the other units have not been laid out | the machine was shared by the CI run, a full-size synthesis, the gate-level synthesis and the network runs, with a load of 16 to 23 on 8 cores, and the detailed routing of nk_mac alone took 1 h 49 min and 9.0 GB on two threads. nk_sched and nk_egress are laid out last because their RTL changes in this release |
+| 1 | The core clock is missed in the full-size `make synth` by 87.60 ps (17 endpoints, total negative slack 616.1 ps), on one path: the read pointer of a descriptor ring FIFO of nk_hostport through the host port's pick and pop logic to the counts of rings 3 to 5 and the in-flight count. A run on the previous RTL missed by 40.00 ps on the same path (6 endpoints); the release before missed by 4,122 ps on 20,476 endpoints. Alone (`make synth-unit UNIT=<module>`), nk_sync misses by 24.20 ps (5 endpoints, the product register of the receive path to the expected cycle) and nk_egress by 9.63 ps (24 endpoints, the step strobe input to the picked head register), while nk_hostport alone has +64.25 ps. These are the best figures after two attempts at closing the clock | the host port's pop would be registered a cycle after the head is shown, the expected cycle sum split in two stages, and the egress step strobe registered; none of these has been made. The egress's own miss depends on the 40% input delay of the unit alone and does not appear in the full-size run |
+| 2 | `make pnr` has laid out one of the twelve layout units, nk_mac (XGMII), which met every target on the constraints before the last change. The pins of a unit alone that meet a neighbour's core logic are timed from the clock pin of one flop of the unit's own clock tree, because the neighbour hangs on the same tree; from the ideal edge of `i_clk`, every input that reaches a flop or macro directly failed hold by the insertion delay, and the first nk_mac layout stopped at 5,035 hold buffers (RSZ-0060). Pins that are pins of the chip (core reset, PHY link status, host memory bus, register bus) keep the ideal edge, after nk_hostport's first layout showed -28.0 ps from a host memory bus input timed from the flop. Hold is repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`) for the fast-corner miss of nk_queue (-1.3 ps on the previous constraints, with every other target met). The first nk_mac (GMII) layout was stopped by the kernel for want of memory in detailed routing. nk_time met every target on the RTL before the step request change of the previous release. The other units, and the one-track pin spacing of the six pin-heavy units, have not been run | one layout takes up to 2 h 40 min and 9 GB on two threads on the shared machine, so the runs started in this release had not ended when it was landed |
 | 3 | The gate-level test (`make gate`) has not run on the netlist. `make gate-synth` writes it in 46 minutes: 1,626,680 cells, of which 249,242 are flops, and 582 memory macros. Neither simulator could read it within the memory of the shared machine. The Icarus compiler had reached 10.8 GB within a minute and was stopped by hand with 0.4 GB left on the machine, and Verilator failed at a 7 GB address-space cap while still reading the netlist. `make gate-rtl` passes with traffic of every class, the host port included (9,846 core cycles) | most flops are the FIFO arrays under the 4,096-bit macro threshold, which the reduced sizes do not shrink. A run on a machine with more free memory, or a netlist of one unit at a time, has not been tried. The netlist is mapped flat with one ABC pass, because the flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top |
 | 4 | The precision, short-cable and network synchronization runs (measured results) were made on the RTL before this release's change of backward steps, which touches the schedule (nk_sched, nk_sched_port) and the guard band (nk_egress_guard) and none of the time base, synchronization or MAC logic. They have not been repeated on this release's RTL | the network took 57 minutes to build and a 200-round run 78 minutes on the shared machine, so a repeat did not fit the time left after the change was merged |
-| 5 | CI does not reach 30 minutes on 8 cores, and a run held to two cores was not made. The CI run of this release, on a fresh clone on 8 cores shared with a full-size synthesis, a layout and the network runs, took 119 minutes of wall time and 463 CPU-minutes, the prebuild 1,071 s (2,099 CPU-s) and the mutants 124.3 CPU-minutes of it | about 200 CPU-minutes are estimated for a quiet 2-core run, so about 100 minutes, at the limit of the aim. The dispatch, overload, step and look-ahead tests alone take about 51 CPU-minutes. A top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. In runs on the shared 8-core machine at a load of about 20, at 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27, `test-top-window_edge` 28 against 36, `test-top-lookahead` 568 against 597 and `test-top-order_strict-min` 165 against 178, while a top-level build takes about 700 CPU-s, so no test moved to a reduced build. Of the copies, nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. The fast C++ at `-O2` ran no faster than at `-O1` and doubled the compile time of a build. With the mutant rows' 49.4 CPU-minutes in place of 124.3, the CI run above comes to about 388 CPU-minutes |
-| 6 | The mutant rows took 49.4 CPU-minutes in a run outside CI (mutant row of the measured results), against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows). A fault that renumbers the model's temporaries no longer compiles the whole model, but its row still compiles the 15 to 29 files that changed (28 to 47 MB of C++, unoptimized) for M04, M24, M26 and M40. Rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45, 187 to 288 CPU-s), and the waived rows run their tests whole (M09 125 and M21 147 CPU-s). M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
+| 5 | CI does not reach 30 minutes on 8 cores, and held to two cores it took 113 minutes (207 CPU-minutes), against an aim of 100 and a limit of 120. These are the best figures after two attempts. An 8-core run on a quiet machine has not been made; at 207 CPU-minutes it cannot go below about 26 minutes | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s, so no test moved to a reduced build, and `test-top-rc_long_gap` fails on the reduced builds (item 24). nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1` |
+| 6 | The mutant rows took 40.3 CPU-minutes in the CI run, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
 | 7 | `test-top-step_load` fails (50,615 checks passed, 4 failed, run alone): a TT frame of VL 292 (port 5 to port 4, 96 bytes) whose SFD reached the pins about 6 ns before the backward step of -33,149 ns was applied (local time 466,065 ns against 466,071 ns) is stamped 432,915 ns instead of 466,065 ns. The egress finds it 36.6 us old at its window 469,478 ns and drops it as stale, where the model sends it (age 3,413 ns), and the next frame of the VL then leaves first. The same happens to VL 2b2 on port 5. No frame was on the wire in another class's TT window | nk_mac_rx_core samples local time about 16 ns after the SFD (two to three core cycles after the pulse, plus three port cycles) and subtracts a constant, so a step applied in between is carried into the stamp, against the bound of section 6.5 of the Interface Specification. The fix, taking D off the stamp when the step is applied between the SFD instant and the capture, needs the step strobe and D at each MAC and has not been made. The window violations of the previous release's run came from backward steps, which the schedule did not see and at which the guard band dropped the windows already taken; both are fixed |
 | 8 | The deficit round robin of BE now compares the weighted deficit with the head length a cycle ahead, so a weighted decision waits a cycle after a grant, a charge or a head change | the guard band's choice allowance (GAP_LOSS_NS, 32 ns) was not checked again against the added cycle; the tests of the CI run pass |
 | 9 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
