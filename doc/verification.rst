@@ -1209,85 +1209,34 @@ at ``-O1``.
 9.2 Measured times
 ------------------
 
-The table below gives the figures measured on 8 cores shared with other
-work at a load of 36 to 45, which raises CPU times against an idle machine.
-The default build was taken from a CI tree of the same RTL, built without
-the capped alias walk.
+The table below gives the CPU time of each part of one run of ``.ci/run`` on
+a fresh clone, held to two cores of an 8-core machine with ``taskset -c
+0,1`` while other work ran on the other six. The run took 113 minutes of
+wall time and 207 CPU-minutes, the package installation included, against
+the aim of 100 minutes on two cores.
 
-=============================== =========== ======= ==========================================
-Target                          Build       CPU s   Note
-=============================== =========== ======= ==========================================
-top-level build                 reduced     1,125   with counters and the capped alias walk,
-                                                    36 minutes wall at ``-j 2``
-top-level build                 reduced-min 1,076   the same, 44 minutes wall
-longest model file (3.1 MB)     default     65      gcc ``-O1``, 17 with the capped alias walk
-model file of 1.4 MB            default     9.2     gcc ``-O1``, 6.1 with the capped alias walk
-test-top-smoke                  default     45
-test-top-smoke                  reduced     32      673 checks against 731, because the
-                                                    start-up polls INIT_DONE fewer times
-test-top-csr_sweep              default     41
-test-top-window_edge            default     59
-test-top-sched_readback         default     53
-test-top-port_enable            default     81
-test-top-step_staged            reduced     429     passes, c_step_staged hit in 20,146 cycles
-=============================== =========== ======= ==========================================
+=============================== ======= ==========================================
+Part                            CPU s   Note
+=============================== ======= ==========================================
+prebuild                        1,153   980 s of wall time
+mutants                         1,472   30 rows, 21.0 minutes of wall time
+formal                          604     13 proofs
+elab                            152     both builds
+lint                            42      both builds
+test-top-lookahead              487
+test-dispatch-overload          423
+test-dispatch                   403
+test-top-host_rings             300
+test-top-step_load              294     fails as a listed known issue
+86 top-level targets            7,283   including the four above
+11 unit targets                 938     test-nk_sync the longest at 350
+coverage                        9
+=============================== ======= ==========================================
 
-The figures of an earlier run, at a load of 17 to 22, follow. The
-prebuild then held the default and min builds without the capped alias
-walk.
-
-=============================== ======= ======= ==========================================
-Target                          CPU s   Peak MB Note
-=============================== ======= ======= ==========================================
-prebuild                        1,376   1,724   default and min top-level builds with
-                                                counters (555 and 576 s), loop benches
-lint                            38      214     Verilator and slang, both builds
-elab                            148     1,890   Yosys, both builds
-formal                          613     356     ten proofs in sequence
-test-nk_sync                    180     1,007   was 155 without counters, plus 33
-                                                coverage runs of its own build
-test-nk_queue                   115     638     was 168 at ``-O1``
-test-nk_buffer                  114     487     was 178 at ``-O1``
-test-nk_lookup                  71      348     was 106 at ``-O1``
-test-common                     29      333     was 36, and 20 to 38 for each wrapper
-                                                bench
-test-nk_csr                     32      298
-test-dispatch                   838     -       RC and BE offered at about line rate,
-                                                host share 1 Gb/s, at a load of about 26
-                                                on 8 cores
-test-dispatch-overload          902     -       failing run, host share 3 Gb/s, same
-                                                load
-test-top-step_load              829     -       failing run with the cycle register
-                                                checks, at a load of about 35
-test-top-lookahead              1,207   52      passing run with the drain wait, at a
-                                                load of about 35
-test-top-reset                  264     -       after the port clock edge fix, same load
-test-top-sustained              119     179     101 on the min build
-test-top-random_mix             249     160     246 for seed 2
-test-top-host_rings             272     150     the longest of the other top-level tests
-other top-level tests           22-111  160     22 to 27 on the min build
-mutants, top-level row          104     -       M04, 11 files compiled on the
-                                                prebuild's header, killed by an assertion
-mutants, row changing header    1,055   -       M26, whole model compiled unoptimized,
-                                                killed by test-top-policing
-mutants, unit row               55      -       M17, killed by test-nk_queue
-=============================== ======= ======= ==========================================
-
-The five ``coverage-<unit>`` targets that built and ran the unit benches a
-second time are gone, which saves about 12 CPU-minutes. A top-level run
-takes at least 21 s of CPU, because the chip initializes its free list for
-about 27 us of simulated time before the first frame. A mutant row whose
-fault changes the chip model now compiles only the C++ files that the fault
-touches (section 3.1), so most of its CPU time goes to Verilating the model
-(about 40 s) and to the test up to its first failure. A test that checks only
-at its end, such as ``test-top-full_load``, makes a row cost as much as the
-whole test.
-
-A run of ``make ci`` on a fresh clone, held to two cores with ``taskset``
-and ``NK_JOBS=2``, shared those cores with other work, which left it about
-1.1 cores. It had finished the prebuild and 28 targets after 69 minutes,
-with 74.5 CPU-minutes spent. From the figures above the whole run needs
-about 237 CPU-minutes, of which the mutants take about 100 and the
-top-level tests about 85, so it is estimated at two hours on two cores of
-its own. That is at the limit of the CI machine, and well above the aim of
-ten minutes on eight cores.
+A top-level run costs about the same at any table size, because every core
+and port clock edge evaluates the whole chip model, copies the sampled values
+of its assertions and counts coverage. A top-level run also takes at least
+about 20 s of CPU, because the chip initializes its free list before the
+first frame. A mutant row whose fault changes the chip model compiles only the
+C++ files that the fault touches (section 3.1), so most of its CPU time goes
+to Verilating the model (about 35 s) and to the test up to its first failure.
