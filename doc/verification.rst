@@ -1228,7 +1228,7 @@ test-dispatch-overload          423
 test-dispatch                   403
 test-top-host_rings             300
 test-top-step_load              294     fails as a listed known issue
-86 top-level targets            7,283   including the four above
+86 test-top targets              7,283   including the three above
 11 unit targets                 938     test-nk_sync the longest at 350
 coverage                        9
 =============================== ======= ==========================================
