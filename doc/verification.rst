@@ -1137,17 +1137,28 @@ synth-unit SYNTH_UNIT=nk_mac``, timed without the reset exception of
 cut, its worst path is the core clock path of +122.43 ps, and the recovery
 checks from synchronizer outputs stay timed (+1,426.84 ps).
 
-The layouts run so far are listed in the table below.
+The pins of a unit that meet a neighbour's core logic are timed from the
+clock pin of one flop of the unit's own clock tree, because the neighbour
+hangs on the same tree. Timed from the ideal edge of ``i_clk``, every input
+that reaches a flop or macro directly fails hold by the insertion delay once
+the tree is built. Pins that are pins of the chip keep the ideal edge of the
+whole-chip constraints. The layouts run so far are listed in the table below.
 
-======= =================== ====== === ============= ============= ========= ======
-Unit    RTL                 Cells  DRC Setup WC/BC   Hold WC/BC    Time      Result
-                                       (ps)          (ps)
-======= =================== ====== === ============= ============= ========= ======
-nk_time an earlier RTL of   6,654  0   +161.0/+620.5 +27.3/+44.5   39 min,   met
-        this release, with                                         4.6 GB
-        the SDC before the
-        reset cut
-======= =================== ====== === ============= ============= ========= ======
+============ ===================== ====== === ============= ============= ========= ======
+Unit         RTL and constraints   Cells  DRC Setup WC/BC   Hold WC/BC    Time      Result
+                                              (ps)          (ps)
+============ ===================== ====== === ============= ============= ========= ======
+nk_mac_xgmii this release, with    22,905 0   +62.6/+225.9  +52.2/+22.4   161 min,  met
+             the reset and link                                           9.0 GB
+             status pins timed
+             from the flop
+nk_queue     this release, with    21,148 0   +22.8/+193.9  +48.3/-1.3    158 min,  missed
+             the pins timed from                                          8.9 GB
+             the ideal edge
+nk_time      an earlier RTL, with  6,654  0   +161.0/+620.5 +27.3/+44.5   39 min,   met
+             the SDC before the                                           4.6 GB
+             reset cut
+============ ===================== ====== === ============= ============= ========= ======
 
 9 Continuous integration
 ========================
