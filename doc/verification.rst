@@ -1224,7 +1224,11 @@ The table below gives the CPU time of each part of one run of ``.ci/run`` on
 a fresh clone, held to two cores of an 8-core machine with ``taskset -c
 0,1`` while other work ran on the other six. The run took 113 minutes of
 wall time and 207 CPU-minutes, the package installation included, against
-the aim of 100 minutes on two cores.
+the aim of 100 minutes on two cores. A second run on a fresh clone, on all
+eight cores of the same machine with nothing else running, took 21 minutes of
+wall time and 140 CPU-minutes, with the prebuild at 137 s (788 CPU-s) and the
+mutant rows at 5.7 minutes (32.3 CPU-minutes). The two-core run shared the
+machine's caches with other work, which raised its CPU times.
 
 =============================== ======= ==========================================
 Part                            CPU s   Note
