@@ -177,7 +177,7 @@ release for tape-out.
 | # | Issue | Reason or figure |
 |---|---|---|
 | 1 | The core clock is missed in the full-size `make synth` by 87.60 ps (17 endpoints, total negative slack 616.1 ps), on one path: the read pointer of a descriptor ring FIFO of nk_hostport through the host port's pick and pop logic to the counts of rings 3 to 5 and the in-flight count. A run on the previous RTL missed by 40.00 ps on the same path (6 endpoints); the release before missed by 4,122 ps on 20,476 endpoints. Alone (`make synth-unit UNIT=<module>`), nk_sync misses by 24.20 ps (5 endpoints, the product register of the receive path to the expected cycle) and nk_egress by 9.63 ps (24 endpoints, the step strobe input to the picked head register), while nk_hostport alone has +64.25 ps. These are the best figures after two attempts at closing the clock | the host port's pop would be registered a cycle after the head is shown, the expected cycle sum split in two stages, and the egress step strobe registered; none of these has been made. The egress's own miss depends on the 40% input delay of the unit alone and does not appear in the full-size run |
-| 2 | `make pnr` has laid out one of the twelve layout units, nk_mac (XGMII), which met every target on the constraints before the last change. The pins of a unit alone that meet a neighbour's core logic are timed from the clock pin of one flop of the unit's own clock tree, because the neighbour hangs on the same tree; from the ideal edge of `i_clk`, every input that reaches a flop or macro directly failed hold by the insertion delay, and the first nk_mac layout stopped at 5,035 hold buffers (RSZ-0060). Pins that are pins of the chip (core reset, PHY link status, host memory bus, register bus) keep the ideal edge, after nk_hostport's first layout showed -28.0 ps from a host memory bus input timed from the flop. Hold is repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`) for the fast-corner miss of nk_queue (-1.3 ps on the previous constraints, with every other target met). The first nk_mac (GMII) layout was stopped by the kernel for want of memory in detailed routing. nk_time met every target on the RTL before the step request change of the previous release. The other units, and the one-track pin spacing of the six pin-heavy units, have not been run | one layout takes up to 2 h 40 min and 9 GB on two threads on the shared machine, so the runs started in this release had not ended when it was landed |
+| 2 | `make pnr` has laid out one of the twelve layout units, nk_mac (XGMII), which met every target on the constraints before the last change. The pins of a unit alone that meet a neighbour's core logic are timed from the clock pin of one flop of the unit's own clock tree, because the neighbour hangs on the same tree; from the ideal edge of `i_clk`, every input that reaches a flop or macro directly failed hold by the insertion delay, and the first nk_mac layout stopped at 5,035 hold buffers (RSZ-0060). Pins that are pins of the chip (core reset, PHY link status, host memory bus, register bus) keep the ideal edge, after nk_hostport's first layout showed -28.0 ps from a host memory bus input timed from the flop. Hold is repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`) for the fast-corner miss of nk_queue (-1.3 ps on the previous constraints, with every other target met). The first nk_mac (GMII) layout was stopped by the kernel for want of memory in detailed routing. nk_time met every target on the RTL before the step request change of the previous release. The other units, and the one-track pin spacing of the six pin-heavy units, have not been run | one layout takes up to 2 h 40 min and 9 GB on two threads on the shared machine, and the runs of nk_mac (GMII) and nk_csr were stopped before their end so that the 8-core CI run had the machine to itself |
 | 3 | The gate-level test (`make gate`) has not run on the netlist. `make gate-synth` writes it in 46 minutes: 1,626,680 cells, of which 249,242 are flops, and 582 memory macros. Neither simulator could read it within the memory of the shared machine. The Icarus compiler had reached 10.8 GB within a minute and was stopped by hand with 0.4 GB left on the machine, and Verilator failed at a 7 GB address-space cap while still reading the netlist. `make gate-rtl` passes with traffic of every class, the host port included (9,846 core cycles) | most flops are the FIFO arrays under the 4,096-bit macro threshold, which the reduced sizes do not shrink. A run on a machine with more free memory, or a netlist of one unit at a time, has not been tried. The netlist is mapped flat with one ABC pass, because the flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top |
 | 4 | The precision, short-cable and network synchronization runs (measured results) were made on the RTL before this release's change of backward steps, which touches the schedule (nk_sched, nk_sched_port) and the guard band (nk_egress_guard) and none of the time base, synchronization or MAC logic. They have not been repeated on this release's RTL | the network took 57 minutes to build and a 200-round run 78 minutes on the shared machine, so a repeat did not fit the time left after the change was merged |
 | 5 | Held to two cores, CI took 113 minutes (207 CPU-minutes), against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes), inside the aim of 30. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build, and `test-top-rc_long_gap` fails on the reduced builds (item 24). nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
