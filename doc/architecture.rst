@@ -106,7 +106,8 @@ nk_sync            nk_time          Rate, offset and step commands.
 nk_time            every unit       Local time and monotonic count, one registered value.
 nk_time            nk_mac           Deviation of the local time and monotonic increments
                                     from nominal, which scales the receive timestamp
-                                    compensation.
+                                    compensation, and the step strobe and size, which
+                                    are taken off a timestamp sampled after the step.
 nk_csr             every unit       Register and table requests, one outstanding per
                                     unit, and the configuration held in nk_csr.
 every unit         nk_csr           Counter events per port, fault records, init done.
@@ -261,6 +262,14 @@ the core clock. Each network port has a receive clock and a transmit clock at
 timed frame waiting for its launch never blocks untimed traffic. The SFD event
 and the launch event cross as toggles. Every clock domain has its own reset,
 and a port domain in reset is link down to the core.
+
+The core side of the MAC samples local time when the SFD toggle arrives,
+about 13 to 19 ns after the SFD instant by port type and lane, and
+subtracts the mean crossing delay. A step that nk_time applies in that
+interval has already moved the sample, so the MAC keeps a short history of
+the step strobe and takes the step size off in the same subtract stages.
+nk_time keeps steps 16 core cycles apart, so a single registered size is
+enough.
 
 The MAC counts the frames that it sends. The end of each frame on the
 transmit pins, good or cut, crosses back to the core as a toggle of its

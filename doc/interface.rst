@@ -813,6 +813,14 @@ after those edges. Local time and the monotonic count are stamped at the same
 instant, and the monotonic timestamp has the same bound against the
 monotonic count.
 
+A receive timestamp is local time at the SFD instant in the time base that
+held then, so a step of local time applied after that instant is left out of
+it. A step applied at a core clock edge more than 0.84 ns after the SFD
+instant is never in the timestamp, one applied at an edge more than 0.84 ns
+before it always is, and one in between may be in it or not. A timestamp keeps
+its value across later steps, and the age of a TT frame in section 6.2 is
+measured against it as it is.
+
 A timed frame launched at local time T has its first XGMII word (or first GMII
 preamble byte) on the pins at T + T_FIX, within the dispatch target of section
 1.1. The first word is the column that holds /S/ in lane 0, or the first byte
@@ -1128,7 +1136,9 @@ fraction unchanged. It is used only when the node integrates (section 9.4) or
 when the host writes STEP_HI. A step waits until no port holds a staged timed
 frame, because a launch instant must not move under a staged frame. A forward
 step also waits until every port's wire is clear for it (section 6.4), because
-it moves every later window closer to the frames already chosen.
+it moves every later window closer to the frames already chosen. A step is
+applied no sooner than 16 core cycles after the previous one, so that at most
+one step falls between an SFD and its receive timestamp (section 6.5).
 TIME_STATUS.STEP_PENDING is set while it waits. A new request replaces one that
 waits, also when it arrives in the core cycle in which the waiting one would have
 been applied. A request that arrives after a step has been applied is a new step.

@@ -43,6 +43,8 @@ module nk_mac
     input nk_time_t                    i_now_mono,
     input logic signed [INC_DEV_W-1:0] i_now_dev,
     input logic signed [INC_DEV_W-1:0] i_mono_dev,
+    input logic                        i_step_valid,
+    input logic signed [TIME_NS_W-1:0] i_step_delta,
 
     // Receive stream
     output logic        o_rx_valid,
@@ -256,6 +258,8 @@ module nk_mac
       .i_now_mono  (i_now_mono),
       .i_now_dev   (i_now_dev),
       .i_mono_dev  (i_mono_dev),
+      .i_step_valid(i_step_valid),
+      .i_step_delta(i_step_delta),
       .i_fifo_valid(rx_rd_valid),
       .i_fifo_word (rx_rd_word),
       .o_fifo_ready(rx_rd_ready),

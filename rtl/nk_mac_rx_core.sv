@@ -21,6 +21,8 @@ module nk_mac_rx_core
     input logic signed [INC_DEV_W-1:0] i_now_dev,
     input logic signed [INC_DEV_W-1:0] i_mono_dev,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                        i_step_valid,
+    input logic signed [TIME_NS_W-1:0] i_step_delta,
 
     input  logic     i_fifo_valid,
     input  nk_word_t i_fifo_word,
@@ -67,6 +69,11 @@ module nk_mac_rx_core
   // Compensation in sixteenths of a core cycle
   localparam logic signed [SCALE_W-1:0] SCALE0 = SCALE_W'(longint'(COMP0_NS / CORE_NS * 16.0 + 0.5));
   localparam logic signed [SCALE_W-1:0] SCALE4 = SCALE_W'(longint'(COMP4_NS / CORE_NS * 16.0 + 0.5));
+
+  // Core edges from the SFD instant to the sampled local time
+  localparam int STEP_WIN0 = $rtoi(COMP0_NS / CORE_NS) + 1;
+  localparam int STEP_WIN4 = $rtoi(COMP4_NS / CORE_NS) + 1;
+  localparam int STEP_WIN_MAX = STEP_WIN0 > STEP_WIN4 ? STEP_WIN0 : STEP_WIN4;
 
   // ==========================================================================
   // Compensation at the current rate
@@ -117,6 +124,52 @@ module nk_mac_rx_core
   end
 
   // ==========================================================================
+  // Steps after the SFD
+  // ==========================================================================
+
+  // Local time is sampled about COMP0_NS after the SFD instant, so a step
+  // applied in between has already moved it. D is taken off when the step
+  // fell on one of the last STEP_WIN edges up to the sampled value, which puts
+  // the cut within half a core cycle of the SFD instant. The window flags are
+  // formed a cycle ahead, so the strobe from nk_time enters them unregistered.
+  logic                           step_valid_r;
+  logic signed [   TIME_NS_W-1:0] step_delta_r;
+  logic        [STEP_WIN_MAX-3:0] step_hist_r;
+  logic                           step_win0_r;
+  logic                           step_win4_r;
+  logic        [            15:0] step_low0_r;
+  logic        [            15:0] step_low4_r;
+  logic                           step_win0;
+  logic                           step_win4;
+  logic signed [   TIME_NS_W-1:0] step_delta;
+
+  assign step_win0  = i_step_valid || step_valid_r || (|step_hist_r[STEP_WIN0-3:0]);
+  assign step_win4  = i_step_valid || step_valid_r || (|step_hist_r[STEP_WIN4-3:0]);
+  assign step_delta = i_step_valid ? i_step_delta : step_delta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_valid_r <= 1'b0;
+      step_hist_r  <= '0;
+      step_win0_r  <= 1'b0;
+      step_win4_r  <= 1'b0;
+    end else begin
+      step_valid_r <= i_step_valid;
+      step_hist_r  <= {step_hist_r[STEP_WIN_MAX-4:0], step_valid_r};
+      step_win0_r  <= step_win0;
+      step_win4_r  <= step_win4;
+    end
+  end
+
+  // The low ns bits meet the compensation in the first subtract, so they are
+  // chosen per lane a cycle ahead to keep the lane select off that path
+  always_ff @(posedge i_clk) begin
+    step_delta_r <= step_delta;
+    step_low0_r  <= step_win0 ? step_delta[15:0] : '0;
+    step_low4_r  <= step_win4 ? step_delta[15:0] : '0;
+  end
+
+  // ==========================================================================
   // Capture
   // ==========================================================================
 
@@ -144,32 +197,44 @@ module nk_mac_rx_core
   // Compensation subtract, 32 bits per stage
   // ==========================================================================
 
-  logic              sub1_valid_r;
-  logic              sub2_valid_r;
-  logic              sub3_valid_r;
-  logic [  TS_W-1:0] ts1_r;
-  logic [  TS_W-1:0] mono1_r;
-  logic [  TS_W-1:0] ts2_r;
-  logic [  TS_W-1:0] mono2_r;
-  logic [  TS_W-1:0] ts3_r;
-  logic [  TS_W-1:0] mono3_r;
-  logic              ts_borrow1_r;
-  logic              mono_borrow1_r;
-  logic              ts_borrow2_r;
-  logic              mono_borrow2_r;
-  logic [      32:0] ts_low;
-  logic [      32:0] mono_low;
-  logic [      32:0] ts_mid;
-  logic [      32:0] mono_mid;
-  logic [COMP_W-1:0] ts_comp;
-  logic [COMP_W-1:0] mono_comp;
+  // The step is taken off in the same stages as the compensation. Its low 16
+  // ns bits meet the compensation in the low word, so up to two borrows pass
+  // to the next word, held as a carry of -2 to 0.
+  logic                     sub1_valid_r;
+  logic                     sub2_valid_r;
+  logic                     sub3_valid_r;
+  logic        [  TS_W-1:0] ts1_r;
+  logic        [  TS_W-1:0] mono1_r;
+  logic        [  TS_W-1:0] ts2_r;
+  logic        [  TS_W-1:0] mono2_r;
+  logic        [  TS_W-1:0] ts3_r;
+  logic        [  TS_W-1:0] mono3_r;
+  logic signed [       1:0] ts_carry1_r;
+  logic                     mono_borrow1_r;
+  logic signed [       1:0] ts_carry2_r;
+  logic                     mono_borrow2_r;
+  logic        [      33:0] ts_low;
+  logic        [      32:0] mono_low;
+  logic        [      33:0] ts_mid;
+  logic        [      32:0] mono_mid;
+  logic        [COMP_W-1:0] ts_comp;
+  logic        [COMP_W-1:0] mono_comp;
+  logic                     step_taken;
+  logic        [      15:0] step_low;
+  logic        [      47:0] step_off;
+  logic        [      47:0] step_off1_r;
+  logic        [      15:0] step_off2_r;
 
-  assign ts_comp   = cap_lane4_r ? now_comp4_r : now_comp0_r;
-  assign mono_comp = cap_lane4_r ? mono_comp4_r : mono_comp0_r;
-  assign ts_low    = {1'b0, cap_ts_r[31:0]} - {1'b0, ts_comp};
-  assign mono_low  = {1'b0, cap_mono_r[31:0]} - {1'b0, mono_comp};
-  assign ts_mid    = {1'b0, ts1_r[63:32]} - 33'(ts_borrow1_r);
-  assign mono_mid  = {1'b0, mono1_r[63:32]} - 33'(mono_borrow1_r);
+  assign step_taken = cap_lane4_r ? step_win4_r : step_win0_r;
+  assign step_off   = step_taken ? step_delta_r[TIME_NS_W-1:16] : '0;
+  assign step_low   = cap_lane4_r ? step_low4_r : step_low0_r;
+
+  assign ts_comp    = cap_lane4_r ? now_comp4_r : now_comp0_r;
+  assign mono_comp  = cap_lane4_r ? mono_comp4_r : mono_comp0_r;
+  assign ts_low     = {2'b0, cap_ts_r[31:0]} - {2'b0, ts_comp} - {2'b0, step_low, 16'd0};
+  assign mono_low   = {1'b0, cap_mono_r[31:0]} - {1'b0, mono_comp};
+  assign ts_mid     = {2'b0, ts1_r[63:32]} - {2'b0, step_off1_r[31:0]} + 34'(ts_carry1_r);
+  assign mono_mid   = {1'b0, mono1_r[63:32]} - 33'(mono_borrow1_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -186,15 +251,17 @@ module nk_mac_rx_core
   always_ff @(posedge i_clk) begin
     ts1_r          <= {cap_ts_r[TS_W-1:32], ts_low[31:0]};
     mono1_r        <= {cap_mono_r[TS_W-1:32], mono_low[31:0]};
-    ts_borrow1_r   <= ts_low[32];
+    ts_carry1_r    <= ts_low[33:32];
     mono_borrow1_r <= mono_low[32];
+    step_off1_r    <= step_off;
 
     ts2_r          <= {ts1_r[TS_W-1:64], ts_mid[31:0], ts1_r[31:0]};
     mono2_r        <= {mono1_r[TS_W-1:64], mono_mid[31:0], mono1_r[31:0]};
-    ts_borrow2_r   <= ts_mid[32];
+    ts_carry2_r    <= ts_mid[33:32];
     mono_borrow2_r <= mono_mid[32];
+    step_off2_r    <= step_off1_r[47:32];
 
-    ts3_r          <= {ts2_r[TS_W-1:64] - (TS_W - 64)'(ts_borrow2_r), ts2_r[63:0]};
+    ts3_r          <= {ts2_r[TS_W-1:64] - step_off2_r + (TS_W - 64)'(ts_carry2_r), ts2_r[63:0]};
     mono3_r        <= {mono2_r[TS_W-1:64] - (TS_W - 64)'(mono_borrow2_r), mono2_r[63:0]};
   end
 
@@ -335,6 +402,9 @@ module nk_mac_rx_core
                    o_rx_valid && !i_rx_ready |=> o_rx_valid && $stable(
       o_rx_word
   ));
+
+  a_one_step_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> !(|step_hist_r));
 
   a_meta_no_overflow :
   assert property (@(posedge i_clk) disable iff (!meta_rst_n) sub3_valid_r |-> meta_wr_ready);

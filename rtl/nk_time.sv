@@ -36,6 +36,7 @@ module nk_time
   localparam int HALF_W = 48;
   localparam int BASE_W = 35;
   localparam int STEP_AGE_W = 2;
+  localparam int STEP_GAP_W = 4;
 
   localparam logic [BASE_W-1:0] NOMINAL_INC = 35'h1_AAAA_AAAB;
   localparam logic signed [31:0] RATE_MAX = 32'sh0036_9D03;
@@ -159,6 +160,7 @@ module nk_time
   logic                         step_new;
   logic                         step_settled;
   logic        [STEP_AGE_W-1:0] step_age_r;
+  logic        [STEP_GAP_W-1:0] step_gap_r;
   logic                         inject_inc_r;
   logic                         inject_low_r;
   logic signed [ TIME_NS_W-1:0] step_live_r;
@@ -167,17 +169,29 @@ module nk_time
   // registered value, so a new forward request waits until their hold has
   // followed it. A step also waits for the previous one to leave the adder.
   // A request that arrives in the cycle a waiting one would be applied
-  // replaces it, so the older one is not applied as well.
+  // replaces it, so the older one is not applied as well. Steps are kept 16
+  // cycles apart because each MAC takes only the last step off a receive
+  // stamp taken within 12 cycles of its SFD.
   assign step_new = (host_write && offset == OFF_STEP_HI) || i_cmd.step_valid;
   assign step_settled = (step_age_r == '1) || (step_req_r <= 0);
   assign step_apply = step_pend_r && step_settled && !step_new && !i_step_hold && !inject_inc_r
-                    && !inject_low_r;
+                    && !inject_low_r && step_gap_r == '1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || step_new) begin
       step_age_r <= '0;
     end else if (step_age_r != '1) begin
       step_age_r <= step_age_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_gap_r <= '1;
+    end else if (step_apply) begin
+      step_gap_r <= '0;
+    end else if (step_gap_r != '1) begin
+      step_gap_r <= step_gap_r + 1'b1;
     end
   end
 
@@ -398,6 +412,10 @@ module nk_time
                    o_now_mono.ns != '1 |=> o_now_mono >= $past(
       o_now_mono
   ));
+
+  a_step_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   step_apply |=> !step_apply [* (2 ** STEP_GAP_W - 1)]);
 
   a_step_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_apply |-> !i_step_hold);

@@ -243,6 +243,8 @@ module nk_top
         .i_now_mono   (now_mono),
         .i_now_dev    (now_dev),
         .i_mono_dev   (mono_dev),
+        .i_step_valid (time_step_valid),
+        .i_step_delta (time_step_delta),
         .o_rx_valid   (rx_valid[p]),
         .o_rx_word    (rx_word[p]),
         .o_rx_meta    (rx_meta[p]),
