@@ -103,8 +103,7 @@ S3   A clock step of minus 5 us moves the next RC   high   RC policing uses the 
      instant, so a conforming frame is dropped. The        wire-free instant.                       test-top-guard_step and
      egress's wire-free instant, kept in local                                                      test-top-step_load (steps of ns and
      time, is also off by the step and an untimed                                                   tens of us, both ways, on every port
-     frame enters a window.                                                                         under load), which fails as a listed
-                                                                                                    known issue
+     frame enters a window.                                                                         under load)
 S4   The W >> 10 margin was sized for the 500 ppm   high   The margin covers the rate correction,   test-top-guard_margin (port clocks
      rate correction alone. With the port                  the largest slew and the port clock      at +/-100 ppm, RATE and slew at
      oscillator 100 ppm off and an unbounded slew,         tolerance (844 ppm in 977 ppm).          their limits, SLEW_LIMIT saturation)
@@ -139,15 +138,15 @@ T1   The dispatch target of section 1.1 of the      TT heads are staged L_TT ahe
      port receiving at full load and every egress   each untimed head's wire time with its rate      at 150% or more of every egress
      port offered RC and BE above its line rate     margin and reserves every window to its end plus port's line rate), each over at
      from two or more ports.                        T_FIX.                                           least 10,000 TT frames
-T2   A clock step under load must not fire a window A forward step waits until every port's wire is  test-nk_sched, test-top-step_load
-     twice, miss one that section 10.4 of the       clear of its next window, untimed choices wait   (fails as a listed known issue),
-     Interface Specification fires, or leave a      after a step until the schedule shows its next   test-top-guard_step,
-     frame on the wire inside another class's TT    window, and no window is offered at or before    test-top-step_staged and
-     window. test-top-step_load found frames inside the latest local time reached before a forward   test-top-slew_dispatch
+T2   A clock step under load must not fire a window A forward step waits until every port's wire is  test-nk_sched, test-top-step_load,
+     twice, miss one that section 10.4 of the       clear of its next window, untimed choices wait   test-top-guard_step,
+     Interface Specification fires, or leave a      after a step until the schedule shows its next   test-top-step_staged and
+     frame on the wire inside another class's TT    window, and no window is offered at or before    test-top-slew_dispatch
+     window. test-top-step_load found frames inside the latest local time reached before a forward
      other classes' windows after backward steps.   step. Backward steps reach every schedule port,
                                                     which keeps the windows already taken, and the
-                                                    guard band keeps their reservations. Open: a
-                                                    receive stamp taken across a step carries it.
+                                                    guard band keeps their reservations. A receive
+                                                    stamp leaves out a step applied after its SFD.
 T3   The egress chooses the next untimed frame      The choice comes no earlier than D_AHEAD before  test-top-lookahead (RC frames placed
      before the wire is free, so an RC frame that   the last byte of the frame ahead leaves, and an  before and after the wire-free
      reaches the head of its queue just before the  RC head present T_RC before it goes first        instant of 9,216-byte BE frames on

@@ -815,11 +815,11 @@ monotonic count.
 
 A receive timestamp is local time at the SFD instant in the time base that
 held then, so a step of local time applied after that instant is left out of
-it. A step applied at a core clock edge more than 0.84 ns after the SFD
-instant is never in the timestamp, one applied at an edge more than 0.84 ns
-before it always is, and one in between may be in it or not. A timestamp keeps
-its value across later steps, and the age of a TT frame in section 6.2 is
-measured against it as it is.
+it. A step is applied at the core clock edge after which the time base shows
+it. A step applied more than 0.84 ns after the SFD instant is never in the
+timestamp, one applied more than 0.84 ns before it always is, and one in
+between may be in it or not. A timestamp keeps its value across later steps,
+and the age of a TT frame in section 6.2 is measured against it as it is.
 
 A timed frame launched at local time T has its first XGMII word (or first GMII
 preamble byte) on the pins at T + T_FIX, within the dispatch target of section

@@ -967,12 +967,13 @@ nk_queue        +207        not taken   input i_deq_valid to o_tt_req_ready;
 nk_ingress      +268.32     -2.28       window stage w1_cur_dlo_r
 nk_sched        +244.56     +37.21      input i_step_delta to o_win_valid
 nk_buffer       +205.27     -2.28       input i_cell_valid to o_cell_ready
-nk_mac (XGMII)  +122.43     +12.91      cap_lane4_r to mono1_r; port clocks
+nk_mac (XGMII)  +140.18     +12.94      cap_lane4_r to mono1_r; port clocks
                                         +3,797 (RX) and +3,742 (TX)
 nk_hostport     +64.25      +1.14       input i_axi_bvalid to the write-back
                                         FIFO; -273.20 ps before
 nk_sync         +114.07     -1.94       input i_now to adjust_due_r
-nk_time         +240.19     not taken   time base adder +826.6 ps
+nk_time         +138.77     +47.78      input i_cmd to slew_left_r; time base
+                                        adder +828.44 ps
 nk_egress       -112.89     -2.28       input i_rq_nonempty through the class
                                         order to the picked head register
                                         (o_pick), 28 failing endpoints;
@@ -1134,7 +1135,7 @@ of a PHY reset is counted against the 1,667 ps crossing bound into core_clk.
 nk_mac alone then missed recovery by 1,063 ps before placement (``make
 synth-unit SYNTH_UNIT=nk_mac``, timed without the reset exception of
 ``syn/sta.tcl``) and by 977 ps in the floorplan report of its layout. With the
-cut, its worst path is the core clock path of +122.43 ps, and the recovery
+cut, its worst path is the core clock path of +140.18 ps, and the recovery
 checks from synchronizer outputs stay timed (+1,426.84 ps).
 
 The pins of a unit that meet a neighbour's core logic are timed from the

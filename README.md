@@ -14,8 +14,8 @@ over every port's line rate, and again with BE at over twice the line rate.
 The precision target is met with a worst difference of 7.66 ns over 200
 rounds, the network's mean rate held within the oscillators' range, on the
 RTL before this release's change of backward steps. Backward steps no longer
-put frames inside other classes' TT windows, but a receive stamp taken across
-a step still carries it. The full-size synthesis misses the core clock by
+put frames inside other classes' TT windows, and a receive stamp taken across
+a step leaves it out. The full-size synthesis misses the core clock by
 tens of picoseconds on one path, CI takes 113 minutes on two cores, one
 of the twelve layout units has been laid out, and the gate-level test has not
 run on the netlist, so this is not yet a release for tape-out.
@@ -42,7 +42,7 @@ finding, and the Verification Plan.
 
 | Unit | What works |
 |---|---|
-| nk_mac (8) | XGMII or GMII per port by `PORT_GMII`; lane-0 and lane-4 starts; preamble, SFD and FCS check and generation; 64 to 9,216-byte frames; /E/ and RX_ER; received local and remote fault handled as a 10G reconciliation sublayer does (link down, a frame on the wire cut with a column of /E/, remote fault or idle sent back, both counted); SFD timestamps (local and monotonic) centred on local time with the crossing compensated and scaled by the rate of local time; untimed and timed transmit crossings; timed frames started in lane 0 on each launch, a launch held until its frame has crossed; deficit idle count for full line rate; frames counted as sent when they leave the pins; link-down flush with every held frame counted as drained |
+| nk_mac (8) | XGMII or GMII per port by `PORT_GMII`; lane-0 and lane-4 starts; preamble, SFD and FCS check and generation; 64 to 9,216-byte frames; /E/ and RX_ER; received local and remote fault handled as a 10G reconciliation sublayer does (link down, a frame on the wire cut with a column of /E/, remote fault or idle sent back, both counted); SFD timestamps (local and monotonic) centred on local time with the crossing compensated and scaled by the rate of local time, and a step applied after the SFD taken off the local stamp; untimed and timed transmit crossings; timed frames started in lane 0 on each launch, a launch held until its frame has crossed; deficit idle count for full line rate; frames counted as sent when they leave the pins; link-down flush with every held frame counted as drained |
 | nk_ingress | nine port parsers (DA, SA, 802.1Q, EtherType), CT marker and VL classification, PCP-to-queue map, cell FIFOs, shared request pipeline (one request every two cycles, round robin), TT acceptance windows in the current or previous cycle of the ingress port at whole-ns edges, sync payload checks against the VL and one record per good sync frame to nk_sync, RC gap and jitter policing on the monotonic count (port 8 included), updates held until the frame ends good, per-VL statistics |
 | nk_sched (8) | two banks per port in a 1R1W RAM with staged entry writes, cycle lengths from 10 us to 1 s, start, stop, swap at the first boundary the swap rule allows (at once while stopped), window stream in start order with look-ahead across the boundary and into the next bank, entries walked one per cycle, out-of-order entries skipped and logged once per swap or start, catch-up of one cycle per core cycle after a step or a past START (forward and backward), the current cycle kept across a backward step, no window offered at or before the latest local time reached before a step, nor one taken by the egress before a backward step, so that no window fires twice, longest gap of each bank found by a scan after every write so that it is known before the bank runs, current and previous cycle for the ingress, SLVERR for refused writes |
 | nk_lookup | VL table with atomic 8-word writes, VLAN membership, 2,048-set 4-way BE table with hash, flooding, host insert and delete, learning and aging, all through one serialized read-modify-write pipeline with forwarding; table addresses taken from registered request fields and host addresses decoded a cycle ahead; a learn takes effect before the same port's next lookup, and a request that waits for its own port's learn is held aside while other ports' requests pass it; a learn lost to a full 16-deep queue is counted in LEARN_LOST |
@@ -50,7 +50,7 @@ finding, and the Verification Plan.
 | nk_queue (9) | one TT queue per VL, 8 RC, 8 BE and a sync queue per port, exact results when enqueue and dequeue meet, per-VL TT queue limit |
 | nk_egress (9) | windows taken L_TT ahead; TT heads staged with stale and length drops and launched at the window start (T_FIX 36.4 ns on XGMII, 43.5 ns on GMII); guard band with each head's wire time and rate margin, window reservation to the window end plus T_FIX, taken windows that have not opened dropped at a forward step and offered again, and kept reserved across a backward step, the wire-free instant moved at each timed launch and by each step, untimed choices held after a step until the schedule shows its next window, a forward step held until every port's wire is clear of its next window (heads chosen while it waits are checked with the step added), every held instant moved with a step, the next untimed frame chosen only once the frame ahead has been passed to the MAC, a drop of heads longer than the usable part of the longest gap, and RC heads skipped for a cycle served first; sync frames as timed frames with the residence patch; generated sync frames launched T_FIX and 7 byte times ahead so that their SFD leaves at the protocol's instant; port 8 frame details and ring drops; RC round robin, BE strict priority and deficit round robin (several frames a visit, held while the round waits for a head's guard-band margin), cell fetch, release, double-error abort, link-down drain; TT queues drained one read a cycle after a TT stop, within 7 us on an idle port |
 | nk_hostport | three transmit and three receive descriptor rings (TT, RC, BE) in host memory, descriptor prefetch per ring, 128-bit AXI4 master with up to eight frame reads outstanding under their own IDs and an eight-slot reorder buffer, frames at any byte alignment with byte strobes, bursts of up to 32 beats that never cross 4 KiB, write-back after the write responses, AXI error stop and restart, length check of transmit descriptors, entry timestamps in local time and the monotonic count |
-| nk_time | 64-bit ns with 32-bit fraction, two-stage adder, rate correction (+/-500 ppm), bounded slew, step held while a timed frame is staged or a port's wire is not clear of a forward step, a request that arrives in the cycle the waiting one would be applied replacing it, atomic read, monotonic count; rate, slew and step commands from nk_sync |
+| nk_time | 64-bit ns with 32-bit fraction, two-stage adder, rate correction (+/-500 ppm), bounded slew, step held while a timed frame is staged or a port's wire is not clear of a forward step, steps applied at least 16 core cycles apart, a request that arrives in the cycle the waiting one would be applied replacing it, atomic read, monotonic count; rate, slew and step commands from nk_sync |
 | nk_sync | compression master and client roles; integration cycles derived from local time; permanence points with cable delay; collection of the first frame of up to 8 masters per cycle into a sorted register array; fault-tolerant midpoint with k from 0 to 2; largest agreeing group for integration and clique joining; INTEGRATE, COLDSTART, TENTATIVE and SYNC with the model's timers; a collection counts toward SYNCED and the clique rules only when it can form a fault-tolerant midpoint, and SYNC_THRESH is kept at least 2 x SYNC_K + 1; the compression master makes no correction at all in SYNC, so its oscillator sets the network's time and rate, sends its CP at E + COMP_DELAY and keeps SYNC_BIAS as a running mean of its midpoint; slewed offset and shift-gain rate correction on clients, at a quarter of the previous release's gain; CA and CP offered to the egress with their launch instants; SYNC_* registers with the setting rules |
 | common wrappers | single-port, 1R1W and two-clock RAM wrappers over the ASAP7 macros, every table of nk_lookup, nk_queue, nk_sched, the per-VL statistics, the policing state and the host transmit reorder buffer read through the early-read form (read address, enable and forwarding compare from flops a cycle ahead); FIFOs of 1,024 bits or more keep their words in register-file macros with the same port behaviour as flop storage; pulse and level synchronizers |
 | nk_csr | AXI4-Lite slave, register map, 24 counters per port and byte counters (two events of one counter in one cycle both count), 16-entry fault log, interrupt cause and mask, SLVERR and a fault record for a unit access not answered in 65,536 cycles; its own registers and the host port's answered within 8 core cycles under any traffic |
@@ -81,7 +81,7 @@ the synthesis report, which no CI target reads.
 |---|---|---|
 | Lint, default build and build with all five features left out | `make lint` | clean in the CI run (Verilator `-Wall`, slang `-Wextra -Werror`) |
 | Elaboration | `make elab` | no latch, combinational loop, undriven or multiply driven net, both builds, in the CI run |
-| Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run except `test-top-step_load`, listed in `dv/known_issues.tsv` (known issue 7). `test-nk_sched` passes its nine runs |
+| Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run except `test-top-step_load`, which was then a listed known issue and passes on this release's RTL (row below). `test-nk_sched` passes its nine runs |
 | Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under RC and BE load over its line rate | `make test-dispatch` | met in the CI run: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; no TT or RC loss; 75,030 checks, 0 failed. RC and BE were offered at 103.6 to 107.9% of line rate on every XGMII port (RC 2.0 to 2.3 Gb/s, BE 8.3 to 8.5 Gb/s) and 304.6 and 306.9% on the GMII ports, from two or more network ports and the host port each |
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
 | Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | met, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed (4,689 s on the shared machine). Run on the RTL before this release's change of backward steps in the schedule and the guard band (known issue 4) |
@@ -96,12 +96,12 @@ the synthesis report, which no CI target reads.
 | Sustained load: every port and the host port offering 65 and 69-byte frames back to back | `make test-top-sustained` | passes in the CI run, also on the build with the five features left out |
 | Random mix, 2,000 frames per 10G port | `make test-top-random_mix`, `-s2` | both pass in the CI run |
 | Look-ahead: RC behind 9,216-byte BE on XGMII port 1 and GMII port 7 | `make test-top-lookahead` | passes in the CI run, 1,635 checks, 0 failed |
-| Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | fails in the CI run with 96,427 checks passed and 4 failed, none of them a frame inside another class's TT window (known issue 7). The previous release's run had 230 failures |
+| Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | passes on this release's RTL, run alone after the CI run: 96,439 checks, 0 failed, including the TT frames whose SFD came 6 ns before the step of -33,149 ns, which the CI run failed on its stamps (96,427 passed, 4 failed). `test-top-smoke`, `test-dispatch` (the same 75,030 checks and worst errors as the CI run), `test-top-guard_step`, `test-top-step_staged`, `test-top-slew_dispatch`, `test-top-tt_stale` and `test-top-tt_sync_loss` pass on the same RTL |
 | Formal proofs | `make formal` | 13 of 13 pass in the CI run: FIFO and pulse synchronizer unbounded, nk_queue, nk_buffer (8 cells, and 4 cells for the empty free list) and the midpoint bounded at 13 to 24 cycles, and unbounded proofs that mutant rows M25 and M29 change nothing at their units' outputs |
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,085 of 6,242) and 95.9% of branches (2,530 of 2,639) from 136 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 88.5% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run and again in the 8-core run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 40.3 CPU-minutes and 21.0 minutes of wall time in the CI run (against 124.3 CPU-minutes in the previous release's CI run), and no row compiled the whole chip model |
 | Sync startup model | `make model` | not rerun; the last run found no error in 264 states, and the three variants that break a limit failed as expected |
-| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | run on this release's RTL: nk_egress -9.63 ps (24 endpoints, known issue 1), nk_sync -24.20 ps (5 endpoints, known issue 1), and every other unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_time +119.59 ps with the time base adder at +676.4 ps, nk_sched +71.67 ps, nk_hostport +64.25 ps, nk_mac +122.43 ps with its port clocks at +3,742 ps or more. Worst hold before placement -2.28 ps |
+| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | run on this release's RTL: nk_egress -9.63 ps (24 endpoints, known issue 1), nk_sync -24.20 ps (5 endpoints, known issue 1), and every other unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_time +138.77 ps with the time base adder at +828.44 ps, nk_sched +71.67 ps, nk_hostport +64.25 ps, nk_mac +140.18 ps with its port clocks at +3,742 ps or more (nk_mac and nk_time rerun after the change of receive stamps across a step). Worst hold before placement -2.28 ps |
 | Full-size synthesis, slow corner, before placement | `make synth` | misses the core clock by 87.60 ps on 17 endpoints, all in nk_hostport's descriptor ring FIFO counts, with a total negative slack of 616.1 ps (known issue 1). 1,477,017 cells, 245,126 flops and 5,184 macros. The time base adder has +555.5 ps, every port clock +3,742 ps or more, and the worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 98 minutes |
 | Layout at reduced sizes | `make pnr` | one of twelve units (known issue 2): nk_mac (XGMII) met every target with 22,905 cells and 24 macros, every net routed, no DRC violation, setup +62.6 ps (slow) and +225.9 ps (fast), hold +52.2 ps (slow) and +22.4 ps (fast), in 161 minutes and 9.0 GB (`make pnr-nk_mac_xgmii`), on the constraints before the core reset and PHY link status pins kept their ideal edge |
 
@@ -150,7 +150,7 @@ their shipped sizes.
 | default | shipped sizes | `test-dispatch`, `test-dispatch-overload` and every `test-top-*` target without `-min`, seed 2 runs included |
 | min | shipped sizes, the five features left out | every `test-top-*-min` target |
 | reduced | `NUM_CELLS` 4,096, `NUM_VLS` 2,048 | none: `test-top-smoke` took 19 CPU-s there against 27 on the default build and `test-top-lookahead` 568 against 597, while a build takes about 700 CPU-s (known issue 5) |
-| reduced-min | `NUM_CELLS` 4,096, `NUM_VLS` 2,048, the five features left out | none: `test-top-rc_long_gap-min` fails there and passes on min (known issue 24), so the min build would stay and the reduced one would add a build |
+| reduced-min | `NUM_CELLS` 4,096, `NUM_VLS` 2,048, the five features left out | none: `test-top-rc_long_gap-min` fails there and passes on min (known issue 23), so the min build would stay and the reduced one would add a build |
 
 The tools are Verilator 5.052, Icarus Verilog 13, slang, Yosys with
 read_slang, Verible, rumur, scapy and tshark, and the OpenROAD flow with ASAP7.
@@ -171,7 +171,7 @@ testbench writes with tshark.
 
 Each line below is a target not met, a test that fails, a check not run or a
 weakness found, with its reason. The tests that fail are listed, with their
-issue, in `dv/known_issues.tsv`. Items 1 to 4 and 7 keep this from being a
+issue, in `dv/known_issues.tsv`. Items 1 to 4 keep this from being a
 release for tape-out.
 
 | # | Issue | Reason or figure |
@@ -179,24 +179,23 @@ release for tape-out.
 | 1 | The core clock is missed in the full-size `make synth` by 87.60 ps (17 endpoints, total negative slack 616.1 ps), on one path: the read pointer of a descriptor ring FIFO of nk_hostport through the host port's pick and pop logic to the counts of rings 3 to 5 and the in-flight count. A run on the previous RTL missed by 40.00 ps on the same path (6 endpoints); the release before missed by 4,122 ps on 20,476 endpoints. Alone (`make synth-unit UNIT=<module>`), nk_sync misses by 24.20 ps (5 endpoints, the product register of the receive path to the expected cycle) and nk_egress by 9.63 ps (24 endpoints, the step strobe input to the picked head register), while nk_hostport alone has +64.25 ps. These are the best figures after two attempts at closing the clock | the host port's pop would be registered a cycle after the head is shown, the expected cycle sum split in two stages, and the egress step strobe registered; none of these has been made. The egress's own miss depends on the 40% input delay of the unit alone and does not appear in the full-size run |
 | 2 | `make pnr` has laid out one of the twelve layout units, nk_mac (XGMII), which met every target on the constraints before the last change. The pins of a unit alone that meet a neighbour's core logic are timed from the clock pin of one flop of the unit's own clock tree, because the neighbour hangs on the same tree; from the ideal edge of `i_clk`, every input that reaches a flop or macro directly failed hold by the insertion delay, and the first nk_mac layout stopped at 5,035 hold buffers (RSZ-0060). Pins that are pins of the chip (core reset, PHY link status, host memory bus, register bus) keep the ideal edge, after nk_hostport's first layout showed -28.0 ps from a host memory bus input timed from the flop. Hold is repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`) for the fast-corner miss of nk_queue (-1.3 ps on the previous constraints, with every other target met). The first nk_mac (GMII) layout was stopped by the kernel for want of memory in detailed routing. nk_time met every target on the RTL before the step request change of the previous release. The other units, and the one-track pin spacing of the six pin-heavy units, have not been run | one layout takes up to 2 h 40 min and 9 GB on two threads on the shared machine, and the runs of nk_mac (GMII) and nk_csr were stopped before their end so that the 8-core CI run had the machine to itself |
 | 3 | The gate-level test (`make gate`) has not run on the netlist. `make gate-synth` writes it in 46 minutes: 1,626,680 cells, of which 249,242 are flops, and 582 memory macros. Neither simulator could read it within the memory of the shared machine. The Icarus compiler had reached 10.8 GB within a minute and was stopped by hand with 0.4 GB left on the machine, and Verilator failed at a 7 GB address-space cap while still reading the netlist. `make gate-rtl` passes with traffic of every class, the host port included (9,846 core cycles) | most flops are the FIFO arrays under the 4,096-bit macro threshold, which the reduced sizes do not shrink. A run on a machine with more free memory, or a netlist of one unit at a time, has not been tried. The netlist is mapped flat with one ABC pass, because the flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top |
-| 4 | The precision, short-cable and network synchronization runs (measured results) were made on the RTL before this release's change of backward steps, which touches the schedule (nk_sched, nk_sched_port) and the guard band (nk_egress_guard) and none of the time base, synchronization or MAC logic. They have not been repeated on this release's RTL | the network took 57 minutes to build and a 200-round run 78 minutes on the shared machine, so a repeat did not fit the time left after the change was merged |
-| 5 | Held to two cores, CI took 113 minutes (207 CPU-minutes), against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes), inside the aim of 30. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build, and `test-top-rc_long_gap` fails on the reduced builds (item 24). nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
+| 4 | The precision, short-cable and network synchronization runs (measured results) were made on the RTL before this release's change of backward steps, which touches the schedule (nk_sched, nk_sched_port) and the guard band (nk_egress_guard), and before the change that takes a step off a receive stamp sampled after it (nk_mac_rx_core) and keeps steps 16 core cycles apart (nk_time). They have not been repeated on this release's RTL | the network took 57 minutes to build and a 200-round run 78 minutes on the shared machine, so a repeat did not fit the time left after the change was merged |
+| 5 | Held to two cores, CI took 113 minutes (207 CPU-minutes), against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes), inside the aim of 30. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build, and `test-top-rc_long_gap` fails on the reduced builds (item 23). nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
 | 6 | The mutant rows took 40.3 CPU-minutes in the CI run held to two cores and 32.3 in the 8-core run, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
-| 7 | `test-top-step_load` fails (50,615 checks passed, 4 failed, run alone): a TT frame of VL 292 (port 5 to port 4, 96 bytes) whose SFD reached the pins about 6 ns before the backward step of -33,149 ns was applied (local time 466,065 ns against 466,071 ns) is stamped 432,915 ns instead of 466,065 ns. The egress finds it 36.6 us old at its window 469,478 ns and drops it as stale, where the model sends it (age 3,413 ns), and the next frame of the VL then leaves first. The same happens to VL 2b2 on port 5. No frame was on the wire in another class's TT window | nk_mac_rx_core samples local time about 16 ns after the SFD (two to three core cycles after the pulse, plus three port cycles) and subtracts a constant, so a step applied in between is carried into the stamp, against the bound of section 6.5 of the Interface Specification. The fix, taking D off the stamp when the step is applied between the SFD instant and the capture, needs the step strobe and D at each MAC and has not been made. The window violations of the previous release's run came from backward steps, which the schedule did not see and at which the guard band dropped the windows already taken; both are fixed |
-| 8 | The deficit round robin of BE now compares the weighted deficit with the head length a cycle ahead, so a weighted decision waits a cycle after a grant, a charge or a head change | the guard band's choice allowance (GAP_LOSS_NS, 32 ns) was not checked again against the added cycle; the tests of the CI run pass |
-| 9 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
-| 10 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
-| 11 | The lead check of a generated sync frame compares 32 bits of launch minus local time, which is exact only while COMP_DELAY plus one cycle stays below 2^31 ns | |
-| 12 | `test-top-rc_long_gap` sends frames of one stream out of order when built with a 1,024-cell buffer (not a shipped size, and not run in CI) | not analysed |
-| 13 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set | completions after the error are discarded so that CONS stays in order; software posts them again before it restarts the ring |
-| 14 | The proofs of `make formal` on nk_queue, nk_buffer and the sync midpoint are bounded at depths of 13 to 24 cycles with at most 4 frames or 8 cells, and the guard band has no proof | the deeper runs did not finish |
-| 15 | nk_reset_sync and the asynchronous FIFO pointers use asynchronous reset assertion | either side's reset must clear both sides even when the other clock is slow or stopped |
-| 16 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
-| 17 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
-| 18 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
-| 19 | Top-level tests run on seed 1, except the random mix, full load and drop tests, which also run on seed 2 | |
-| 20 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
-| 21 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
-| 22 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
-| 23 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
-| 24 | `test-top-rc_long_gap` and `test-top-rc_long_gap-min` fail on the reduced builds (`make test-top-rc_long_gap TOP_FULL_BUILD=reduced` and `make test-top-rc_long_gap-min TOP_MIN_BUILD=reduced-min`, outside CI) in the same way: a 1,500-byte RC frame of queue 7 reached the head at 89,100 ns and left port 1 in long gap 9, where the rule allows gap 8 (3,022 checks passed, 1 failed). Both pass on the full-size builds, whose start after reset is longer because they link 16,384 cells | not analysed. Both tests stay on the full-size builds |
+| 7 | The deficit round robin of BE now compares the weighted deficit with the head length a cycle ahead, so a weighted decision waits a cycle after a grant, a charge or a head change | the guard band's choice allowance (GAP_LOSS_NS, 32 ns) was not checked again against the added cycle; the tests of the CI run pass |
+| 8 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
+| 9 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
+| 10 | The lead check of a generated sync frame compares 32 bits of launch minus local time, which is exact only while COMP_DELAY plus one cycle stays below 2^31 ns | |
+| 11 | `test-top-rc_long_gap` sends frames of one stream out of order when built with a 1,024-cell buffer (not a shipped size, and not run in CI) | not analysed |
+| 12 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set | completions after the error are discarded so that CONS stays in order; software posts them again before it restarts the ring |
+| 13 | The proofs of `make formal` on nk_queue, nk_buffer and the sync midpoint are bounded at depths of 13 to 24 cycles with at most 4 frames or 8 cells, and the guard band has no proof | the deeper runs did not finish |
+| 14 | nk_reset_sync and the asynchronous FIFO pointers use asynchronous reset assertion | either side's reset must clear both sides even when the other clock is slow or stopped |
+| 15 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
+| 16 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
+| 17 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
+| 18 | Top-level tests run on seed 1, except the random mix, full load and drop tests, which also run on seed 2 | |
+| 19 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
+| 20 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
+| 21 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
+| 22 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
+| 23 | `test-top-rc_long_gap` and `test-top-rc_long_gap-min` fail on the reduced builds (`make test-top-rc_long_gap TOP_FULL_BUILD=reduced` and `make test-top-rc_long_gap-min TOP_MIN_BUILD=reduced-min`, outside CI) in the same way: a 1,500-byte RC frame of queue 7 reached the head at 89,100 ns and left port 1 in long gap 9, where the rule allows gap 8 (3,022 checks passed, 1 failed). Both pass on the full-size builds, whose start after reset is longer because they link 16,384 cells | not analysed. Both tests stay on the full-size builds |
