@@ -105,6 +105,7 @@ module nk_egress
   logic [NUM_CLASS_QUEUES-1:0] be_known;
   logic [  NUM_REG_QUEUES-1:0] rq_drop;
   logic [NUM_CLASS_QUEUES-1:0] rc_first;
+  logic                        fit_block;
   logic                        hold;
   logic                        tt_win_valid;
   logic                        take_near;
@@ -123,6 +124,7 @@ module nk_egress
     assign be_known     = '1;
     assign rq_drop      = '0;
     assign rc_first     = '0;
+    assign fit_block    = 1'b0;
     assign hold         = 1'b0;
     assign tt_win_valid = 1'b0;
     assign take_near    = 1'b0;
@@ -166,6 +168,7 @@ module nk_egress
         .o_be_known      (be_known),
         .o_rq_drop       (rq_drop),
         .o_rc_first      (rc_first),
+        .o_fit_block     (fit_block),
         .o_hold          (hold),
         .i_deq_valid     (o_deq_valid),
         .i_deq_qid       (o_deq_qid),
@@ -219,6 +222,7 @@ module nk_egress
       .i_be_known   (be_known),
       .i_rq_drop    (rq_drop),
       .i_rc_first   (rc_first),
+      .i_fit_block  (fit_block),
       .i_hold       (hold),
       .i_untimed_ok (fetch_idle),
       .i_rq_nonempty(i_rq_nonempty),

@@ -44,6 +44,7 @@ module nk_egress_guard
     output logic      [NUM_CLASS_QUEUES-1:0] o_be_known,
     output logic      [  NUM_REG_QUEUES-1:0] o_rq_drop,
     output logic      [NUM_CLASS_QUEUES-1:0] o_rc_first,
+    output logic                             o_fit_block,
     output logic                             o_hold,
 
     // Choices and timed placements
@@ -746,12 +747,17 @@ module nk_egress_guard
     end
   end
 
-  assign step_hold  = i_step_valid || step_r || after_step_r;
+  assign step_hold  = step_r || after_step_r;
 
   // Without a running schedule every head passes at once
   assign o_rq_fit   = i_sched_running ? (step_hold ? '0 : (fit_r & current)) : '1;
   assign o_be_known = i_sched_running ? (known_r & current[QID_BE0+:NUM_CLASS_QUEUES]) : '1;
   assign o_rq_drop  = drop_r & current;
+
+  // No head fits in the cycle of the step strobe either. The strobe arrives
+  // late, so it is sent apart from the fit bits and the choice applies it at
+  // the pick registers.
+  assign o_fit_block = i_step_valid && i_sched_running;
 
   // ==========================================================================
   // Choice hold

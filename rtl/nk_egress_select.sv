@@ -19,6 +19,7 @@ module nk_egress_select
     input logic [NUM_CLASS_QUEUES-1:0] i_be_known,
     input logic [  NUM_REG_QUEUES-1:0] i_rq_drop,
     input logic [NUM_CLASS_QUEUES-1:0] i_rc_first,
+    input logic                        i_fit_block,
     input logic                        i_hold,
     input logic                        i_untimed_ok,
 
@@ -74,6 +75,33 @@ module nk_egress_select
       end
     end
     return winner;
+  endfunction
+
+  // One-hot forms of the winners above, for the head muxes
+  function automatic qmask_t lowest_bit(qmask_t request);
+    qmask_t below;
+    below[0] = 1'b0;
+    for (int q = 1; q < NQ; q++) begin
+      below[q] = below[q-1] || request[q-1];
+    end
+    return request & ~below;
+  endfunction
+
+  function automatic qmask_t highest_bit(qmask_t request);
+    qmask_t above;
+    above[NQ-1] = 1'b0;
+    for (int q = NQ - 2; q >= 0; q--) begin
+      above[q] = above[q+1] || request[q+1];
+    end
+    return request & ~above;
+  endfunction
+
+  function automatic qmask_t first_after(qmask_t request, qidx_t last);
+    qmask_t upper;
+    for (int q = 0; q < NQ; q++) begin
+      upper[q] = request[q] && (q > int'(last));
+    end
+    return lowest_bit((upper != '0) ? upper : request);
   endfunction
 
   // ==========================================================================
@@ -164,12 +192,14 @@ module nk_egress_select
                                      || head_moved[dwrr_ptr_r]));
 
   // The quantum is added once per visit, when the head is known to fit
-  assign dwrr_grant = !i_drain && !dwrr_wait && dwrr_visit_r && weighted_fit[dwrr_ptr_r];
+  assign dwrr_grant = !i_drain && !i_fit_block && !dwrr_wait && dwrr_visit_r
+                    && weighted_fit[dwrr_ptr_r];
   assign dwrr_ok = !dwrr_wait && !dwrr_visit_r && weighted_fit[dwrr_ptr_r] && enough[dwrr_ptr_r];
 
   // The round moves only while some weighted head fits, so a window that
   // holds the wire leaves it where it is
-  assign dwrr_advance = !i_drain && !dwrr_wait && !dwrr_grant && !dwrr_ok && (weighted_fit != '0);
+  assign dwrr_advance = !i_drain && !i_fit_block && !dwrr_wait && !dwrr_grant && !dwrr_ok
+                      && (weighted_fit != '0);
   assign dwrr_next = rr_next(weighted_nonempty, dwrr_ptr_r);
 
   // A taken frame is charged a cycle later, in the cycle in which the round
@@ -232,7 +262,16 @@ module nk_egress_select
   logic   [REG_QUEUE_W-1:0] pick_qid;
   logic   [REG_QUEUE_W-1:0] drain_qid;
   logic   [REG_QUEUE_W-1:0] guard_qid;
+  logic   [REG_QUEUE_W-1:0] blocked_qid;
   logic                     guard_drop;
+  qmask_t                   rc_onehot;
+  qmask_t                   strict_onehot;
+  nk_qhead_t                rc_head;
+  nk_qhead_t                strict_head;
+  nk_qhead_t                weighted_head;
+  nk_qhead_t                sync_head;
+  nk_qhead_t                pick_head;
+  nk_qhead_t                blocked_head;
 
   // An RC head passed over for a whole cycle holds back every other RC and
   // BE head until a gap fits it
@@ -240,6 +279,22 @@ module nk_egress_select
   assign strict_cand   = strict_nonempty & be_fit;
   assign rc_winner     = rr_next(rc_cand, rc_last_r);
   assign strict_winner = highest(strict_cand);
+  assign rc_onehot     = first_after(rc_cand, rc_last_r);
+  assign strict_onehot = highest_bit(strict_cand);
+
+  // Each class has its own head mux, and the class is chosen after them,
+  // because one mux behind the class order missed the core clock
+  assign weighted_head = i_rq_head[int'(QID_BE0)+int'(dwrr_ptr_r)];
+  assign sync_head     = i_rq_head[QID_SYNC];
+
+  always_comb begin
+    rc_head     = '0;
+    strict_head = '0;
+    for (int q = 0; q < NQ; q++) begin
+      rc_head     = rc_head | (rc_onehot[q] ? i_rq_head[int'(QID_RC0)+q] : '0);
+      strict_head = strict_head | (strict_onehot[q] ? i_rq_head[int'(QID_BE0)+q] : '0);
+    end
+  end
 
   // The class is chosen on occupancy and waits a cycle for a pending head.
   // The weighted queue is named whether or not its deficit covers the head,
@@ -248,23 +303,26 @@ module nk_egress_select
     pick      = 1'b0;
     pick_rc   = 1'b0;
     pick_qid  = QID_SYNC;
+    pick_head = sync_head;
     take_dwrr = 1'b0;
     if (sync_nonempty) begin
-      pick_qid = QID_SYNC;
-      pick     = i_rq_ready[QID_SYNC];
+      pick = i_rq_ready[QID_SYNC];
     end else if (rc_cand != '0) begin
-      pick_qid = QID_RC0 + REG_QUEUE_W'(rc_winner);
-      pick     = i_rq_ready[pick_qid];
-      pick_rc  = pick;
+      pick_qid  = QID_RC0 + REG_QUEUE_W'(rc_winner);
+      pick_head = rc_head;
+      pick      = (rc_onehot & i_rq_ready[QID_RC0+:NQ]) != '0;
+      pick_rc   = pick;
     end else if (rc_first != '0) begin
       pick = 1'b0;
     end else if (strict_cand != '0) begin
-      pick_qid = QID_BE0 + REG_QUEUE_W'(strict_winner);
-      pick     = i_rq_ready[pick_qid];
+      pick_qid  = QID_BE0 + REG_QUEUE_W'(strict_winner);
+      pick_head = strict_head;
+      pick      = (strict_onehot & be_ready) != '0;
     end else begin
       pick_qid  = QID_BE0 + REG_QUEUE_W'(dwrr_ptr_r);
+      pick_head = weighted_head;
       pick      = dwrr_ok;
-      take_dwrr = dwrr_ok && slot_free && !i_drain && !guard_drop && ahead_ok;
+      take_dwrr = dwrr_ok && slot_free && !i_drain && !guard_drop && ahead_ok && !i_fit_block;
     end
   end
 
@@ -290,10 +348,15 @@ module nk_egress_select
 
   assign guard_drop = (i_rq_ready & i_rq_drop) != '0;
 
+  // The queue that the order above names when no head fits. It picks
+  // nothing, but its head is still loaded into the pick register.
+  assign blocked_qid  = (rc_first != '0) ? QID_SYNC : QID_BE0 + REG_QUEUE_W'(dwrr_ptr_r);
+  assign blocked_head = (rc_first != '0) ? sync_head : weighted_head;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rc_last_r <= qidx_t'(NQ - 1);
-    end else if (slot_free && !i_drain && !guard_drop && pick_rc && ahead_ok) begin
+    end else if (slot_free && !i_drain && !guard_drop && pick_rc && ahead_ok && !i_fit_block) begin
       rc_last_r <= rc_winner;
     end
   end
@@ -318,35 +381,40 @@ module nk_egress_select
           o_pick_valid <= 1'b1;
           o_deq_valid  <= 1'b1;
         end else begin
-          o_pick_valid <= pick && ahead_ok;
-          o_deq_valid  <= pick && ahead_ok;
+          o_pick_valid <= pick && ahead_ok && !i_fit_block;
+          o_deq_valid  <= pick && ahead_ok && !i_fit_block;
         end
       end
     end
   end
 
-  // Head of the chosen queue
-  logic      [NUM_REG_QUEUES-1:0] select;
-  nk_qhead_t                      select_head;
+  // Head of a drained or dropped queue
+  logic      [NUM_REG_QUEUES-1:0] clear_select;
+  nk_qhead_t                      clear_head;
 
   always_comb begin
-    if (i_drain) begin
-      select = lowest(i_rq_ready);
-    end else if (guard_drop) begin
-      select = lowest(i_rq_ready & i_rq_drop);
-    end else begin
-      select = NUM_REG_QUEUES'(1) << pick_qid;
-    end
-    select_head = '0;
+    clear_select = i_drain ? lowest(i_rq_ready) : lowest(i_rq_ready & i_rq_drop);
+    clear_head   = '0;
     for (int q = 0; q < NUM_REG_QUEUES; q++) begin
-      select_head = select_head | (select[q] ? i_rq_head[q] : '0);
+      clear_head = clear_head | (clear_select[q] ? i_rq_head[q] : '0);
     end
   end
 
+  // The step strobe blocks every fit bit. It arrives too late to pass
+  // through the class order, so the choice is made without it and replaced
+  // here by the choice with no head fitting.
   always_ff @(posedge i_clk) begin
     if (slot_free) begin
-      o_deq_qid    <= i_drain ? drain_qid : (guard_drop ? guard_qid : pick_qid);
-      o_pick       <= select_head;
+      if (i_drain || guard_drop) begin
+        o_deq_qid <= i_drain ? drain_qid : guard_qid;
+        o_pick    <= clear_head;
+      end else if (i_fit_block) begin
+        o_deq_qid <= blocked_qid;
+        o_pick    <= blocked_head;
+      end else begin
+        o_deq_qid <= pick_qid;
+        o_pick    <= pick_head;
+      end
       o_pick_drain <= i_drain || guard_drop;
       o_pick_guard <= !i_drain && guard_drop;
     end
