@@ -185,7 +185,11 @@ request, so that no port shows a clear taken against the previous D.
 The untimed frame choice (nk_egress_select) waits until the cell fetch
 (nk_egress_fetch) is idle, that is until every word of the frame before has
 been passed to the MAC. The MAC then holds the rest of that frame, which
-covers the choice and the read of the next frame's first cells.
+covers the choice and the read of the next frame's first cells. The head of
+each class's winner is muxed on its own, and the class is picked after these
+muxes. The step strobe blocks every fit bit in its cycle. It reaches the
+choice apart from the fit bits and is applied at the pick registers, where
+it replaces the choice by the one made when no head fits.
 
 The flow maps adders as ripple carry, so the egress keeps every sum and
 compare of local time within 32 bits and one stage. Compares of local time

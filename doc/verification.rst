@@ -973,11 +973,12 @@ nk_hostport     +64.25      +1.14       input i_axi_bvalid to the write-back
                                         FIFO; -273.20 ps before
 nk_sync         +114.07     -1.94       input i_now to adjust_due_r
 nk_time         +240.19     not taken   time base adder +826.6 ps
-nk_egress       -112.89     -2.28       input i_rq_nonempty through the class
-                                        order to the picked head register
-                                        (o_pick), 28 failing endpoints;
-                                        -185.75 ps and 174 before, from
-                                        i_rq_head through the deficit compare
+nk_egress       +137.02     -2.28       input i_sched_running to o_win_take,
+                                        +166.52 ps from i_rq_nonempty through
+                                        the class order to the picked head
+                                        register (o_pick); -9.63 ps and 24
+                                        failing endpoints before, from the
+                                        step strobe i_step_valid to o_pick
 nk_csr          +474.70     -1.94       input i_unit_req_ready to the fault log
                                         hold records; 81,376 cells
 =============== =========== =========== ==========================================
