@@ -68,8 +68,9 @@ module nk_sync_rx
   logic         [    KEY_W-1:0]       perm_r         [STAGES];
   logic         [         31:0]       pair_low_r;
   logic         [         31:0]       pair_high_r;
-  logic         [         47:0]       product_r;
-  logic         [TIME_NS_W-1:0]       cycle_expect_r;
+  logic         [         47:0]       offset_r;
+  logic         [         48:0]       cycle_low_r;
+  logic         [         15:0]       expect_high_r;
   logic signed  [    KEY_W-1:0]       step_r;
   logic         [    KEY_W-1:0]       acc_key;
 
@@ -98,21 +99,23 @@ module nk_sync_rx
     pair_low_r  <= {8'd0, partial_r[0]} + {partial_r[1], 8'd0};
     pair_high_r <= {8'd0, partial_r[2]} + {partial_r[3], 8'd0};
 
-    // Stage 5: distance times period
-    perm_r[4]   <= perm_r[3];
-    product_r   <= {16'd0, pair_low_r} + {pair_high_r, 16'd0};
+    // Stage 5: distance times period, inverted for a cycle behind
+    perm_r[4]      <= perm_r[3];
+    offset_r       <= ({16'd0, pair_low_r} + {pair_high_r, 16'd0}) ^ {48{delta_neg_r[3]}};
 
-    // Stage 6: expected instant of the frame's own cycle
-    perm_r[5]   <= perm_r[4];
-    if (delta_neg_r[4]) begin
-      cycle_expect_r <= expect_r[4] - TIME_NS_W'(product_r);
-    end else begin
-      cycle_expect_r <= expect_r[4] + TIME_NS_W'(product_r);
-    end
+    // The expected instant of the frame's own cycle is summed in two halves to
+    // meet the core clock. The low 48 bits and their carry are summed here (the
+    // carry-in completes the subtraction for a cycle behind), and the top 16
+    // bits a stage later, because only the frame output reads them.
 
-    // Stage 7: implied step
-    step_r             <= {cycle_expect_r[47:0], 16'd0} - perm_r[5];
-    expect_r[6]        <= cycle_expect_r;
+    // Stage 6: expected instant, low bits
+    perm_r[5]      <= perm_r[4];
+    cycle_low_r    <= {1'b0, expect_r[4][47:0]} + {1'b0, offset_r} + 49'(delta_neg_r[4]);
+    expect_high_r  <= expect_r[4][TIME_NS_W-1:48];
+
+    // Stage 7: implied step, expected instant, high bits
+    step_r         <= {cycle_low_r[47:0], 16'd0} - perm_r[5];
+    expect_r[6]    <= {expect_high_r + {16{delta_neg_r[5]}} + 16'(cycle_low_r[48]), cycle_low_r[47:0]};
 
     // Stage 8: window
     o_frame.is_cs      <= rec_r[6].ftype == SYNC_TYPE_CS;
@@ -131,7 +134,7 @@ module nk_sync_rx
     for (int s = 1; s < 5; s++) begin
       expect_r[s] <= expect_r[s-1];
     end
-    for (int s = 2; s < 5; s++) begin
+    for (int s = 2; s < 6; s++) begin
       delta_neg_r[s] <= delta_neg_r[s-1];
     end
   end
