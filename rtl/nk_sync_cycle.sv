@@ -69,13 +69,13 @@ module nk_sync_cycle
   logic         [          1:0] backoff_r;
   logic                         settling_r;
   logic         [          2:0] fresh_r;
-  logic                         passed_r;
+  logic                         passed;
   logic                         advance;
   logic                         catch_up;
 
   assign rem_shift = {rem_r[31:0], num_r[TIME_NS_W-1]};
   assign rem_ge    = rem_shift >= {1'b0, i_cfg.period};
-  assign advance   = (trk_r == TRK_RUN) && (fresh_r == '0) && passed_r;
+  assign advance   = (trk_r == TRK_RUN) && (fresh_r == '0) && passed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -128,7 +128,7 @@ module nk_sync_cycle
         default: begin
           if (fresh_r != '0) begin
             fresh_r <= fresh_r - 1'b1;
-          end else if (passed_r || catch_up) begin
+          end else if (passed || catch_up) begin
             col_start_r <= col_start_r + TIME_NS_W'(i_cfg.period);
             col_num_r   <= col_num_r + 1'b1;
             fresh_r     <= 3'(FRESH_CYCLES);
@@ -173,16 +173,30 @@ module nk_sync_cycle
     close_at_r   <= expect_r + TIME_NS_W'(close_offset_r);
   end
 
+  // Local time reaches the unit late in the cycle, so it is registered before
+  // the compare, and the close instant is delayed with it. The outcome is the
+  // compare of the previous cycle, exactly as if the result were registered.
+  logic [TIME_NS_W-1:0] now_r;
+  logic [TIME_NS_W-1:0] close_at_last_r;
+  logic                 compare_en_r;
+
+  always_ff @(posedge i_clk) begin
+    now_r           <= i_now_ns;
+    close_at_last_r <= close_at_r;
+  end
+
+  assign passed = compare_en_r && (now_r >= close_at_last_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      passed_r       <= 1'b0;
+      compare_en_r   <= 1'b0;
       closed_num_r   <= 16'hFFFF;
       o_close        <= 1'b0;
       o_close_num    <= '0;
       o_close_expect <= '0;
     end else begin
-      passed_r <= i_now_ns >= close_at_r;
-      o_close  <= advance && !settling_r && !repeat_close;
+      compare_en_r <= 1'b1;
+      o_close      <= advance && !settling_r && !repeat_close;
       if (advance && !settling_r && !repeat_close) begin
         closed_num_r <= expect_num_r;
       end
