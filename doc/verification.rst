@@ -971,7 +971,10 @@ nk_mac (XGMII)  +122.43     +12.91      cap_lane4_r to mono1_r; port clocks
                                         +3,797 (RX) and +3,742 (TX)
 nk_hostport     +64.25      +1.14       input i_axi_bvalid to the write-back
                                         FIFO; -273.20 ps before
-nk_sync         +114.07     -1.94       input i_now to adjust_due_r
+nk_sync         +272.58     -1.94       input i_req to the SYNC_PERIOD register;
+                                        -24.20 ps before, product register
+                                        of the receive path to the expected
+                                        cycle
 nk_time         +240.19     not taken   time base adder +826.6 ps
 nk_egress       -112.89     -2.28       input i_rq_nonempty through the class
                                         order to the picked head register
