@@ -179,7 +179,7 @@ release for tape-out.
 | 1 | The core clock is missed in the full-size `make synth` by 87.60 ps (17 endpoints, total negative slack 616.1 ps), on one path: the read pointer of a descriptor ring FIFO of nk_hostport through the host port's pick and pop logic to the counts of rings 3 to 5 and the in-flight count. A run on the previous RTL missed by 40.00 ps on the same path (6 endpoints); the release before missed by 4,122 ps on 20,476 endpoints. Alone (`make synth-unit UNIT=<module>`), nk_egress misses by 9.63 ps (24 endpoints, the step strobe input to the picked head register), while nk_hostport alone has +64.25 ps. nk_sync alone now meets with +272.58 ps (`make synth-unit UNIT=nk_sync`, worst endpoint the SYNC_PERIOD register from the register request input). It missed by 24.20 ps from the product register of the receive path to the expected cycle, a path no longer among the ten worst endpoints since the expected cycle sum was split over two stages and local time is registered before its compare with the collection close. These are the best figures after two attempts at closing the clock | the host port's pop would be registered a cycle after the head is shown and the egress step strobe registered; neither has been made. The egress's own miss depends on the 40% input delay of the unit alone and does not appear in the full-size run |
 | 2 | `make pnr` has laid out one of the twelve layout units, nk_mac (XGMII), which met every target on the constraints before the last change. The pins of a unit alone that meet a neighbour's core logic are timed from the clock pin of one flop of the unit's own clock tree, because the neighbour hangs on the same tree; from the ideal edge of `i_clk`, every input that reaches a flop or macro directly failed hold by the insertion delay, and the first nk_mac layout stopped at 5,035 hold buffers (RSZ-0060). Pins that are pins of the chip (core reset, PHY link status, host memory bus, register bus) keep the ideal edge, after nk_hostport's first layout showed -28.0 ps from a host memory bus input timed from the flop. Hold is repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`) for the fast-corner miss of nk_queue (-1.3 ps on the previous constraints, with every other target met). The first nk_mac (GMII) layout was stopped by the kernel for want of memory in detailed routing. nk_time met every target on the RTL before the step request change of the previous release. The other units, and the one-track pin spacing of the six pin-heavy units, have not been run | one layout takes up to 2 h 40 min and 9 GB on two threads on the shared machine, and the runs of nk_mac (GMII) and nk_csr were stopped before their end so that the 8-core CI run had the machine to itself |
 | 3 | The gate-level test (`make gate`) has not run on the netlist. `make gate-synth` writes it in 46 minutes: 1,626,680 cells, of which 249,242 are flops, and 582 memory macros. Neither simulator could read it within the memory of the shared machine. The Icarus compiler had reached 10.8 GB within a minute and was stopped by hand with 0.4 GB left on the machine, and Verilator failed at a 7 GB address-space cap while still reading the netlist. `make gate-rtl` passes with traffic of every class, the host port included (9,846 core cycles) | most flops are the FIFO arrays under the 4,096-bit macro threshold, which the reduced sizes do not shrink. A run on a machine with more free memory, or a netlist of one unit at a time, has not been tried. The netlist is mapped flat with one ABC pass, because the flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top |
-| 4 | The precision, short-cable and network synchronization runs (measured results) were made on the RTL before this release's change of backward steps, which touches the schedule (nk_sched, nk_sched_port) and the guard band (nk_egress_guard) and none of the time base, synchronization or MAC logic. They have not been repeated on this release's RTL | the network took 57 minutes to build and a 200-round run 78 minutes on the shared machine, so a repeat did not fit the time left after the change was merged |
+| 4 | The precision, short-cable and network synchronization runs (measured results) were made on the RTL before this release's change of backward steps, which touches the schedule (nk_sched, nk_sched_port) and the guard band (nk_egress_guard) and none of the time base, synchronization or MAC logic. The later timing change of nk_sync (the expected cycle sum of the receive path split over two stages, and local time registered before the collection close compare) was made to leave its outputs unchanged cycle for cycle, and `make test-nk_sync` and `make test-net-ci` pass on it (203, 421 and 394 checks, none failed). The long runs have not been repeated on this release's RTL | the network took 57 minutes to build and a 200-round run 78 minutes on the shared machine, so a repeat did not fit the time left after the change was merged |
 | 5 | Held to two cores, CI took 113 minutes (207 CPU-minutes), against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes), inside the aim of 30. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build, and `test-top-rc_long_gap` fails on the reduced builds (item 24). nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
 | 6 | The mutant rows took 40.3 CPU-minutes in the CI run held to two cores and 32.3 in the 8-core run, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
 | 7 | `test-top-step_load` fails (50,615 checks passed, 4 failed, run alone): a TT frame of VL 292 (port 5 to port 4, 96 bytes) whose SFD reached the pins about 6 ns before the backward step of -33,149 ns was applied (local time 466,065 ns against 466,071 ns) is stamped 432,915 ns instead of 466,065 ns. The egress finds it 36.6 us old at its window 469,478 ns and drops it as stale, where the model sends it (age 3,413 ns), and the next frame of the VL then leaves first. The same happens to VL 2b2 on port 5. No frame was on the wire in another class's TT window | nk_mac_rx_core samples local time about 16 ns after the SFD (two to three core cycles after the pulse, plus three port cycles) and subtracts a constant, so a step applied in between is carried into the stamp, against the bound of section 6.5 of the Interface Specification. The fix, taking D off the stamp when the step is applied between the SFD instant and the capture, needs the step strobe and D at each MAC and has not been made. The window violations of the previous release's run came from backward steps, which the schedule did not see and at which the guard band dropped the windows already taken; both are fixed |
