@@ -971,7 +971,10 @@ nk_mac (XGMII)  +140.18     +12.94      cap_lane4_r to mono1_r; port clocks
                                         +3,797 (RX) and +3,742 (TX)
 nk_hostport     +64.25      +1.14       input i_axi_bvalid to the write-back
                                         FIFO; -273.20 ps before
-nk_sync         +114.07     -1.94       input i_now to adjust_due_r
+nk_sync         +272.58     -1.94       input i_req to the SYNC_PERIOD register;
+                                        -24.20 ps before, product register
+                                        of the receive path to the expected
+                                        cycle
 nk_time         +138.77     +47.78      input i_cmd to slew_left_r; time base
                                         adder +828.44 ps
 nk_egress       +137.02     -2.28       input i_sched_running to o_win_take,
