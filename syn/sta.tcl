@@ -42,6 +42,26 @@ if {[llength $time_cells] > 0} {
 }
 
 # ============================================================================
+# Host descriptor rings
+# ============================================================================
+
+# Paths from the read pointers of the descriptor FIFOs, which feed the host
+# port's pick and pop logic, and paths into the FIFO and in-flight counts
+set ring_pointers [get_cells -quiet -hierarchical {*g_ring*u_fifo.g_flop.rd_ptr_r*}]
+set ring_counts   [get_cells -quiet -hierarchical {*g_ring*u_fifo.o_count* *inflight_r*}]
+if {([llength $ring_pointers] == 0 || [llength $ring_counts] == 0)
+    && $::env(DESIGN_NAME) in {nk_top nk_hostport}} {
+  puts "sta: no descriptor ring FIFO registers found"
+  exit 1
+}
+if {[llength $ring_pointers] > 0} {
+  report_checks -path_delay max -from $ring_pointers -fields {slew cap fanout} \
+    > $report_dir/ring_pointer_path.txt
+  report_checks -path_delay max -to $ring_counts -fields {slew cap fanout} \
+    > $report_dir/ring_count_path.txt
+}
+
+# ============================================================================
 # Summary
 # ============================================================================
 
@@ -92,6 +112,19 @@ if {[llength $time_cells] > 0} {
   set adder_path [lindex [find_timing_paths -path_delay max -from $time_cells -to $time_cells] 0]
   set summary [open $report_dir/summary.txt a]
   puts $summary [format "Time base adder setup slack (ps) %.1f" [get_property $adder_path slack]]
+  close $summary
+}
+
+if {[llength $ring_pointers] > 0} {
+  # Each search frees the paths of the one before, so the slack is read at once
+  set pointer_path  [lindex [find_timing_paths -path_delay max -from $ring_pointers] 0]
+  set pointer_slack [get_property $pointer_path slack]
+  set count_path    [lindex [find_timing_paths -path_delay max -to $ring_counts] 0]
+  set count_slack   [get_property $count_path slack]
+  set summary [open $report_dir/summary.txt a]
+  puts $summary "\nHost descriptor rings, worst setup slack (ps)"
+  puts $summary [format "From the FIFO read pointers          %8.2f" $pointer_slack]
+  puts $summary [format "Into the FIFO and in-flight counts   %8.2f" $count_slack]
   close $summary
 }
 
