@@ -251,6 +251,13 @@ BE). The port 8 egress releases a frame whose ring cannot take it, counts
 CNT_DROP_HOST_RING, and does not count CNT_TX_FRAMES, which the host port
 counts at write-back together with the TX byte count.
 
+A frame for a receive ring takes its descriptor from a copy of the ring head
+registered a cycle earlier, which keeps the read of the descriptor FIFO out of
+the pop and beat logic. The copy is stale in the cycle after its ring's head
+is taken or first appears, and a frame that would start in that cycle waits
+one cycle at its first word. Frames of one ring that follow each other
+therefore take one extra cycle each.
+
 4 Clocks and crossings
 ======================
 

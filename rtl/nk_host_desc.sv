@@ -272,9 +272,18 @@ module nk_host_desc
   else $error("nk_host_desc: fetch crosses a 4 KiB page");
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_check
-    a_pop_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[r] |-> o_head_valid[r])
-    else $error("nk_host_desc: pop of ring %0d with no descriptor", r);
+    // A receive ring's pop is registered and takes the head shown a cycle
+    // earlier, which is still in the FIFO even if the ring has since stopped
+    if (r >= RX_RING0) begin : g_late_pop
+      a_pop_valid :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       i_pop[r] |-> g_ring[r].fifo_valid && $past(o_head_valid[r]))
+      else $error("nk_host_desc: pop of ring %0d with no descriptor", r);
+    end else begin : g_pop
+      a_pop_valid :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[r] |-> o_head_valid[r])
+      else $error("nk_host_desc: pop of ring %0d with no descriptor", r);
+    end
 
     a_inflight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

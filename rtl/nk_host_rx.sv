@@ -129,6 +129,8 @@ module nk_host_rx
   logic                              step;
   logic                              sof_now;
   logic          [              1:0] ring;
+  logic          [              1:0] sof_ring;
+  logic                              head_wait;
   logic                              keep;
   nk_host_desc_t                     desc;
   logic          [   BEAT_OFF_W-1:0] offset;
@@ -153,7 +155,9 @@ module nk_host_rx
   logic          [        POS_W-1:0] end_len;
   logic                              end_err;
   logic          [FRAME_BEATS_W-1:0] end_beats;
+  logic                              still_head;
   logic                              end_ok;
+  logic          [NUM_HOST_RINGS-1:0] pop_next;
 
   // Input stage
   // The egress word and its metadata are registered before the ring choice,
@@ -176,18 +180,48 @@ module nk_host_rx
     end
   end
 
+  // Registered ring heads
+  // A frame takes its descriptor from a copy of its ring head made a cycle
+  // earlier, because the descriptor FIFO read is too long to reach the beat
+  // FIFO in the same cycle. The copy is stale for two cycles after a pop (the
+  // pop is registered) and for one after the FIFO was empty, and a frame of
+  // that ring waits at its first chunk meanwhile. The wait follows the FIFO
+  // count rather than the head valid, whose ring settings arrive too late for
+  // the input ready.
+  nk_host_desc_t [NUM_HOST_RINGS-1:0] shown_r;
+  logic          [NUM_HOST_RINGS-1:0] shown_ok_r;
+  logic          [NUM_HOST_RINGS-1:0] filled;
+  logic          [NUM_HOST_RINGS-1:0] shown_stale;
+
+  for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_filled
+    assign filled[c] = (i_head_count[c] != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shown_ok_r <= '0;
+    end else begin
+      shown_ok_r <= filled & ~pop_next & ~o_pop;
+    end
+    shown_r <= i_head;
+  end
+
+  assign shown_stale = filled & ~shown_ok_r;
+
   // A word outside any frame is taken and ignored
-  assign single  = in_word_r.eof && (in_word_r.nbytes <= WORD_NB_W'(BEAT_BYTES));
-  assign room    = beat_room && frame_room && start_room && end_room;
-  assign sof_now = (phase_r == PH_LOW) && in_word_r.sof;
-  assign stray   = (phase_r == PH_LOW) && !in_word_r.sof && !fr_active_r;
-  assign step    = (phase_r == PH_FLUSH) ? room : (in_valid_r && room && !stray);
-  assign in_ready = stray || (room && ((phase_r == PH_HIGH) || ((phase_r == PH_LOW) && single)));
+  assign single    = in_word_r.eof && (in_word_r.nbytes <= WORD_NB_W'(BEAT_BYTES));
+  assign sof_now   = (phase_r == PH_LOW) && in_word_r.sof;
+  assign sof_ring  = rx_ring_of(in_meta_r.cls);
+  assign head_wait = sof_now && shown_stale[sof_ring];
+  assign room      = beat_room && frame_room && start_room && end_room && !head_wait;
+  assign stray     = (phase_r == PH_LOW) && !in_word_r.sof && !fr_active_r;
+  assign step      = (phase_r == PH_FLUSH) ? room : (in_valid_r && room && !stray);
+  assign in_ready  = stray || (room && ((phase_r == PH_HIGH) || ((phase_r == PH_LOW) && single)));
 
   // Ring and descriptor are chosen at the first chunk of a frame
-  assign ring   = sof_now ? rx_ring_of(in_meta_r.cls) : fr_ring_r;
-  assign keep   = sof_now ? i_head_valid[rx_ring_of(in_meta_r.cls)] : fr_keep_r;
-  assign desc   = sof_now ? i_head[rx_ring_of(in_meta_r.cls)] : fr_desc_r;
+  assign ring   = sof_now ? sof_ring : fr_ring_r;
+  assign keep   = sof_now ? i_head_valid[sof_ring] : fr_keep_r;
+  assign desc   = sof_now ? shown_r[sof_ring] : fr_desc_r;
   assign offset = desc.addr[BEAT_OFF_W-1:0];
   assign pos    = sof_now ? '0 : pos_r;
 
@@ -233,12 +267,22 @@ module nk_host_rx
   assign end_err = (phase_r == PH_FLUSH) ? fr_err_r : in_word_r.err;
   assign end_beats = fr_beats_r + FRAME_BEATS_W'(beat_push);
 
-  // The descriptor is used only if it is still the head of a usable ring
-  assign end_ok = keep && !long && !end_err && (end_len <= POS_W'(desc.len))
-                  && i_head_valid[ring] && (i_head[ring].idx == desc.idx);
+  // The descriptor is used only if it is still the head of a usable ring. At
+  // the first chunk it is the head whenever it is kept.
+  assign still_head = sof_now
+                      || (i_head_valid[fr_ring_r] && (i_head[fr_ring_r].idx == fr_desc_r.idx));
+  assign end_ok = keep && !long && !end_err && (end_len <= POS_W'(desc.len)) && still_head;
 
   for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_pop
-    assign o_pop[c] = frame_end && end_ok && (ring == 2'(c));
+    assign pop_next[c] = frame_end && end_ok && (ring == 2'(c));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pop <= '0;
+    end else begin
+      o_pop <= pop_next;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -293,9 +337,10 @@ module nk_host_rx
 
   // Receive rings that can take a frame now. The descriptor of a frame still
   // being written counts as free, because a frame too long for it leaves it
-  // in place. A frame that finds none at its start is dropped here.
+  // in place. A frame that finds none at its start is dropped here. A
+  // descriptor whose pop is under way is not counted.
   for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_ring_ok
-    assign o_ring_ok[c] = i_usable[c] && (i_head_count[c] != '0);
+    assign o_ring_ok[c] = i_usable[c] && (i_head_count[c] > DESC_CNT_W'(o_pop[c]));
   end
 
   // ==========================================================================
@@ -605,6 +650,7 @@ module nk_host_rx
   logic  [BURST_W-1:0] count_head;
   logic  [BURST_W-1:0] answered_r;
   logic  [  BURST_W:0] answered;
+  logic                answered_all;
   logic                data_b;
   btag_t               tag;
   logic                b_take;
@@ -680,8 +726,13 @@ module nk_host_rx
   // written. Only one frame settles per cycle.
   assign data_b = b_take && !tag.wb;
   assign answered = (BURST_W + 1)'(answered_r) + (BURST_W + 1)'(data_b);
+
+  // Both sums are compared before the response is known, so that a response
+  // input passes through a select only on its way to the write-back FIFO
+  assign answered_all = data_b ? ((BURST_W + 1)'(answered_r) + 1'b1 >= (BURST_W + 1)'(count_head))
+                               : ((BURST_W + 1)'(answered_r) >= (BURST_W + 1)'(count_head));
   assign frame_now  = frame_valid && (data_b || !b_take)
-                      && (!frame.has_data || (count_valid && answered >= (BURST_W + 1)'(count_head)));
+                      && (!frame.has_data || (count_valid && answered_all));
   assign frame_fail = (frame.has_data && (err_acc_r || (data_b && b_bad))) || i_drain[frame.ring];
   assign frame_wb = frame_now && frame.keep && !frame_fail;
   assign frame_pop = frame_now;
@@ -763,6 +814,11 @@ module nk_host_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_aw_valid |-> 32'(o_aw.addr[11:0]) + BEAT_BYTES * (32'(o_aw.len) + 1) <= 4096)
   else $error("nk_host_rx: write burst crosses a 4 KiB page");
+
+  a_shown_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   step && sof_now && keep |-> shown_r[sof_ring] == i_head[sof_ring])
+  else $error("nk_host_rx: frame started on a stale copy of its ring head");
 
   a_beat_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> beat_room)

@@ -90,7 +90,7 @@ the synthesis report, which no CI target reads.
 | Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes) | `make gate-synth` | 1,626,680 cells (249,242 flops, 220,222 um2 without macros) and 582 macros, in 46 minutes (2,042 CPU-s), at most 6.6 GB for Yosys and 6.4 GB for ABC |
 | Gate-level test: netlist out of reset with every control output known, and traffic of every class | `make gate-x`, `make gate-vl` | not run: neither simulator could read the netlist in the memory of the shared machine (known issue 3) |
 | The same test on the RTL at the same sizes | `make gate-rtl` | PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation |
-| Host port, 1,518-byte frames both ways with 500 ns memory reads (target 10 Gb/s each way), and the register answer time under that load (bound 8 core cycles, section 3.3 of the Interface Specification) | `make test-top-host_throughput` | passes in the CI run: 19.9 Gb/s host to network and 20.4 Gb/s network to host, the whole load offered; worst register answer 7 core cycles over 3,421 timed accesses, 3,067 of them with DMA reads open. The same monitor runs in every test that starts the host port |
+| Host port, 1,518-byte frames both ways with 500 ns memory reads (target 10 Gb/s each way), and the register answer time under that load (bound 8 core cycles, section 3.3 of the Interface Specification) | `make test-top-host_throughput` | passes on the RTL with the registered receive pop: 19.9 Gb/s host to network and 20.4 Gb/s network to host, the whole load offered; worst register answer 7 core cycles over 3,420 timed accesses, 3,095 of them with DMA reads open. The same monitor runs in every test that starts the host port |
 | Critical traffic under BE overload (no TT or RC loss, no window violation) | `make test-top-be_overload` | passes in the CI run, 4,113 checks, 0 failed |
 | Full load: every port offered line rate, 64 to 9,216-byte frames, unicast, multicast and flooded BE and RC, no schedule | `make test-top-full_load` | passes in the CI run (also seed 2), every frame matches the model, no loss |
 | Sustained load: every port and the host port offering 65 and 69-byte frames back to back | `make test-top-sustained` | passes in the CI run, also on the build with the five features left out |
@@ -101,8 +101,8 @@ the synthesis report, which no CI target reads.
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,085 of 6,242) and 95.9% of branches (2,530 of 2,639) from 136 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 88.5% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run and again in the 8-core run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 40.3 CPU-minutes and 21.0 minutes of wall time in the CI run (against 124.3 CPU-minutes in the previous release's CI run), and no row compiled the whole chip model |
 | Sync startup model | `make model` | not rerun; the last run found no error in 264 states, and the three variants that break a limit failed as expected |
-| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | run on this release's RTL: nk_egress -9.63 ps (24 endpoints, known issue 1), nk_sync -24.20 ps (5 endpoints, known issue 1), and every other unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_time +119.59 ps with the time base adder at +676.4 ps, nk_sched +71.67 ps, nk_hostport +64.25 ps, nk_mac +122.43 ps with its port clocks at +3,742 ps or more. Worst hold before placement -2.28 ps |
-| Full-size synthesis, slow corner, before placement | `make synth` | misses the core clock by 87.60 ps on 17 endpoints, all in nk_hostport's descriptor ring FIFO counts, with a total negative slack of 616.1 ps (known issue 1). 1,477,017 cells, 245,126 flops and 5,184 macros. The time base adder has +555.5 ps, every port clock +3,742 ps or more, and the worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 98 minutes |
+| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | run on this release's RTL: nk_egress -9.63 ps (24 endpoints, known issue 1), nk_sync -24.20 ps (5 endpoints, known issue 1), and every other unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_time +119.59 ps with the time base adder at +676.4 ps, nk_sched +71.67 ps, nk_hostport +295.30 ps (after its receive pop was registered, with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts), nk_mac +122.43 ps with its port clocks at +3,742 ps or more. Worst hold before placement -2.28 ps |
+| Full-size synthesis, slow corner, before placement | `make synth` | misses the core clock by 87.60 ps on 17 endpoints, all in nk_hostport's descriptor ring FIFO counts, with a total negative slack of 616.1 ps (known issue 1). 1,477,017 cells, 245,126 flops and 5,184 macros. The time base adder has +555.5 ps, every port clock +3,742 ps or more, and the worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 98 minutes. It was made on the RTL before the host port's receive pop was registered and has not been repeated since |
 | Layout at reduced sizes | `make pnr` | one of twelve units (known issue 2): nk_mac (XGMII) met every target with 22,905 cells and 24 macros, every net routed, no DRC violation, setup +62.6 ps (slow) and +225.9 ps (fast), hold +52.2 ps (slow) and +22.4 ps (fast), in 161 minutes and 9.0 GB (`make pnr-nk_mac_xgmii`), on the constraints before the core reset and PHY link status pins kept their ideal edge |
 
 ## Building and testing
@@ -176,7 +176,7 @@ release for tape-out.
 
 | # | Issue | Reason or figure |
 |---|---|---|
-| 1 | The core clock is missed in the full-size `make synth` by 87.60 ps (17 endpoints, total negative slack 616.1 ps), on one path: the read pointer of a descriptor ring FIFO of nk_hostport through the host port's pick and pop logic to the counts of rings 3 to 5 and the in-flight count. A run on the previous RTL missed by 40.00 ps on the same path (6 endpoints); the release before missed by 4,122 ps on 20,476 endpoints. Alone (`make synth-unit UNIT=<module>`), nk_sync misses by 24.20 ps (5 endpoints, the product register of the receive path to the expected cycle) and nk_egress by 9.63 ps (24 endpoints, the step strobe input to the picked head register), while nk_hostport alone has +64.25 ps. These are the best figures after two attempts at closing the clock | the host port's pop would be registered a cycle after the head is shown, the expected cycle sum split in two stages, and the egress step strobe registered; none of these has been made. The egress's own miss depends on the 40% input delay of the unit alone and does not appear in the full-size run |
+| 1 | The core clock was missed in the full-size `make synth` by 87.60 ps (17 endpoints, total negative slack 616.1 ps) on the RTL before the last change to nk_hostport, on one path: the read pointer of a descriptor ring FIFO through the receive side's descriptor pick and pop to the counts of rings 3 to 5 and the in-flight count. The receive side now takes a frame's descriptor from a registered copy of its ring head and registers the pop. Alone (`make synth-unit UNIT=nk_hostport`), the worst path from the ring FIFO read pointers went from +238.33 to +650.10 ps, the worst path into the ring and in-flight counts from +238.33 to +499.66 ps, and the unit from +64.25 to +295.30 ps. A run on the earlier RTL missed by 40.00 ps on the same path (6 endpoints), and the release before missed by 4,122 ps on 20,476 endpoints. Alone, nk_sync misses by 24.20 ps (5 endpoints, the product register of the receive path to the expected cycle) and nk_egress by 9.63 ps (24 endpoints, the step strobe input to the picked head register). These are the best figures after two attempts at closing the clock | the full-size run takes 98 minutes and has not been repeated on this RTL. The expected cycle sum split in two stages and the egress step strobe registered have not been made. The egress's own miss depends on the 40% input delay of the unit alone and does not appear in the full-size run |
 | 2 | `make pnr` has laid out one of the twelve layout units, nk_mac (XGMII), which met every target on the constraints before the last change. The pins of a unit alone that meet a neighbour's core logic are timed from the clock pin of one flop of the unit's own clock tree, because the neighbour hangs on the same tree; from the ideal edge of `i_clk`, every input that reaches a flop or macro directly failed hold by the insertion delay, and the first nk_mac layout stopped at 5,035 hold buffers (RSZ-0060). Pins that are pins of the chip (core reset, PHY link status, host memory bus, register bus) keep the ideal edge, after nk_hostport's first layout showed -28.0 ps from a host memory bus input timed from the flop. Hold is repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`) for the fast-corner miss of nk_queue (-1.3 ps on the previous constraints, with every other target met). The first nk_mac (GMII) layout was stopped by the kernel for want of memory in detailed routing. nk_time met every target on the RTL before the step request change of the previous release. The other units, and the one-track pin spacing of the six pin-heavy units, have not been run | one layout takes up to 2 h 40 min and 9 GB on two threads on the shared machine, and the runs of nk_mac (GMII) and nk_csr were stopped before their end so that the 8-core CI run had the machine to itself |
 | 3 | The gate-level test (`make gate`) has not run on the netlist. `make gate-synth` writes it in 46 minutes: 1,626,680 cells, of which 249,242 are flops, and 582 memory macros. Neither simulator could read it within the memory of the shared machine. The Icarus compiler had reached 10.8 GB within a minute and was stopped by hand with 0.4 GB left on the machine, and Verilator failed at a 7 GB address-space cap while still reading the netlist. `make gate-rtl` passes with traffic of every class, the host port included (9,846 core cycles) | most flops are the FIFO arrays under the 4,096-bit macro threshold, which the reduced sizes do not shrink. A run on a machine with more free memory, or a netlist of one unit at a time, has not been tried. The netlist is mapped flat with one ABC pass, because the flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top |
 | 4 | The precision, short-cable and network synchronization runs (measured results) were made on the RTL before this release's change of backward steps, which touches the schedule (nk_sched, nk_sched_port) and the guard band (nk_egress_guard) and none of the time base, synchronization or MAC logic. They have not been repeated on this release's RTL | the network took 57 minutes to build and a 200-round run 78 minutes on the shared machine, so a repeat did not fit the time left after the change was merged |
