@@ -691,7 +691,8 @@ been run with coverage.
 ----------------
 
 The cover points below are SVA cover properties in ``dv/coverage/nk_cover.sv``,
-bound to every instance of the module named. They watch module ports only.
+bound to every instance of the module named. They watch module ports only,
+except c_head_wait, which watches the wait of a frame start in nk_host_rx.
 
 ===================== ================ =============================================
 Cover point           Module           Case
@@ -727,6 +728,8 @@ c_step_in_sync        nk_sync_fsm      a step while synchronized
 c_reads_full          nk_hostport      eight DMA reads outstanding
 c_read_error          nk_hostport      a read answered SLVERR or DECERR
 c_write_error         nk_hostport      a write answered SLVERR or DECERR
+c_head_wait           nk_host_rx       a frame start waits for the registered
+                                       copy of its ring head
 ===================== ================ =============================================
 
 5 Formal proofs
@@ -914,6 +917,10 @@ The report (``build/synth/summary.txt``) gives the cell, flop and memory
 macro counts, the worst setup and hold slack of each clock, the ten worst
 core clock endpoints and the worst path through the time base adder
 (``u_time`` low and high halves and the carry between them) with its slack.
+Where the host port is present, it also gives the worst setup slack of the
+paths from the read pointers of the descriptor ring FIFOs and of the paths
+into the ring FIFO counts and in-flight counts, with both paths in
+``ring_pointer_path.txt`` and ``ring_count_path.txt``.
 
 The runs so far are listed below.
 
@@ -969,8 +976,10 @@ nk_sched        +244.56     +37.21      input i_step_delta to o_win_valid
 nk_buffer       +205.27     -2.28       input i_cell_valid to o_cell_ready
 nk_mac (XGMII)  +122.43     +12.91      cap_lane4_r to mono1_r; port clocks
                                         +3,797 (RX) and +3,742 (TX)
-nk_hostport     +64.25      +1.14       input i_axi_bvalid to the write-back
-                                        FIFO; -273.20 ps before
+nk_hostport     +295.30     +1.14       transmit burst address iss_addr_r;
+                                        ring FIFO read pointers +650.10 and
+                                        ring counts +499.66 (both +238.33,
+                                        and +64.25 for the unit, before)
 nk_sync         +114.07     -1.94       input i_now to adjust_due_r
 nk_time         +240.19     not taken   time base adder +826.6 ps
 nk_egress       -112.89     -2.28       input i_rq_nonempty through the class

@@ -439,3 +439,24 @@ bind nk_hostport nk_cover_host u_cover_host (
     .i_axi_bvalid (i_axi_bvalid),
     .write_error  (i_axi_bresp[1])
 );
+
+// ============================================================================
+// Host receive rings
+// ============================================================================
+
+module nk_cover_host_rx (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic head_wait
+);
+
+  // A frame start held for the copy of its ring head
+  c_head_wait : cover property (@(posedge i_clk) disable iff (!i_rst_n) head_wait);
+
+endmodule
+
+bind nk_host_rx nk_cover_host_rx u_cover_host_rx (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .head_wait(in_valid_r && head_wait)
+);
