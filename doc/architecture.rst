@@ -252,11 +252,13 @@ CNT_DROP_HOST_RING, and does not count CNT_TX_FRAMES, which the host port
 counts at write-back together with the TX byte count.
 
 A frame for a receive ring takes its descriptor from a copy of the ring head
-registered a cycle earlier, which keeps the read of the descriptor FIFO out of
-the pop and beat logic. The copy is stale in the cycle after its ring's head
-is taken or first appears, and a frame that would start in that cycle waits
-one cycle at its first word. Frames of one ring that follow each other
-therefore take one extra cycle each.
+registered a cycle earlier, and the pop of a receive descriptor is registered
+too. This keeps the read of the descriptor FIFO out of the pop, beat and count
+logic. The copy is stale for two cycles after its ring's descriptor is taken
+and for one cycle after the ring's descriptor FIFO was empty, and a frame that
+would start meanwhile waits at its first word. Frames of one ring that follow
+each other closely therefore take up to two extra cycles each. The ready of a
+receive ring (o_ring_ok) leaves out a descriptor whose pop is under way.
 
 4 Clocks and crossings
 ======================
