@@ -256,6 +256,15 @@ BE). The port 8 egress releases a frame whose ring cannot take it, counts
 CNT_DROP_HOST_RING, and does not count CNT_TX_FRAMES, which the host port
 counts at write-back together with the TX byte count.
 
+A frame for a receive ring takes its descriptor from a copy of the ring head
+registered a cycle earlier, and the pop of a receive descriptor is registered
+too. This keeps the read of the descriptor FIFO out of the pop, beat and count
+logic. The copy is stale for two cycles after its ring's descriptor is taken
+and for one cycle after the ring's descriptor FIFO was empty, and a frame that
+would start meanwhile waits at its first word. Frames of one ring that follow
+each other closely therefore take up to two extra cycles each. The ready of a
+receive ring (o_ring_ok) leaves out a descriptor whose pop is under way.
+
 4 Clocks and crossings
 ======================
 
