@@ -638,7 +638,9 @@ GMII       3,700 ns  3,750 ns
 
 An RC head that has been skipped by the guard band through a whole schedule
 cycle is chosen ahead of every other RC and BE head at the start of the first
-gap long enough for it.
+gap long enough for it. A head that passes the guard band while such a head
+waits is held back, not skipped, and its cycle is counted again from its next
+skip.
 
 6.2 TT dispatch
 ---------------

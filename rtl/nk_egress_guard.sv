@@ -782,14 +782,23 @@ module nk_egress_guard
   logic [NUM_CLASS_QUEUES-1:0][31:0] skip_age_r;
   logic [NUM_CLASS_QUEUES-1:0]       first_r;
 
+  // A head that passes the guard band while another head holds first place
+  // is held back by that head, not skipped, so its cycle is counted again.
+  // Otherwise every short head starved during that wait would also come
+  // first at the long gap and win it by round robin.
+  logic [NUM_CLASS_QUEUES-1:0] held;
+
   for (genvar q = 0; q < NUM_CLASS_QUEUES; q++) begin : g_rc_skip
     localparam int QID = int'(QID_RC0) + q;
+
+    assign held[q] = skip_on_r[q] && !first_r[q] && (first_r != '0) && settled[QID]
+                     && fit_r[QID];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || !i_sched_running) begin
         skip_on_r[q] <= 1'b0;
         first_r[q]   <= 1'b0;
-      end else if (i_deq_valid && (i_deq_qid == REG_QUEUE_W'(QID))) begin
+      end else if ((i_deq_valid && (i_deq_qid == REG_QUEUE_W'(QID))) || held[q]) begin
         skip_on_r[q] <= 1'b0;
         first_r[q]   <= 1'b0;
       end else begin
@@ -800,11 +809,15 @@ module nk_egress_guard
       end
     end
 
+    // The age is cleared with the count, so a skip that starts again at
+    // once does not see the age of the last one for a cycle
     always_ff @(posedge i_clk) begin
       if (!skip_on_r[q]) begin
         skip_start_r[q] <= now_r;
+        skip_age_r[q]   <= '0;
+      end else begin
+        skip_age_r[q] <= now_r - skip_start_r[q];
       end
-      skip_age_r[q] <= now_r - skip_start_r[q];
     end
   end
 
