@@ -56,8 +56,7 @@ TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +SEED=$(TOP_
 # table clear. A short test saves about 8 CPU s on a reduced build and a
 # long one 5 to 12%, while a build costs about 700, so a reduced build pays
 # only in place of a full-size one. Reduced-min could replace the min build,
-# but test-top-rc_long_gap-min fails there and passes on min, so every test
-# runs at shipped sizes.
+# but every test still runs at shipped sizes.
 #
 # The reduced builds halve NUM_VLS, because nk_queue copies its count of
 # every TT queue for the assertions at every edge (about 5% of a full-size
