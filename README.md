@@ -187,7 +187,7 @@ release for tape-out.
 | 9 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
 | 10 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
 | 11 | The lead check of a generated sync frame compares 32 bits of launch minus local time, which is exact only while COMP_DELAY plus one cycle stays below 2^31 ns | |
-| 12 | `test-top-rc_long_gap` sends frames of one stream out of order when built with a 1,024-cell buffer (not a shipped size, and not run in CI) | not analysed |
+| 12 | Built with a 1,024-cell buffer (`NUM_CELLS` 1,024, not a shipped size, and not run in CI), `test-top-rc_long_gap` reports 116 frames of port 1 as sent before earlier frames of their stream (2,733 checks passed, 145 failed). None of those earlier frames left port 1, and the 580 frames that it sent keep the order of every stream. They were dropped at the ingress for the RC quota (NUM_CELLS/4, 256 cells), which the backlog of port 1 exceeds (CNT_DROP_QUOTA 32, 29, 31 and 26 at ports 2 to 5) | the reference model drops a frame for its quota only when the quota is zero, and the test is sized for the shipped buffer. No frame is sent out of order |
 | 13 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set | completions after the error are discarded so that CONS stays in order; software posts them again before it restarts the ring |
 | 14 | The proofs of `make formal` on nk_queue, nk_buffer and the sync midpoint are bounded at depths of 13 to 24 cycles with at most 4 frames or 8 cells, and the guard band has no proof | the deeper runs did not finish |
 | 15 | nk_reset_sync and the asynchronous FIFO pointers use asynchronous reset assertion | either side's reset must clear both sides even when the other clock is slow or stopped |
