@@ -2,10 +2,10 @@
 # top_timed.mk : full-load dispatch, clock steps and untimed look-ahead
 # ============================================================================
 
-# Read after top.mk, whose build rules and run macro it uses. All three runs
-# need the full-size default build.
+# Read after top.mk, whose build rules and run macro it uses. Every run here
+# needs the full-size default build, and step_stamp also the host port.
 
-TIMED_NAMES := step_load lookahead
+TIMED_NAMES := step_load step_stamp lookahead
 
 define timed_test_target
 .PHONY: test-top-$(1)
