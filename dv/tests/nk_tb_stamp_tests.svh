@@ -501,6 +501,30 @@
       end
     endtask
 
+    // Frames on the egress wires, matched to their cases by their bytes, so
+    // that a frame the model does not expect still counts as sent
+    static task watch_egress(int port);
+      forever begin
+        nk_bytes_t bytes;
+        if (port == 1) begin
+          wait (nk_tb_top.g_phy[1].g_xgmii.u_phy.tx_active);
+          wait (!nk_tb_top.g_phy[1].g_xgmii.u_phy.tx_active);
+          bytes = nk_tb_top.g_phy[1].g_xgmii.u_phy.tx_bytes;
+        end else begin
+          wait (nk_tb_top.g_phy[7].g_gmii.u_phy.tx_active);
+          wait (!nk_tb_top.g_phy[7].g_gmii.u_phy.tx_active);
+          bytes = nk_tb_top.g_phy[7].g_gmii.u_phy.tx_bytes;
+        end
+        foreach (cases[i]) begin
+          bit same = cases[i].egress == port && bytes.size() >= cases[i].frame.data.size();
+          for (int k = 0; same && k < cases[i].frame.data.size(); k++) begin
+            same = bytes[k] == cases[i].frame.data[k];
+          end
+          if (same) cases[i].sent_seen = 1;
+        end
+      end
+    endtask
+
     static task configure_windows();
       for (int i = 0; i < WINDOWS; i++) begin
         longint offset = FIRST_WINDOW + i * WINDOW_PITCH;
@@ -514,6 +538,10 @@
       set_bank(1, 1, CYCLE_NS, WINDOWS);
       set_bank(7, 1, CYCLE_NS, WINDOWS);
       set_free_run(1'b1);
+      fork
+        watch_egress(1);
+        watch_egress(7);
+      join_none
       sched_start = start_after(20000.0);
       enable_sched(1, sched_start);
       enable_sched(7, sched_start);
@@ -532,14 +560,6 @@
           one_step(2, delta, target, count % 2, latest);
           wait_local(latest + 2500.0);
           #(1us);
-          for (int i = 0; i < 2; i++) begin
-            stamp_case one = cases[cases.size() - 2 + i];
-            int        port = egress_of(one.port);
-            one.sent_seen = 0;
-            foreach (scoreboard.sent_log[port][k]) begin
-              if (scoreboard.sent_log[port][k] == one.frame) one.sent_seen = 1;
-            end
-          end
           count++;
         end
       end
