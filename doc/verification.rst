@@ -211,6 +211,22 @@ than the start of the next window that opened on the port, because the guard
 band counts S no earlier than the first word. The expected outcome of each
 frame that a case places near a window comes from the same rule.
 
+The stamp test takes local time from the time base at every core edge, so
+that its expected stamps need no common offset. STEP_HI is written with no
+random delay, at the falling core edge that places the step where the case
+needs it, from the latency of the write to the step measured twice for each
+step size beforehand. The SFD is placed on the receive edge, among the next
+sixteen, that brings the step closest to the target, so that every lead is
+reached to within a fraction of a nanosecond and is then measured. Local
+time at the SFD is interpolated between the core edges on either side of it,
+as section 6.5 of the Interface Specification gives it. When the later of
+those edges applies the step, that section does not say which side of the
+step the SFD is on, and the stamp may hold local time continued from before
+the step or the same value plus the step. The egress copy of such a frame may
+then be sent or dropped. Sync frames, which are stamped by the same rule, are
+not sent, because the reference model does not predict the transparent clock
+of a forwarded sync frame and their copies could not be matched.
+
 =================================== ==========================================================
 Target                              Covers
 =================================== ==========================================================
@@ -301,6 +317,20 @@ test-top-step_staged                host steps of +2,500 and -2,500 ns and a hos
                                     at a close with a TT frame staged; 32 steps of 1 ns swept
                                     across the staging instants of eight windows; the frame of
                                     each window one cycle later neither missed nor doubled
+test-top-step_stamp                 TT frames from XGMII port 0 and GMII port 6 to the host
+                                    port, each with a step applied from 40 ns before to 40 ns
+                                    after its SFD, every 2 ns bin of that span filled for each
+                                    port and each step of +24, -24, +20,000 and -20,000 ns:
+                                    the stamp of every written-back descriptor within 0.84 ns
+                                    of local time at the SFD instant; then steps of +20,000 and
+                                    -20,000 ns from 40 ns before to 40 ns after the SFD in 10 ns
+                                    steps, with the frames also sent to a window of port 1 or 7
+                                    that opens 3 to 4.25 us after the SFD in a 10 us cycle, so
+                                    that the stamp decides whether the frame is sent or dropped
+                                    as over a cycle old: the frame seen on the wire, or its
+                                    absence, against that rule and against the model. Lead,
+                                    expected and seen stamp and egress outcome of every frame
+                                    go to ``results.txt``
 test-top-tt_link_mc                 link down in the middle of a multicast RC frame while TT
                                     runs on three ports
 test-top-be_overload                BE at three times line rate into one port with TT and RC,

@@ -97,6 +97,7 @@ the synthesis report, which no CI target reads.
 | Random mix, 2,000 frames per 10G port | `make test-top-random_mix`, `-s2` | both pass in the CI run |
 | Look-ahead: RC behind 9,216-byte BE on XGMII port 1 and GMII port 7 | `make test-top-lookahead` | passes in the CI run, 1,635 checks, 0 failed |
 | Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | fails in the CI run with 96,427 checks passed and 4 failed, none of them a frame inside another class's TT window (known issue 7). The previous release's run had 230 failures |
+| Receive stamps with a step applied from 40 ns before to 40 ns after the SFD, in every 2 ns bin, on XGMII port 0 and GMII port 6, for steps of +/-24 ns and +/-20 us (stamp seen by the host within 0.84 ns of local time at the SFD), and across steps of +/-20 us the egress sending or dropping each frame as its stamp decides | `make test-top-step_stamp` | fails on this release's RTL, in a run of its own outside the CI run (193 CPU-s on the shared machine): 141 of 692 stamps carry a step applied 2.0 to 16.0 ns after the SFD on XGMII and 1.7 to 19.0 ns after it on GMII, and no other stamp is off by more than 0.84 ns. The 8 frames whose SFD lies in the core cycle that the step closes hold the stepped value, which the test accepts. Across 20 us steps the egress then sends 4 frames that are over a cycle old by their true stamp and drops 4 that are 3.7 us old (known issue 7) |
 | Formal proofs | `make formal` | 13 of 13 pass in the CI run: FIFO and pulse synchronizer unbounded, nk_queue, nk_buffer (8 cells, and 4 cells for the empty free list) and the midpoint bounded at 13 to 24 cycles, and unbounded proofs that mutant rows M25 and M29 change nothing at their units' outputs |
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,085 of 6,242) and 95.9% of branches (2,530 of 2,639) from 136 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 88.5% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run and again in the 8-core run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 40.3 CPU-minutes and 21.0 minutes of wall time in the CI run (against 124.3 CPU-minutes in the previous release's CI run), and no row compiled the whole chip model |
