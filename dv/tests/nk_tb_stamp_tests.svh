@@ -133,7 +133,8 @@
   // also sends the frames to a window of ports 1 and 7 that opens 3 to 4.25 us
   // after the SFD in the local time after the step, with a 10 us cycle. Across
   // a 20 us step the stamp then decides whether the frame is sent or dropped
-  // as stale, and the schedule model judges it from the same rule.
+  // as stale, and the frame seen on the wire is checked against that rule and
+  // against the schedule model.
   class step_stamp_test extends sched_bench;
 
     localparam longint SMALL_STEP_NS   = 24;
