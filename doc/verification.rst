@@ -219,10 +219,9 @@ step size beforehand. The SFD is placed on the receive edge, among the next
 sixteen, that brings the step closest to the target, so that every lead is
 reached to within a fraction of a nanosecond and is then measured. Local
 time at the SFD is interpolated between the core edges on either side of it,
-as section 6.5 of the Interface Specification gives it. When the later of
-those edges applies the step, that section does not say which side of the
-step the SFD is on, and the stamp may hold local time continued from before
-the step or the same value plus the step. The egress copy of such a frame may
+as section 6.5 of the Interface Specification gives it. A step applied
+within 0.84 ns of the SFD on either side may be in the stamp or not by that
+section, so the stamp may then hold either reading, and the egress copy may
 then be sent or dropped. Sync frames, which are stamped by the same rule, are
 not sent, because the reference model does not predict the transparent clock
 of a forwarded sync frame and their copies could not be matched.

@@ -12,7 +12,8 @@
   class stamp_sched_model extends nk_sched_model;
 
     localparam int  TRACE_EDGES = 8192;
-    localparam real STEP_MIN_NS = 5.0;
+    localparam real STEP_MIN_NS  = 5.0;
+    localparam real SIDE_BAND_NS = 0.84;
 
     realtime trace_time[$];
     real     trace_value[$];
@@ -41,8 +42,10 @@
     endfunction
 
     // Local time at an instant, interpolated between the values after the
-    // core edges on either side. When the later edge applies a step, the
-    // instant has a reading on each side of the step and split is set.
+    // core edges on either side. Section 6.5 leaves a step applied within
+    // 0.84 ns of the instant free to be in the stamp or not, so split is set
+    // for it and stepped gives the other reading. Only the two edges around
+    // the instant can lie that close.
     function bit local_at_instant(realtime instant, output real reading, output real stepped,
                                   output bit split);
       reading = 0.0;
@@ -51,13 +54,29 @@
       for (int k = trace_time.size() - 1; k >= 1; k--) begin
         real part;
         real rise;
+        real jump_after;
+        real jump_before;
         if (trace_time[k-1] > instant) continue;
         if (trace_time[k] <= instant) return 0;
-        part    = (instant - trace_time[k-1]) / (trace_time[k] - trace_time[k-1]);
-        rise    = trace_value[k] - trace_value[k-1];
-        split   = rise - NOMINAL_NS > STEP_MIN_NS || rise - NOMINAL_NS < -STEP_MIN_NS;
-        reading = trace_value[k-1] + part * (split ? NOMINAL_NS : rise);
-        stepped = split ? reading + rise - NOMINAL_NS : reading;
+        part        = (instant - trace_time[k-1]) / (trace_time[k] - trace_time[k-1]);
+        rise        = trace_value[k] - trace_value[k-1];
+        jump_after  = rise - NOMINAL_NS;
+        jump_before = (k >= 2) ? trace_value[k-1] - trace_value[k-2] - NOMINAL_NS : 0.0;
+        if (jump_after > STEP_MIN_NS || jump_after < -STEP_MIN_NS) begin
+          reading = trace_value[k-1] + part * NOMINAL_NS;
+          if (trace_time[k] - instant <= SIDE_BAND_NS) begin
+            split   = 1;
+            stepped = reading + jump_after;
+          end
+        end else begin
+          reading = trace_value[k-1] + part * rise;
+          if ((jump_before > STEP_MIN_NS || jump_before < -STEP_MIN_NS)
+              && instant - trace_time[k-1] <= SIDE_BAND_NS) begin
+            split   = 1;
+            stepped = reading - jump_before;
+          end
+        end
+        if (!split) stepped = reading;
         return 1;
       end
       return 0;
@@ -630,9 +649,9 @@
           wrong_side++;
         end
       end
-      $fwrite(fd, "test-top-step_stamp: %0d frames, %0d stamps outside 0.84 ns of the rule, %0d of them on the wrong side of their step, %0d in the core cycle that closes with the step\n",
+      $fwrite(fd, "test-top-step_stamp: %0d frames, %0d stamps outside 0.84 ns of the rule, %0d of them on the wrong side of their step, %0d with the step within 0.84 ns of the SFD\n",
               cases.size(), failed, wrong_side, split);
-      $fwrite(fd, "lead_ns is the step edge minus the SFD instant. expected_ns is local time at the SFD by the rule, and expected_alt_ns the reading after the step when the step closes the SFD's core cycle.\n");
+      $fwrite(fd, "lead_ns is the step edge minus the SFD instant. expected_ns is local time at the SFD by the rule, and expected_alt_ns the other reading when the step lies within 0.84 ns of the SFD.\n");
       $fwrite(fd, "phase  port  step_ns  target_ns  lead_ns  sfd_sim_ns       expected_ns       expected_alt_ns   seen_ns           error_ns     stamp  egress_expected  egress_seen\n");
       foreach (cases[i]) begin
         stamp_case one = cases[i];
