@@ -68,7 +68,8 @@ export NK_PORT_GMII = $(if $(filter nk_mac_gmii,$(NK_UNIT)),1,0)
 export NK_UNIT_CHIP_PINS = $(if $(NK_UNIT),$(NK_CHIP_PINS) $(NK_CHIP_PINS_$(NK_UNIT)))
 
 # The gate-level test takes the front end of the flow at the sizes of the test
-# network, and maps it flat in its own steps (mk/gate.mk)
+# network, and maps it flat in its own steps (mk/gate.mk). Its FIFOs keep
+# their words in register-file macros from 64 bits (nk_ram_pkg).
 NK_PARAMS_reduced := NUM_CELLS 256 NUM_VLS 64 BE_TABLE_SETS 16 SCHED_DEPTH 16
 
 ifneq ($(NK_UNIT),)
@@ -77,6 +78,7 @@ export VERILOG_TOP_PARAMS = $(NK_PARAMS_$(NK_UNIT))
 endif
 else ifeq ($(NK_REDUCED),1)
 export VERILOG_TOP_PARAMS = $(NK_PARAMS_reduced)
+export VERILOG_DEFINES    = -D NK_GATE_FIFO_RAM
 export FLOW_VARIANT       = reduced
 endif
 
