@@ -9,23 +9,19 @@ GATE_DIR      := $(BUILD)/gate
 GATE_RESULTS  := $(GATE_DIR)/results/asap7/nickeline/reduced
 GATE_NETLIST  := $(GATE_DIR)/nk_top_reduced.v
 GATE_GENERIC  := $(GATE_DIR)/nk_top_reduced_generic.il
-GATE_LOG      := $(GATE_DIR)/nk_gate_tb.log
+GATE_SIM      := $(GATE_DIR)/nk_top_reduced_sim.v
+GATE_VVP      := $(GATE_DIR)/nk_gate_tb.vvp
 
-# The PDK's own cell models, read in place
-GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_CELLS    := $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
-                 asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
-                 asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+GATE_TB := dv/gate/nk_gate_tb.sv dv/gate/nk_gate_macros.v dv/gate/nk_gate_seq_cells.v
 
-GATE_TB := dv/gate/nk_gate_tb.sv dv/gate/nk_gate_macros.v
+# Address-space caps of the simulation steps, in KiB
+GATE_IVL_LIMIT ?= 9000000
+GATE_VVP_LIMIT ?= 6000000
+GATE_VL_LIMIT  ?= 9000000
 
-# The X check runs in Icarus and the traffic in Verilator on the same
-# netlist. GATE_X_ARGS= runs the traffic in Icarus as well.
-GATE_X_ARGS ?= +x_only
+.PHONY: gate gate-synth gate-sim gate-x gate-traffic gate-rtl gate-rtl-macros gate-vl
 
-.PHONY: gate gate-synth gate-x gate-rtl gate-vl
-
-gate: gate-x gate-vl
+gate: gate-x gate-traffic
 
 gate-synth: $(GATE_NETLIST)
 
@@ -62,17 +58,42 @@ $(GATE_NETLIST): $(GATE_GENERIC) syn/gate_map.tcl
 	  $(YOSYS) -l $(GATE_DIR)/map.log -q -c syn/gate_map.tcl \
 	  || (tail -20 $(GATE_DIR)/map.log; exit 1)
 
-# The specify blocks of the cell models are left out, so the run is zero
-# delay. The PASS line of the log decides.
-gate-x: $(GATE_NETLIST)
-	@test -f $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
-	  || (echo "gate: ASAP7 cell models not found under FLOW_HOME=$(FLOW_HOME)"; exit 1)
-	$(IVERILOG) -g2012 -s nk_gate_tb -o $(GATE_DIR)/nk_gate_tb.vvp $(GATE_TB) $(GATE_CELLS) \
-	  $(GATE_NETLIST) > $(GATE_DIR)/compile.log 2>&1 \
-	  || (grep -v "sorry: ifnone" $(GATE_DIR)/compile.log | tail -n 20; exit 1)
-	/usr/bin/time -v -o $(GATE_DIR)/sim_time.txt $(VVP) -n $(GATE_DIR)/nk_gate_tb.vvp \
-	  $(GATE_X_ARGS) > $(GATE_LOG) 2>&1; cat $(GATE_LOG)
-	@grep -q '^nk_gate_tb: PASS$$' $(GATE_LOG)
+# ============================================================================
+# Netlist simulation in Icarus
+# ============================================================================
+
+# Each combinational cell is replaced by an assignment of its liberty
+# function, because Icarus needs about twice the memory for a cell instance.
+# Flops and macros stay instances of the models in dv/gate. The run is zero
+# delay.
+gate-sim: $(GATE_VVP)
+
+$(GATE_SIM): $(GATE_NETLIST) scripts/gate_sim_netlist.py
+	/usr/bin/time -v -o $(GATE_DIR)/sim_netlist_time.txt \
+	  python3 scripts/gate_sim_netlist.py $(GATE_NETLIST) $@.tmp $(GATE_LIB_FILES) \
+	  > $(GATE_DIR)/sim_netlist.log 2>&1 || (cat $(GATE_DIR)/sim_netlist.log; rm -f $@.tmp; exit 1)
+	cat $(GATE_DIR)/sim_netlist.log
+	mv $@.tmp $@
+
+$(GATE_VVP): $(GATE_SIM) $(GATE_TB)
+	ulimit -v $(GATE_IVL_LIMIT); /usr/bin/time -v -o $(GATE_DIR)/compile_time.txt \
+	  $(IVERILOG) -g2012 -s nk_gate_tb -o $@ $(GATE_TB) $(GATE_SIM) \
+	  > $(GATE_DIR)/compile.log 2>&1 || (tail -n 20 $(GATE_DIR)/compile.log; rm -f $@; exit 1)
+
+# From unknown state, out of reset, with every control output checked for
+# 1,000 core cycles. The PASS line of the log decides.
+gate-x: $(GATE_VVP)
+	ulimit -v $(GATE_VVP_LIMIT); /usr/bin/time -v -o $(GATE_DIR)/x_time.txt \
+	  $(VVP) -n $(GATE_VVP) +x_only > $(GATE_DIR)/nk_gate_tb_x.log 2>&1; \
+	  cat $(GATE_DIR)/nk_gate_tb_x.log
+	@grep -q '^nk_gate_tb: PASS$$' $(GATE_DIR)/nk_gate_tb_x.log
+
+# The whole test from unknown state: traffic of every class, the host port
+# included, with the control outputs checked throughout
+gate-traffic: $(GATE_VVP)
+	ulimit -v $(GATE_VVP_LIMIT); /usr/bin/time -v -o $(GATE_DIR)/traffic_time.txt \
+	  $(VVP) -n $(GATE_VVP) > $(GATE_DIR)/nk_gate_tb.log 2>&1; cat $(GATE_DIR)/nk_gate_tb.log
+	@grep -q '^nk_gate_tb: PASS$$' $(GATE_DIR)/nk_gate_tb.log
 
 # The same test on the RTL at the same sizes, in Verilator. An RTL assertion
 # may fail on the random state of the first clock edges, before the resets
@@ -89,28 +110,36 @@ $(GATE_DIR)/rtl/Vnk_gate_tb: $(RTL_F) $(shell cat $(RTL_F)) dv/gate/nk_gate_tb.s
 	  -Mdir $(GATE_DIR)/rtl/obj -o ../Vnk_gate_tb -f $(RTL_F) dv/gate/nk_gate_tb.sv \
 	  > $(GATE_DIR)/rtl/build.log 2>&1 || (tail -40 $(GATE_DIR)/rtl/build.log; exit 1)
 
-# The same netlist in Verilator, for the traffic check when Icarus is too
-# slow. The UDP tables are cut out of the PDK cell files, because Verilator
-# does not read them, and the flops come from dv/gate/nk_gate_seq_cells.v.
-# Registers start at random values here, so only the Icarus run checks X.
-# The flat netlist makes long functions, which are compiled at -O1.
-GATE_VL_DIR   := $(GATE_DIR)/vl
-GATE_VL_CELLS := AO OA SIMPLE INVBUF
+# The RTL again, with the RAM wrappers tiled into the macro models and the
+# FIFOs of the gate-level build (NK_GATE_FIFO_RAM) in the macros, as in the
+# netlist
+gate-rtl-macros: $(GATE_DIR)/rtl_macros/Vnk_gate_tb
+	$< +verilator+rand+reset+2 +verilator+error+limit+1000 \
+	  > $(GATE_DIR)/rtl_macros/nk_gate_tb.log 2>&1; cat $(GATE_DIR)/rtl_macros/nk_gate_tb.log
+	@! awk -F'[][]' '/%Error/ && $$2 + 0 > 200000000' $(GATE_DIR)/rtl_macros/nk_gate_tb.log | grep -q .
+	@grep -q '^nk_gate_tb: PASS$$' $(GATE_DIR)/rtl_macros/nk_gate_tb.log
+
+$(GATE_DIR)/rtl_macros/Vnk_gate_tb: $(RTL_F) $(shell cat $(RTL_F)) dv/gate/nk_gate_tb.sv \
+                                    dv/gate/nk_gate_macros.v
+	@mkdir -p $(GATE_DIR)/rtl_macros
+	$(VERILATOR) $(TOP_VFLAGS) +define+NK_GATE_RTL +define+NK_RAM_TILED +define+NK_GATE_FIFO_RAM \
+	  --top-module nk_gate_tb -Mdir $(GATE_DIR)/rtl_macros/obj -o ../Vnk_gate_tb -f $(RTL_F) \
+	  dv/gate/nk_gate_tb.sv dv/gate/nk_gate_macros.v \
+	  > $(GATE_DIR)/rtl_macros/build.log 2>&1 || (tail -40 $(GATE_DIR)/rtl_macros/build.log; exit 1)
+
+# The same simulation netlist in Verilator, which starts registers at random
+# values and so cannot check X. The long functions of the flat netlist are
+# compiled at -O1.
+GATE_VL_DIR := $(GATE_DIR)/vl
 
 gate-vl: $(GATE_VL_DIR)/Vnk_gate_tb
 	/usr/bin/time -v -o $(GATE_VL_DIR)/sim_time.txt $(GATE_VL_DIR)/Vnk_gate_tb \
 	  +verilator+rand+reset+2 > $(GATE_VL_DIR)/nk_gate_tb.log 2>&1; cat $(GATE_VL_DIR)/nk_gate_tb.log
 	@grep -q '^nk_gate_tb: PASS$$' $(GATE_VL_DIR)/nk_gate_tb.log
 
-$(GATE_VL_DIR)/Vnk_gate_tb: $(GATE_NETLIST) $(GATE_TB) dv/gate/nk_gate_seq_cells.v
+$(GATE_VL_DIR)/Vnk_gate_tb: $(GATE_SIM) $(GATE_TB)
 	@mkdir -p $(GATE_VL_DIR)
-	for cells in $(GATE_VL_CELLS); do \
-	  awk '/^primitive/ {skip = 1} !skip {print} /^endprimitive/ {skip = 0}' \
-	    $(GATE_CELL_DIR)/asap7sc7p5t_$${cells}_RVT_TT_201020.v > $(GATE_VL_DIR)/$${cells}.v; \
-	done
-	/usr/bin/time -v -o $(GATE_VL_DIR)/build_time.txt \
-	  $(VERILATOR) $(TOP_VFLAGS) -Wno-SPECIFYIGN -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-	  --top-module nk_gate_tb \
-	  -Mdir $(GATE_VL_DIR)/obj -o ../Vnk_gate_tb $(GATE_TB) dv/gate/nk_gate_seq_cells.v \
-	  $(addprefix $(GATE_VL_DIR)/,$(addsuffix .v,$(GATE_VL_CELLS))) $(GATE_NETLIST) \
+	ulimit -v $(GATE_VL_LIMIT); /usr/bin/time -v -o $(GATE_VL_DIR)/build_time.txt \
+	  $(VERILATOR) $(TOP_VFLAGS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --top-module nk_gate_tb \
+	  -Mdir $(GATE_VL_DIR)/obj -o ../Vnk_gate_tb $(GATE_TB) $(GATE_SIM) \
 	  > $(GATE_VL_DIR)/build.log 2>&1 || (tail -40 $(GATE_VL_DIR)/build.log; exit 1)

@@ -1,12 +1,14 @@
 // ============================================================================
-// nk_gate_seq_cells.v : ASAP7 flop models for Verilator netlist runs
+// nk_gate_seq_cells.v : ASAP7 flop models for netlist runs
 // ============================================================================
 
 `timescale 1ns / 1ps
 
-// The UDP tables of the PDK models cannot be read by Verilator, so the flops
-// that synthesis uses are written out here with the same function. A low
-// SETN wins over a low RESETN, as in the PDK table.
+// The flops that synthesis uses, with the function of the PDK tables. The
+// UDP tables of the PDK models cannot be read by Verilator, and in Icarus a
+// table is no leaner than these. A low SETN wins over a low RESETN, as in the
+// PDK table, and an unknown SETN or RESETN that is not low makes the output
+// unknown.
 
 module DFFHQNx1_ASAP7_75t_R (QN, D, CLK);
   output reg QN;
@@ -41,8 +43,9 @@ module DFFASRHQNx1_ASAP7_75t_R (QN, D, RESETN, SETN, CLK);
   input D, RESETN, SETN, CLK;
 
   always @(posedge CLK or negedge RESETN or negedge SETN) begin
-    if (!SETN) QN <= 1'b0;
-    else if (!RESETN) QN <= 1'b1;
+    if (SETN === 1'b0) QN <= 1'b0;
+    else if (RESETN === 1'b0) QN <= 1'b1;
+    else if (SETN !== 1'b1 || RESETN !== 1'b1) QN <= 1'bx;
     else QN <= ~D;
   end
 endmodule
