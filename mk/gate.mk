@@ -19,7 +19,7 @@ GATE_IVL_LIMIT ?= 9000000
 GATE_VVP_LIMIT ?= 6000000
 GATE_VL_LIMIT  ?= 9000000
 
-.PHONY: gate gate-synth gate-sim gate-x gate-traffic gate-rtl gate-rtl-macros gate-vl
+.PHONY: gate gate-synth gate-sim gate-sim-check gate-x gate-traffic gate-rtl gate-rtl-macros gate-vl
 
 gate: gate-x gate-traffic
 
@@ -79,6 +79,26 @@ $(GATE_VVP): $(GATE_SIM) $(GATE_TB)
 	ulimit -v $(GATE_IVL_LIMIT); /usr/bin/time -v -o $(GATE_DIR)/compile_time.txt \
 	  $(IVERILOG) -g2012 -s nk_gate_tb -o $@ $(GATE_TB) $(GATE_SIM) \
 	  > $(GATE_DIR)/compile.log 2>&1 || (tail -n 20 $(GATE_DIR)/compile.log; rm -f $@; exit 1)
+
+# The inlining is proved on a small FIFO netlist mapped the same way, with
+# its clock fanned out through copies of 50 flops
+GATE_CHECK_DIR := $(GATE_DIR)/check
+GATE_CHECK_RTL := rtl/common/nk_ram_pkg.sv rtl/common/nk_reset_sync.sv rtl/common/nk_ram_2clk.sv \
+                  rtl/common/nk_async_fifo.sv rtl/common/nk_fifo.sv dv/gate/nk_gate_check_top.sv
+
+gate-sim-check: scripts/gate_sim_netlist.py $(GATE_CHECK_RTL) dv/gate/gate_check_map.tcl \
+                dv/gate/gate_check_equiv.tcl
+	@mkdir -p $(GATE_CHECK_DIR)
+	$(GATE_ENV) GATE_CHECK_RTL="$(GATE_CHECK_RTL)" GATE_CHECK_NETLIST=$(GATE_CHECK_DIR)/netlist.v \
+	  $(YOSYS) -q -l $(GATE_CHECK_DIR)/map.log -c dv/gate/gate_check_map.tcl \
+	  || (tail -20 $(GATE_CHECK_DIR)/map.log; exit 1)
+	python3 scripts/gate_sim_netlist.py --clock-group 50 $(GATE_CHECK_DIR)/netlist.v \
+	  $(GATE_CHECK_DIR)/sim.v $(GATE_LIB_FILES)
+	@grep -q nk_clock_copy_1 $(GATE_CHECK_DIR)/sim.v
+	$(GATE_ENV) GATE_CHECK_NETLIST=$(GATE_CHECK_DIR)/netlist.v GATE_CHECK_SIM=$(GATE_CHECK_DIR)/sim.v \
+	  GATE_CHECK_DIR=$(GATE_CHECK_DIR) $(YOSYS) -q -l $(GATE_CHECK_DIR)/equiv.log \
+	  -c dv/gate/gate_check_equiv.tcl || (tail -20 $(GATE_CHECK_DIR)/equiv.log; exit 1)
+	@cat $(GATE_CHECK_DIR)/equiv_status.txt
 
 # From unknown state, out of reset, with every control output checked for
 # 1,000 core cycles. The PASS line of the log decides.
