@@ -1000,6 +1000,15 @@ dfflibmap, and ``syn/gate_map.tcl`` maps the logic to the slow-corner
 libraries with ABC, the flow's excluded cells, tie cells and buffers. The
 memory macros stay black boxes.
 
+The gate-level build also defines ``NK_GATE_FIFO_RAM``, which lowers the size
+from which a FIFO keeps its words in register-file macros from 1,024 bits to
+64 bits (``nk_ram_pkg``), so every FIFO of four or more entries and 64 or more
+bits is a macro FIFO there. The full-size build and every other build are
+unchanged. A macro FIFO has the same behaviour at its ports as one in flops,
+which ``make test-common-tiled`` checks at depths of 8 and 64. ``make
+gate-rtl-macros`` runs the test below on the RTL in this configuration, in
+which most macro FIFOs have four entries.
+
 Two steps differ from the flow's synth step, because that step did not end
 at these sizes. The top is mapped flat, because the front end makes a module
 of each of the 1,839 instances and the flow starts ABC once per kept module.
@@ -1008,21 +1017,51 @@ because the flow's area script needed 9.8 GB on the flat top. The netlist is
 therefore not the one the flow would time, and its cell count is no figure
 of area.
 
-The testbench (``dv/gate/nk_gate_tb.sv``) is run twice on the same netlist.
-``make gate-x`` runs it in Icarus Verilog with the PDK's cell models, read
-without their specify blocks, so the run has zero delay. No register of the
-design has an initial value, so every flop and macro row starts at X. The
-run ends after 1,000 core cycles of the check below. ``make
-gate-vl`` runs the whole traffic test in Verilator, with the PDK's
-combinational cells and the flops of ``dv/gate/nk_gate_seq_cells.v``, because
-Verilator cannot read the PDK's UDP tables. Its registers start at random
-values. ``make gate`` runs both, and ``make gate-x GATE_X_ARGS=`` runs the
-traffic in Icarus as well.
+8.1.1 Simulation netlist
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The memory macros are modelled in ``dv/gate/nk_gate_macros.v``. A read
-returns X while the macro is disabled, after a write, and for the row
-written on the same edge, so the netlist shows whether it ever uses such a
-value. An unknown write enable or address makes the whole contents X.
+The netlist is simulated in Icarus Verilog. ``scripts/gate_sim_netlist.py``
+writes a copy of it in which every combinational cell instance is replaced
+by one continuous assignment of its output function, taken from the
+``function`` attribute of the cell in the slow-corner liberty files, which
+gives it as a sum of products. An assignment gives a known output only where
+its known inputs decide the function, so it never hides an unknown value.
+Flops and macros stay instances. The PDK's models could not be used, because
+the Icarus compiler needs about twice the memory for a cell instance as for
+an assignment, and it had reached 10.8 GB on the earlier netlist before it
+was stopped.
+
+The compiler's time also grows with the square of the number of loads on one
+net. With the core clock on one net of about 211,000 loads, it had not ended
+after 7 CPU-minutes, and a synthetic netlist of 40,000 flops took 143 s on one
+clock net against 2 s with the clock split. The script therefore drives the
+flops of a clock through copies of 1,024 loads each (206 copies of
+``i_core_clk``). Every copy is a zero-delay assignment, which a clock edge
+passes before any nonblocking update of a flop or macro model.
+
+``make gate-sim-check`` maps a small top of one 40-bit FIFO and one
+asynchronous FIFO (``dv/gate/nk_gate_check_top.sv``) in the same way, runs the
+script on it with clock copies of 50 flops, and proves the two netlists
+equivalent with Yosys (``equiv_simple``, ``equiv_induct``), with each cell of
+the original netlist taken from its liberty function. The proof was seen to
+fail when one AND of the inlined netlist was changed to an OR.
+
+The flops are modelled in ``dv/gate/nk_gate_seq_cells.v`` with the function of
+the PDK tables. A low SETN wins over a low RESETN, and an unknown SETN or
+RESETN that is not low makes the output unknown. The memory macros are
+modelled in ``dv/gate/nk_gate_macros.v``. A read returns X while the macro is
+disabled, after a write, and for the row written on the same edge, so the
+netlist shows whether it ever uses such a value. An unknown write enable or
+address makes the whole contents X. The run has zero delay. No register of
+the design has an initial value, so every flop and macro row starts at X.
+
+8.1.2 Test
+~~~~~~~~~~
+
+The testbench (``dv/gate/nk_gate_tb.sv``) is compiled once and run twice.
+``make gate-x`` runs it with ``+x_only``, which ends the run after 1,000 core
+cycles of the X check below. ``make gate-traffic`` runs the whole test, with
+the X check kept on until the end. ``make gate`` runs both.
 
 The port domains leave reset first and the core 32 core cycles later. The
 testbench then sets up the tables, one TT window on port 1 and the RC rings
@@ -1067,12 +1106,22 @@ Watchdog              The test ends within 40,000 core cycles.
 ===================== ==============================================================
 
 ``make gate-rtl`` runs the same testbench on the RTL at the same sizes in
-Verilator, which checks the testbench itself. Its registers start at random
-values, so RTL assertions reported in the first 200 ns are ignored, because
-the RAM wrapper's read-address check fires on random state in reset.
+Verilator, which checks the testbench itself, and ``make gate-rtl-macros``
+runs it on the RTL with every RAM wrapper tiled into the macro models and
+``NK_GATE_FIFO_RAM`` defined, as in the netlist. Their registers start at
+random values, so RTL assertions reported in the first 200 ns are ignored,
+because the RAM wrapper's read-address check fires on random state in reset.
 
-The runs are listed in the table below. The machine was shared with other
-work, at a load of 15 to 50 on 8 cores.
+``make gate-vl`` builds the simulation netlist in Verilator for a faster
+traffic run. Its registers start at random values, so it cannot check X, and
+it is left out of ``make gate`` because it does not build in the memory of
+the shared machine.
+
+8.1.3 Results
+~~~~~~~~~~~~~
+
+The runs are listed in the table below. The machine was shared with two
+layouts and other builds.
 
 =========================== ===========================================================
 Run                         Result
@@ -1087,31 +1136,39 @@ Flow's synth step, flat,    The coarse and fine passes took 39 minutes. ABC was 
 ABC area script             by the kernel's out-of-memory handler at 9.8 GB after 20
                             minutes, on an input of 1,215,231 gates. No netlist was
                             written.
-``make gate-synth``         1,626,680 cells, of which 249,242 flops (248,330
-                            DFFHQx4 and 912 DFFASRHQNx1) and 582 macros. The generic
-                            passes took 37 min 56 s (1,625 CPU-s, 6.6 GB) and the
-                            mapping 8 min 11 s (417 CPU-s, ABC 6.4 GB). ``check``
-                            found no problem.
-``make gate-x``             Not completed. The Icarus compiler (ivl) reached 10.8 GB
-                            within a minute, still growing, and was stopped by hand
-                            when 0.4 GB was left on the machine.
-``make gate-vl``            Not completed. Verilator, run with a 7 GB address-space
-                            cap, failed at the cap while reading the netlist.
-ABC area script, nk_mac     ABC took 33 s of CPU time instead of 71 s with the speed
-alone                       script (``make synth-unit SYNTH_UNIT=nk_mac`` with
-                            ``ABC_AREA=1``).
-Icarus, nk_mac netlist      5,000 core cycles took 81 s, about 60 core cycles a second
-alone                       for 21,917 cells, which is why the traffic runs in
-                            Verilator.
+``make gate-synth``, FIFOs  1,626,680 cells, of which 249,242 flops, and 582 macros.
+in flops below 1,024 bits   Neither Icarus with the PDK's cell models (10.8 GB in the
+                            compiler) nor Verilator (a 7 GB address-space cap) could
+                            read it.
+``make gate-synth``         1,510,907 cells, of which 223,643 flops (222,731 DFFHQx4
+                            and 912 DFFASRHQNx1), 1,286,446 combinational cells
+                            (203,623 um2 without macros) and 818 macros (731
+                            fakeregfile_32x46, 63 fakeregfile_128x64, 6
+                            fakeregfile_64x64 and 18 fakeram7_256x32). The front end
+                            took 38 s (0.4 GB), the generic passes 33 min 38 s (1,388
+                            CPU-s, 6.3 GB) and the mapping 6 min 4 s (319 CPU-s, ABC
+                            6.1 GB). ``check`` found no problem.
+Simulation netlist          26 s (25 CPU-s, 14 MB). The Icarus compile took 7 min 20 s
+                            (437 CPU-s) and 9.1 GB.
+``make gate-x``             PASS, every control output known for 1,000 core cycles
+                            out of reset. 2 min 18 s (125 CPU-s), 3.3 GB.
+``make gate-traffic``       PASS, 9,846 core cycles (16.4 us), every check of the table
+                            above, TT first word at 14,172.8 ns (allowed 14,167.7 to
+                            14,186.9 ns). 14 min 24 s (852 CPU-s), 3.3 GB.
+``make gate-sim-check``     Equivalence proven, 2,297 of 2,297 points.
 ``make gate-rtl``           PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation
                             after a build of 354 CPU-s.
+``make gate-rtl-macros``    PASS, 9,846 core cycles, 1.4 CPU-s of simulation after a
+                            build of 5 min 34 s (1.0 GB).
+``make gate-vl``            Not built. Verilator failed at the 9 GB address-space cap
+                            (GATE_VL_LIMIT, 8.95 GB resident) after 1 min 18 s, before
+                            writing any C++. The traffic is therefore checked in Icarus.
 =========================== ===========================================================
 
-Most flops of the netlist are the FIFO arrays under the 4,096-bit macro
-threshold, which the reduced sizes do not shrink, so a gate-level run of the
-whole top needs a simulator with more memory than the shared machine had
-free. A run on a machine of its own, or the test of one unit's netlist at a
-time, has not been made.
+At elaboration the FIFO arrays held 45,756 of the 241,088 flop bits of the
+reduced top. Most of the other flops are control and pipeline registers of
+the nine egress and queue units, the eight MACs and the schedules, which the
+reduced sizes do not shrink.
 
 8.2 Layout
 ----------

@@ -15,7 +15,7 @@ GATE_VVP      := $(GATE_DIR)/nk_gate_tb.vvp
 GATE_TB := dv/gate/nk_gate_tb.sv dv/gate/nk_gate_macros.v dv/gate/nk_gate_seq_cells.v
 
 # Address-space caps of the simulation steps, in KiB
-GATE_IVL_LIMIT ?= 9000000
+GATE_IVL_LIMIT ?= 12000000
 GATE_VVP_LIMIT ?= 6000000
 GATE_VL_LIMIT  ?= 9000000
 
