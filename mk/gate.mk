@@ -46,12 +46,12 @@ $(GATE_RESULTS)/1_1_yosys_canonicalize.rtlil: $(shell cat $(RTL_F)) syn/config.m
 	  > $(GATE_DIR)/canonicalize.log 2>&1 || (tail -20 $(GATE_DIR)/canonicalize.log; exit 1)
 	touch $@
 
+# Both Yosys steps are capped, so that a run out of bounds fails by itself
 $(GATE_GENERIC): $(GATE_RESULTS)/1_1_yosys_canonicalize.rtlil syn/gate_synth.tcl
-	$(GATE_ENV) /usr/bin/time -v -o $(GATE_DIR)/generic_time.txt \
+	ulimit -v 12000000; $(GATE_ENV) /usr/bin/time -v -o $(GATE_DIR)/generic_time.txt \
 	  $(YOSYS) -l $(GATE_DIR)/generic.log -q -c syn/gate_synth.tcl \
 	  || (tail -20 $(GATE_DIR)/generic.log; exit 1)
 
-# ABC's memory is capped so that a run out of bounds fails by itself
 $(GATE_NETLIST): $(GATE_GENERIC) syn/gate_map.tcl
 	ulimit -v 12000000; $(GATE_ENV) GATE_CLOCK_PS=$$(cat $(GATE_RESULTS)/clock_period.txt) \
 	  /usr/bin/time -v -o $(GATE_DIR)/map_time.txt \
