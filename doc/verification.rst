@@ -1155,6 +1155,9 @@ Simulation netlist          26 s (25 CPU-s, 14 MB). The Icarus compile took 7 mi
 ``make gate-traffic``       PASS, 9,846 core cycles (16.4 us), every check of the table
                             above, TT first word at 14,172.8 ns (allowed 14,167.7 to
                             14,186.9 ns). 14 min 24 s (852 CPU-s), 3.3 GB.
+Planted fault, by hand      On a copy of the simulation netlist whose o_axil_bvalid
+                            flop takes its own output as D, and so is never reset, the
+                            ``+x_only`` run FAILs with 999 errors, the first at 141.7 ns.
 ``make gate-sim-check``     Equivalence proven, 2,297 of 2,297 points.
 ``make gate-rtl``           PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation
                             after a build of 354 CPU-s.
@@ -1165,10 +1168,11 @@ Simulation netlist          26 s (25 CPU-s, 14 MB). The Icarus compile took 7 mi
                             writing any C++. The traffic is therefore checked in Icarus.
 =========================== ===========================================================
 
-At elaboration the FIFO arrays held 45,756 of the 241,088 flop bits of the
-reduced top. Most of the other flops are control and pipeline registers of
-the nine egress and queue units, the eight MACs and the schedules, which the
-reduced sizes do not shrink.
+At elaboration the registers of the reduced top held 241,088 bits, of which
+45,756 were FIFO arrays, and the RAM arrays of 4,096 bits or less, which stay
+in flops, held another 53,721 bits. Of the register bits, the nine egress and
+queue ports held 110,537, the eight MACs 33,746, the ingress 26,449 and the
+schedules 22,975. The reduced sizes do not shrink these.
 
 8.2 Layout
 ----------

@@ -89,7 +89,7 @@ the synthesis report, which no CI target reads.
 | Precision with every CABLE_DELAY register 20 ns short | `make test-precision-short_cable` | passes, 24.13 ns worst over 200 rounds, mean rate of the nodes +14.1 to +77.2 ppm (limit +/-100 ppm), SYNC_BIAS of the CM up to 51.2 ns, 7,639 checks, 0 failed (4,716 s), on the same RTL as the precision run |
 | Synchronization tests of the test network | `make test-net-<name>` | all nine pass on the same RTL as the precision run: `k_short` (1,667 s, the CM with two masters and k = 1 stays out of SYNCED), `sync_regs`, `faulty_alone`, `listen_phase`, `sync_frames`, `cliques`, `master_loss`, `residence_step` and `ca_instant` |
 | Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes, FIFOs from 64 bits in register-file macros) | `make gate-synth` | 1,510,907 cells (223,643 flops, 203,623 um2 without macros) and 818 macros, in 40 minutes (1,732 CPU-s), at most 6.3 GB for Yosys and 6.1 GB for ABC |
-| Netlist from unknown state in Icarus: out of reset with every control output known for 1,000 core cycles | `make gate-x` | PASS, 2 min 18 s (125 CPU-s) and 3.3 GB, after a compile of 7 min 20 s (437 CPU-s) and 9.1 GB |
+| Netlist from unknown state in Icarus: out of reset with every control output known for 1,000 core cycles | `make gate-x` | PASS, 2 min 18 s (125 CPU-s) and 3.3 GB, after a compile of 7 min 20 s (437 CPU-s) and 9.1 GB. A copy of the netlist whose o_axil_bvalid flop is never reset fails with 999 errors |
 | Netlist from unknown state in Icarus: traffic of every class, the host port included, with the control outputs checked throughout | `make gate-traffic` | PASS, 9,846 core cycles (16.4 us), 14 min 24 s (852 CPU-s) and 3.3 GB |
 | Combinational cells of a mapped FIFO netlist inlined as for the Icarus runs, against the netlist | `make gate-sim-check` | equivalence proven (2,297 points) |
 | The same test on the RTL at the same sizes | `make gate-rtl` | PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation |
