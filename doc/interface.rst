@@ -745,7 +745,8 @@ late choice and the first RC head of section 6.1. Unless another frame is
 chosen first, it is chosen within 16 core cycles of the first core cycle in
 which it passes and section 6.1 allows a choice, so a head that waits for
 the end of a window is taken with S no later than T + D + T_FIX + 138 ns.
-The egress rounds now up to whole ns, so a head that would pass by less than 2 ns may be passed over.
+The egress rounds now up to whole ns, so a head that would pass by less
+than 2 ns may be passed over.
 
 Every gap between consecutive windows of the active bank (the gap across the
 cycle boundary included) opens at a window end, so a head can use at most the
