@@ -111,15 +111,23 @@ test-nk_csr                       stand-in units answering at random delays, a u
                                   the last cycle before the time-out and one cycle later, a unit
                                   that takes a request and never answers, one that never takes it,
                                   SLVERR, FAULT_CSR_TIMEOUT records and interrupt, the late answer
-                                  dropped, the next access to each unit, events of a core unit
-                                  and of a port's own MAC or host port on one counter in one
-                                  cycle
+                                  dropped, the next access to each unit, time-outs of two units
+                                  in a row logged in order, a core reset while an answer is
+                                  owed, a unit that takes a second request while it owes an
+                                  answer and sees none until the late answer has come, events
+                                  of a core unit and of a port's own MAC or host port on one
+                                  counter in one cycle
 test-nk_sync                      register rules and refusals (SYNC_K of 3, thresholds of 1, a
                                   cold-start window not above the listen time), CS or IN frames of
                                   one master alone, masters with out-of-phase listen timers meeting
                                   in one window, a master on a wrong time base, two cliques merging
                                   at the CM and at a client, loss of every master and reintegration,
-                                  k of 0, 1 and 2 with 2k + 1 masters and one fewer, the midpoint over
+                                  k of 0, 1 and 2 with 2k + 1 masters and one fewer, every pair of
+                                  SYNC_THRESH and SYNC_K values against the 2 x SYNC_K + 1 rule,
+                                  collections short of 2k + 1 masters that neither report SYNCED
+                                  nor clear the failure count (two between full ones leave the CM
+                                  in SYNC and three reintegrate it), a cold start on two masters
+                                  with k of 1 that never finds a full collection, the midpoint over
                                   random deviations with rate correction, reset in mid-operation with
                                   a frame held by backpressure and a register access in the first
                                   cycle after reset, SYNC_CTRL writes that disable the unit or
@@ -568,6 +576,10 @@ test-net-k_short          fails: with k = 1 and two masters the         -       
                           pass, 48 fail)
 ========================= ============================================= ========= =========
 
+Every network target was run again on the RTL before this release's change
+of backward steps, and all of them passed. Those figures, which supersede
+the two tables above, are given in the README.
+
 Lint and elaboration run on the chip top with the shipped sizes, once with
 every feature (``default`` in the target name) and once with all five
 features left out (``min``). ``make lint`` and ``make elab`` run both builds,
@@ -593,7 +605,9 @@ it. Rows leave it only for ``dv/mutants/removed.tsv``, with the reason.
 ``make mutants`` runs every row, and ``make ci`` runs it after the tests. Each
 row is applied to its own copy of the tree, which builds its own binary and
 runs the row's test target. A row whose line has moved since the draw is found
-by its text.
+by its text. ``make mutants-draw`` draws new rows until 30 are live, and
+``make mutant-builds`` lists the build of every top-level target, from which
+the script picks the build of each row.
 
 The script reads the simulation logs as they grow, which the copies write
 line by line, and stops the test at its first reported failure. It prints the
@@ -713,8 +727,8 @@ reason. It is empty.
 A partial measurement, merged from the unit coverage runs and five top-level
 tests (``drops``, ``full_load``, ``regmap``, ``sched_swap`` and
 ``host_rings-min``), gave 91.2% of lines and 86.3% of branches, with
-nk_time, nk_sched and nk_hostport lowest. The whole top-level set has not yet
-been run with coverage.
+nk_time, nk_sched and nk_hostport lowest. The whole set was then measured
+in the CI run, whose figures the README gives.
 
 4.1 Cover points
 ----------------
@@ -778,7 +792,8 @@ in ``nk_buf_free`` and ``nk_buf_refcnt`` instead.
 
 An equivalence proof of a mutant row compares two copies of the unit, one of
 them built from the row's file with the fault applied and the module renamed,
-which ``scripts/mutants.py apply`` writes to ``build/formal/mutants``. Both
+which ``scripts/mutants.py apply`` writes to ``build/formal/mutants``
+(``make formal-mutants``, which ``make formal`` runs first). Both
 copies take the same inputs, and the proof shows that every output agrees.
 ``make formal-equiv`` runs these proofs alone, and ``make formal`` runs them
 with the others. ``make formal-buffer-tail`` runs the two nk_buffer_tail
@@ -1101,7 +1116,8 @@ the design has an initial value, so every flop and macro row starts at X.
 8.1.2 Test
 ~~~~~~~~~~
 
-The testbench (``dv/gate/nk_gate_tb.sv``) is compiled once and run twice.
+The testbench (``dv/gate/nk_gate_tb.sv``) is compiled once with the
+simulation netlist (``make gate-sim``) and run twice.
 ``make gate-x`` runs it with ``+x_only``, which ends the run after 1,000 core
 cycles of the X check below. ``make gate-traffic`` runs the whole test, with
 the X check kept on until the end. ``make gate`` runs both.
@@ -1222,7 +1238,8 @@ schedules 22,975. The reduced sizes do not shrink these.
 
 ``make pnr`` lays out each unit of ``syn/units.mk`` alone, at the sizes given
 there, through the OpenROAD flow to the routed design, and ``make pnr
-UNIT=<unit>`` lays out one. ``make pnr-report`` (``scripts/pnr_report.py``)
+UNIT=<unit>`` lays out one. ``make pnr-<unit>`` lays out one without the
+report. ``make pnr-report`` (``scripts/pnr_report.py``)
 then writes one row per unit from the flow's time report, the routed summary
 of ``syn/pnr_report.tcl`` (extracted parasitics, both corners) and the
 router's DRC report. A unit meets its targets when every signal net is
@@ -1293,22 +1310,25 @@ The chip testbench has the four builds below. The Make variable
 =========== ======================================== ==============================
 Build       Parameters                               Tests
 =========== ======================================== ==============================
-default     shipped sizes                            every top-level test
+default     shipped sizes                            every test without ``-min``
 min         shipped sizes, five features left out    every ``-min`` test
-reduced     NUM_CELLS 4,096                          none yet
-reduced-min NUM_CELLS 4,096, five features left out  none yet
+reduced     NUM_CELLS 4,096, NUM_VLS 2,048           none yet
+reduced-min as reduced, five features left out       none yet
 =========== ======================================== ==============================
 
 Every run starts with the free list linked one cell per core cycle, which
 takes 27 us of simulated time at 16,384 cells. A buffer of 4,096 cells is
 linked in the same 4,096 cycles in which the VLAN table is cleared, so
-smaller VL, BE or schedule tables would not start any sooner. The reduced
-builds therefore keep every table at full size, and the tests run on them
-with their VL numbers and schedule entries unchanged. A test moves to a
+smaller BE or schedule tables would not start any sooner, and the reduced
+builds keep them at full size. They halve NUM_VLS, because nk_queue copies
+the count of every TT queue for its assertions at every edge. Every VL that
+the tests send frames on is below 0x800, so the tests run on them with
+their VL numbers and schedule entries unchanged. A test moves to a
 reduced build, through the lists of its fragment, once it passes there with
-the same checks. A short test saves about 13 CPU seconds there, while a
-top-level build costs about 1,100, so a reduced build pays only where it
-replaces a full-size one. The ``-min`` tests would pay once all of them
+the same checks. A short test saves about 8 CPU seconds there
+(``test-top-smoke`` took 19 CPU seconds against 27), while a top-level build
+costs about 700, so a reduced build pays only where it replaces a full-size
+one. The ``-min`` tests would pay once all of them
 run on reduced-min and the min build is no longer needed. Tests whose point
 is load or the size of the buffer (test-dispatch, full_load, sustained,
 random_mix on seed 1, regmap) stay on the default build in any case.
@@ -1346,7 +1366,7 @@ test-top-lookahead              487
 test-dispatch-overload          423
 test-dispatch                   403
 test-top-host_rings             300
-test-top-step_load              294     fails as a listed known issue
+test-top-step_load              294     failed, then a listed known issue
 86 test-top targets              7,283   including the three above
 11 unit targets                 938     test-nk_sync the longest at 350
 coverage                        9
