@@ -126,14 +126,14 @@ first.
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both builds (`make lint-verilator-<build>` and `make lint-slang-<build>` with `default` or `min` run one); waivers with reasons in `lint/` |
 | `make test` | unit tests (`test-common*`, `test-nk_buffer`, `test-nk_queue`, `test-nk_lookup`, `test-nk_sync`, `test-nk_sched`, `test-nk_csr`, `test-regs`), the dispatch targets (`test-dispatch`, `test-dispatch-overload`) and top-level tests (`test-top-*`, most also as `-min` on a build with all five features left out, and three also as `-s2` on seed 2); each runs alone as `make <target>`, `make test-top` runs the top-level tests and `make test-top-host` the host tests |
 | `make elab` | Yosys with read_slang on both builds (`make elab-<build>` runs one); fails on a latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the FIFO and synchronizer wrappers, nk_queue, nk_buffer and the sync midpoint at small sizes, and the proofs that mutant rows M25 and M29 change nothing at their units' outputs (`formal/`; `make formal-equiv` runs the latter alone, and `make formal-buffer-tail` the two proofs of the empty free list) |
+| `make formal` | SymbiYosys proofs of the FIFO and synchronizer wrappers, nk_queue, nk_buffer and the sync midpoint at small sizes, and the proofs that mutant rows M25 and M29 change nothing at their units' outputs (`formal/`; `make formal-equiv` runs the latter alone, `make formal-buffer-tail` the two proofs of the empty free list, and `make formal-mutants` writes the mutated copies that the equivalence proofs read) |
 | `make coverage` | line and branch coverage of the RTL and the cover points, merged from the test runs, which the shared top-level binaries record; fails below 90% |
-| `make mutants` | the deliberate one-line faults (test bugs planted on purpose) of `dv/mutants/mutants.tsv`, each on its own copy of the tree, built on the objects of the build that its test uses (`TOP_CONFIG_<target>` for a top-level test), each against its named test; a row is killed only by its test's own failure, and a build error, a crash or the wall-clock limit of 3,600 s is no verdict and fails the target; waived survivors and their reasons in `dv/mutants/waivers.tsv`; `make mutants-draw` draws rows until 30 are live |
+| `make mutants` | the deliberate one-line faults (test bugs planted on purpose) of `dv/mutants/mutants.tsv`, each on its own copy of the tree, built on the objects of the build that its test uses (`TOP_CONFIG_<target>` for a top-level test), each against its named test; a row is killed only by its test's own failure, and a build error, a crash or the wall-clock limit of 3,600 s is no verdict and fails the target; waived survivors and their reasons in `dv/mutants/waivers.tsv`; `make mutants-draw` draws rows until 30 are live, and `make mutant-builds` lists the build of each top-level target |
 | `make model` | rumur check of the sync startup protocol (outside CI) |
 | `make test-net` | the three-switch test network at reduced sizes (`NUM_CELLS` 256, `NUM_VLS` 64, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 16, learning, host port and RC policing left out): `test-precision` (200 rounds after integration, figures in `build/net/precision/results.txt`), `test-precision-short_cable` and the `test-net-*` synchronization tests, one at a time (outside CI); `make test-net-ci` runs three short ones (`test-net-sync_regs`, `test-net-listen_phase`, `test-net-residence_step`) |
 | `make synth`, `make synth-unit UNIT=<module>` | ASAP7 synthesis of the full-size design, or of one unit alone with its own clocks, through the OpenROAD flow, with a report of the worst slack per clock and the worst failing endpoints (outside CI) |
 | `make pnr`, `make pnr UNIT=<unit>`, `make pnr-<unit>`, `make pnr-report` | layout of every unit in turn, or of one, at the reduced sizes of `syn/units.mk`, from one configuration (`syn/config.mk`) and one constraint file (`syn/constraint.sdc`), then `scripts/pnr_report.py` (`make pnr-report`) prints one row per unit and fails on a missing report or an unmet target (outside CI) |
-| `make gate-synth`, `make gate`, `make gate-x`, `make gate-traffic`, `make gate-sim-check`, `make gate-rtl`, `make gate-rtl-macros`, `make gate-vl` | flat ASAP7 netlist of the top at the test network's sizes, made from the flow's own front end (`syn/gate_synth.tcl`, `syn/gate_map.tcl`), then two Icarus runs from unknown state of the netlist with its combinational cells inlined from their liberty functions (`scripts/gate_sim_netlist.py`) and the project's flop and macro models (`dv/gate/`): `gate-x` checks every control output for 1,000 core cycles after reset, and `gate-traffic` runs traffic of every class with the same check throughout. `make gate` runs both. `gate-sim-check` proves the inlining on a small netlist, `gate-rtl` and `gate-rtl-macros` run the test on the RTL, and `gate-vl` builds the netlist in Verilator. Outside CI. The Icarus compile needs about 9 GB |
+| `make gate-synth`, `make gate-sim`, `make gate`, `make gate-x`, `make gate-traffic`, `make gate-sim-check`, `make gate-rtl`, `make gate-rtl-macros`, `make gate-vl` | flat ASAP7 netlist of the top at the test network's sizes, made from the flow's own front end (`syn/gate_synth.tcl`, `syn/gate_map.tcl`), then two Icarus runs from unknown state of the netlist with its combinational cells inlined from their liberty functions (`scripts/gate_sim_netlist.py`) and the project's flop and macro models (`dv/gate/`): `gate-x` checks every control output for 1,000 core cycles after reset, and `gate-traffic` runs traffic of every class with the same check throughout. `make gate` runs both, and `make gate-sim` only compiles the netlist with the testbench. `gate-sim-check` proves the inlining on a small netlist, `gate-rtl` and `gate-rtl-macros` run the test on the RTL, and `gate-vl` builds the netlist in Verilator. Outside CI. The Icarus compile needs about 9 GB |
 | `make test-precision-short_cable` | the precision run with every CABLE_DELAY register 20 ns below the real cable (outside CI) |
 | `make prebuild`, `make clean` | build the shared simulation binaries that `make ci` starts from, or remove `build/` |
 | `make top-frames` | rewrite the committed frame files of `dv/tests/cases` with `scripts/gen_frames.py` |
