@@ -140,10 +140,10 @@ T1   The dispatch target of section 1.1 of the      TT heads are staged L_TT ahe
      from two or more ports.                        T_FIX.                                           least 10,000 TT frames
 T2   A clock step under load must not fire a window A forward step waits until every port's wire is  test-nk_sched, test-top-step_load,
      twice, miss one that section 10.4 of the       clear of its next window, untimed choices wait   test-top-guard_step,
-     Interface Specification fires, or leave a      after a step until the schedule shows its next   test-top-step_staged and
-     frame on the wire inside another class's TT    window, and no window is offered at or before    test-top-slew_dispatch
-     window. test-top-step_load found frames inside the latest local time reached before a forward
-     other classes' windows after backward steps.   step. Backward steps reach every schedule port,
+     Interface Specification fires, or leave a      after a step until the schedule shows its next   test-top-step_staged,
+     frame on the wire inside another class's TT    window, and no window is offered at or before    test-top-slew_dispatch and
+     window. test-top-step_load found frames inside the latest local time reached before a forward   test-top-step_stamp (receive
+     other classes' windows after backward steps.   step. Backward steps reach every schedule port,  stamps with a step near the SFD)
                                                     which keeps the windows already taken, and the
                                                     guard band keeps their reservations. A receive
                                                     stamp leaves out a step applied after its SFD.
@@ -181,7 +181,9 @@ T6   The testbench tasks that wait for one port's   Each wait compares the port'
 =============
 
 One budget was found tight but not shown to fail. The low 48-bit half of the
-time base adder is a one-cycle accumulation loop at 600 MHz. Synthesis of
-nk_time alone at the slow corner, with ideal clocks and no placement, gives
-the accumulation 758 ps and a slack of +900 ps at 1.667 ns. The full-size
-design has not yet been timed (``make synth``).
+time base adder is a one-cycle accumulation loop at 600 MHz. At the slow
+corner, with ideal clocks and no placement, the adder has a slack of
++828.44 ps at 1.667 ns in nk_time alone (``make synth-unit UNIT=nk_time``)
+and +555.5 ps in the full-size design (``make synth``, on earlier RTL). The
+layout of nk_time (``make pnr UNIT=nk_time``) met every target before the
+step request change of the previous release and has not been repeated.
