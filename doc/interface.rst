@@ -736,17 +736,17 @@ window and every head passes, and a running schedule that offers no window
 and has no window taken also passes every head.
 
 W is counted in whole ns and rounded up: W = ceil((8 + L + G) x 0.8) on XGMII
-and (8 + L + G) x 8 on GMII, with G the largest gap of section 1.2. The
-margin W >> 10 is taken from that value. For a 64-byte frame W is 70 ns on
-XGMII and 672 ns on GMII. Heads are compared with their own W only, and the
-choice of the next head waits 8 core cycles after each choice while a
-schedule runs. A head that passes is not held back otherwise, except by the
-late choice and the first RC head of section 6.1. Unless another frame is
-chosen first, it is chosen within 16 core cycles of the first core cycle in
-which it passes and section 6.1 allows a choice, so a head that waits for
-the end of a window is taken with S no later than T + D + T_FIX + 138 ns.
-The egress rounds now up to whole ns, so a head that would pass by less
-than 2 ns may be passed over.
+and (8 + L + G) x 8 on GMII, with G the largest gap of section 1.2. The margin
+W >> 10 is taken from that value. For a 64-byte frame W is 70 ns on XGMII and
+672 ns on GMII. Heads are compared with their own W only, and the choice of
+the next head waits 8 core cycles after each choice while a schedule runs. A
+head that passes is not held back otherwise, except by the late choice and the
+first RC head of section 6.1, the end of a window or timed frame above and the
+holds after a step below. Unless another frame is chosen first, it is chosen
+within 16 core cycles of the first core cycle in which it passes and section
+6.1 allows a choice, so a head that waits for the end of a window is taken
+with S no later than T + D + T_FIX + 138 ns. The egress rounds now up to whole
+ns, so a head that would pass by less than 2 ns may be passed over.
 
 Every gap between consecutive windows of the active bank (the gap across the
 cycle boundary included) opens at a window end, so a head can use at most the
