@@ -149,7 +149,10 @@ test-top-full_load, -min, -s2     every port offered line rate, 64 to 9,216-byte
 test-top-drops, -min, -s2         every drop reason built so far, with counters and fault log
 test-top-link_mc, -min            link down in the middle of a multicast frame
 test-top-reset, -min              core, port receive and port transmit resets alone in
-                                  mid-traffic, and an access in the first cycle after each
+                                  mid-traffic: a register read in the first cycle after the core
+                                  reset and a frame before INIT_DONE, a frame in the first cycle
+                                  after the receive reset of port 0, and more frames after the
+                                  transmit reset of port 2 while port 3 sends to it
 test-top-regmap, -min             reset values, access types, SLVERR, quota refusal, table windows
 test-top-policing, -min           RC policing across backward and forward clock steps, and a frame
                                   with a bad FCS between two good ones
