@@ -784,11 +784,11 @@ step has moved that window. A running schedule that shows no window passes no
 head while a forward step waits, and a step of 2^30 ns or more passes no head
 and is clear only once F_U <= now. Every port is then clear once the frame in
 flight at the request has left the wire, which takes at most its wire time
-(73.9 us for a 9,216-byte frame on GMII). A backward step moves every
-window later and waits only for staged timed frames. The check is made from
-registered values, so a port is judged clear no earlier than 8 core cycles
-after the request reaches it, and a step is applied up to 16 core cycles after
-the last port becomes clear.
+(73.9 us for a 9,216-byte frame on GMII). A backward step moves every window
+later and waits only for staged timed frames and for the spacing of steps in
+section 8.2. The check is made from registered values, so a port is judged
+clear no earlier than 8 core cycles after the request reaches it, and a step
+is applied up to 16 core cycles after the last port becomes clear.
 
 Every instant that the egress holds moves with a step, forward or backward.
 F, F_U, the end of a window that has opened and the end of a launched timed
