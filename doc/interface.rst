@@ -736,17 +736,17 @@ window and every head passes, and a running schedule that offers no window
 and has no window taken also passes every head.
 
 W is counted in whole ns and rounded up: W = ceil((8 + L + G) x 0.8) on XGMII
-and (8 + L + G) x 8 on GMII, with G the largest gap of section 1.2. The
-margin W >> 10 is taken from that value. For a 64-byte frame W is 70 ns on
-XGMII and 672 ns on GMII. Heads are compared with their own W only, and the
-choice of the next head waits 8 core cycles after each choice while a
-schedule runs. A head that passes is not held back otherwise, except by the
-late choice and the first RC head of section 6.1. Unless another frame is
-chosen first, it is chosen within 16 core cycles of the first core cycle in
-which it passes and section 6.1 allows a choice, so a head that waits for
-the end of a window is taken with S no later than T + D + T_FIX + 138 ns.
-The egress rounds now up to whole ns, so a head that would pass by less
-than 2 ns may be passed over.
+and (8 + L + G) x 8 on GMII, with G the largest gap of section 1.2. The margin
+W >> 10 is taken from that value. For a 64-byte frame W is 70 ns on XGMII and
+672 ns on GMII. Heads are compared with their own W only, and the choice of
+the next head waits 8 core cycles after each choice while a schedule runs. A
+head that passes is not held back otherwise, except by the late choice and the
+first RC head of section 6.1, the end of a window or timed frame above and the
+holds after a step below. Unless another frame is chosen first, it is chosen
+within 16 core cycles of the first core cycle in which it passes and section
+6.1 allows a choice, so a head that waits for the end of a window is taken
+with S no later than T + D + T_FIX + 138 ns. The egress rounds now up to whole
+ns, so a head that would pass by less than 2 ns may be passed over.
 
 Every gap between consecutive windows of the active bank (the gap across the
 cycle boundary included) opens at a window end, so a head can use at most the
@@ -784,11 +784,11 @@ step has moved that window. A running schedule that shows no window passes no
 head while a forward step waits, and a step of 2^30 ns or more passes no head
 and is clear only once F_U <= now. Every port is then clear once the frame in
 flight at the request has left the wire, which takes at most its wire time
-(73.9 us for a 9,216-byte frame on GMII). A backward step moves every
-window later and waits only for staged timed frames. The check is made from
-registered values, so a port is judged clear no earlier than 8 core cycles
-after the request reaches it, and a step is applied up to 16 core cycles after
-the last port becomes clear.
+(73.9 us for a 9,216-byte frame on GMII). A backward step moves every window
+later and waits only for staged timed frames and for the spacing of steps in
+section 8.2. The check is made from registered values, so a port is judged
+clear no earlier than 8 core cycles after the request reaches it, and a step
+is applied up to 16 core cycles after the last port becomes clear.
 
 Every instant that the egress holds moves with a step, forward or backward.
 F, F_U, the end of a window that has opened and the end of a launched timed
