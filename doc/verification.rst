@@ -1014,15 +1014,10 @@ to the hold repair after clock tree synthesis.
 =============== =========== =========== ==========================================
 Unit            Setup (ps)  Hold (ps)   Worst setup endpoint or note
 =============== =========== =========== ==========================================
-nk_lookup       +503.93     -2.28       input i_learn_valid to the hold flags;
+nk_csr          +474.70     -1.94       input i_unit_req_ready to the fault log
+                                        hold records; 81,376 cells
+nk_lookup       +451.48     -2.28       input i_learn_valid to the hold flags;
                                         1,474 failing endpoints before
-nk_queue        +207        not taken   input i_deq_valid to o_tt_req_ready;
-                                        -2,291 ps before
-nk_ingress      +268.32     -2.28       window stage w1_cur_dlo_r
-nk_sched        +244.56     +37.21      input i_step_delta to o_win_valid
-nk_buffer       +205.27     -2.28       input i_cell_valid to o_cell_ready
-nk_mac (XGMII)  +140.18     +12.94      cap_lane4_r to mono1_r; port clocks
-                                        +3,797 (RX) and +3,742 (TX)
 nk_hostport     +295.30     +1.14       transmit burst address iss_addr_r;
                                         ring FIFO read pointers +650.10 and
                                         ring counts +499.66 (both +238.33,
@@ -1031,20 +1026,34 @@ nk_sync         +272.58     -1.94       input i_req to the SYNC_PERIOD register;
                                         -24.20 ps before, product register
                                         of the receive path to the expected
                                         cycle
+nk_ingress      +265.27     -1.56       input i_sched_cyc to the window stage
+                                        w1_prev_dlo_r
+nk_buffer       +205.27     -2.28       input i_cell_valid to o_cell_ready
+nk_queue        +199.51     -2.28       input i_deq_valid to o_tt_req_ready;
+                                        -2,291 ps before
+nk_egress       +166.88     -2.28       input i_rq_nonempty through the class
+                                        order to the picked head register
+                                        (o_pick); -9.63 ps and 24 failing
+                                        endpoints before, from the step strobe
+                                        i_step_valid to o_pick; 70,593 cells
+nk_mac (XGMII)  +140.18     +12.94      cap_lane4_r to mono1_r; port clocks
+                                        +3,797 (RX) and +3,742 (TX)
 nk_time         +138.77     +47.78      input i_cmd to slew_left_r; time base
                                         adder +828.44 ps
-nk_egress       +137.02     -2.28       input i_sched_running to o_win_take,
-                                        +166.52 ps from i_rq_nonempty through
-                                        the class order to the picked head
-                                        register (o_pick); -9.63 ps and 24
-                                        failing endpoints before, from the
-                                        step strobe i_step_valid to o_pick
-nk_csr          +474.70     -1.94       input i_unit_req_ready to the fault log
-                                        hold records; 81,376 cells
+nk_sched        +71.67      +37.05      request register req_r to the output
+                                        o_win_known
 =============== =========== =========== ==========================================
 
-The other units were run on the RTL of this release before its egress
-changes.
+nk_csr, nk_lookup, nk_ingress, nk_buffer, nk_queue and nk_sched were run on
+the previous release's RTL, which differs from this release's only in the
+other five units.
+
+The full-size ``make synth`` of this release meets the core clock with
++209.90 ps before placement (no failing endpoint), with the time base adder
+at +539.7 ps and every port clock at +3,742 ps or more, in 62 minutes and
+7.4 GB, on 1,494,218 cells. The previous release's RTL missed by 87.60 ps in
+the descriptor ring FIFO counts of the host port, which now registers its
+receive pop.
 
 8.1 Gate-level test
 -------------------
@@ -1268,21 +1277,40 @@ that reaches a flop or macro directly fails hold by the insertion delay once
 the tree is built. Pins that are pins of the chip keep the ideal edge of the
 whole-chip constraints. The layouts run so far are listed in the table below.
 
-============ ===================== ====== === ============= ============= ========= ======
-Unit         RTL and constraints   Cells  DRC Setup WC/BC   Hold WC/BC    Time      Result
-                                              (ps)          (ps)
-============ ===================== ====== === ============= ============= ========= ======
-nk_mac_xgmii this release, with    22,905 0   +62.6/+225.9  +52.2/+22.4   161 min,  met
-             the reset and link                                           9.0 GB
+============ ===================== ======= === ============= ============= ========= =======
+Unit         RTL and constraints   Cells   DRC Setup WC/BC   Hold WC/BC    Time      Result
+                                               (ps)          (ps)
+============ ===================== ======= === ============= ============= ========= =======
+nk_mac_xgmii the previous          22,905  0   +62.6/+225.9  +52.2/+22.4   161 min,  met
+             release, with the                                             9.0 GB
+             reset and link
              status pins timed
              from the flop
-nk_queue     this release, with    21,148 0   +22.8/+193.9  +48.3/-1.3    158 min,  missed
-             the pins timed from                                          8.9 GB
-             the ideal edge
-nk_time      an earlier RTL, with  6,654  0   +161.0/+620.5 +27.3/+44.5   39 min,   met
-             the SDC before the                                           4.6 GB
-             reset cut
-============ ===================== ====== === ============= ============= ========= ======
+nk_queue     the previous          21,148  0   +22.8/+193.9  +48.3/-1.3    158 min,  missed
+             release, with the                                             8.9 GB
+             pins timed from the
+             ideal edge
+nk_queue     this release          20,874                                  57 min,   killed
+                                                                           6.7 GB
+nk_queue     this release          20,522  0   +126.9/+248.3 +53.6/+1.7    43 min,   met
+                                                                           7.2 GB
+nk_time      this release          6,789   0   +60.8/+574.1  +49.1/+41.6   14 min,   met
+                                                                           2.8 GB
+nk_sync      this release          41,067  2   +77.6/+351.0  +51.8/+9.6    108 min,  missed
+                                                                           13.4 GB
+nk_sched     this release          254,557                                 stopped   not run
+                                                                           at CTS
+nk_csr       this release          81,376                                  stopped   not run
+                                                                           at GRT
+============ ===================== ======= === ============= ============= ========= =======
+
+Both DRC violations of nk_sync are metal spacing on M5 at the die edge,
+between the ``i_clk`` pin and the pins ``i_cfg[924]`` and ``i_cfg[925]``,
+which the one-track spacing of the pin-heavy units placed beside it. The
+first nk_queue layout of this release was stopped by the kernel for want of
+memory in detailed routing. The layouts of nk_sched and nk_csr were stopped
+by hand to free memory for the other runs. Both units are over the
+40,000-cell layout size at the sizes of ``syn/units.mk``.
 
 9 Continuous integration
 ========================

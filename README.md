@@ -12,14 +12,16 @@ synchronization unit, the host DMA port and the registers. The dispatch target
 is met over 10,184 TT frames in `make test-dispatch`, with RC and BE offered
 over every port's line rate, and again with BE at over twice the line rate.
 The precision target is met with a worst difference of 7.66 ns over 200
-rounds, the network's mean rate held within the oscillators' range, on the
-RTL before this release's change of backward steps. Backward steps no longer
-put frames inside other classes' TT windows, and a receive stamp taken across
-a step leaves it out. The netlist of the top at the test network's sizes
-passes the gate-level test in Icarus from unknown state, with traffic of every
-class. The full-size synthesis misses the core clock by tens of picoseconds
-on one path, CI takes 113 minutes on two cores, and few of the twelve layout
-units have been laid out, so this is not yet a release for tape-out.
+rounds, with the network's mean rate held within the oscillators' range.
+Clock steps at random instants under full load leave no frame in another
+class's TT window, and a step applied after an SFD is left out of its receive
+stamp. The
+full-size synthesis meets the core clock at 600 MHz before placement. The
+netlist of the top at the test network's sizes passed the gate-level test in
+Icarus from unknown state, with traffic of every class, on the previous
+release's RTL. Four of the twelve layout units have been laid out, and
+nk_time and nk_queue met every target on this release's RTL and constraints,
+so this is not yet release 1.0.
 The known issues list the faults that the tests still find and the checks not
 yet run. The documents in `doc/` are the Interface Specification, which
 specifies the behaviour at the pins and registers, the Architecture
@@ -85,16 +87,16 @@ the synthesis report, which no CI target reads.
 | Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run except `test-top-step_load`, which was then a listed known issue and passes on this release's RTL (row below). `test-nk_sched` passes its nine runs |
 | Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under RC and BE load over its line rate | `make test-dispatch` | met in the CI run: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; no TT or RC loss; 75,030 checks, 0 failed. RC and BE were offered at 103.6 to 107.9% of line rate on every XGMII port (RC 2.0 to 2.3 Gb/s, BE 8.3 to 8.5 Gb/s) and 304.6 and 306.9% on the GMII ports, from two or more network ports and the host port each |
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
-| Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | met, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed (4,689 s on the shared machine). Run on the RTL before this release's change of backward steps in the schedule and the guard band (known issue 4) |
-| Precision with every CABLE_DELAY register 20 ns short | `make test-precision-short_cable` | passes, 24.13 ns worst over 200 rounds, mean rate of the nodes +14.1 to +77.2 ppm (limit +/-100 ppm), SYNC_BIAS of the CM up to 51.2 ns, 7,639 checks, 0 failed (4,716 s), on the same RTL as the precision run |
-| Synchronization tests of the test network | `make test-net-<name>` | all nine pass on the same RTL as the precision run: `k_short` (1,667 s, the CM with two masters and k = 1 stays out of SYNCED), `sync_regs`, `faulty_alone`, `listen_phase`, `sync_frames`, `cliques`, `master_loss`, `residence_step` and `ca_instant` |
-| Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes, FIFOs from 64 bits in register-file macros) | `make gate-synth` | 1,510,907 cells (223,643 flops, 203,623 um2 without macros) and 818 macros, in 40 minutes (1,732 CPU-s), at most 6.3 GB for Yosys and 6.1 GB for ABC |
+| Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | met on this release's RTL, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed, in 3,130 s on the shared machine after a network build of 18 minutes. Every figure equals that of the run on the previous release's RTL |
+| Precision with every CABLE_DELAY register 20 ns short | `make test-precision-short_cable` | passes on this release's RTL, 24.13 ns worst over 200 rounds, mean rate of the nodes +14.1 to +77.2 ppm (limit +/-100 ppm), SYNC_BIAS of the CM up to 51.2 ns, 7,639 checks, 0 failed (3,115 s) |
+| Synchronization tests of the test network | `make test-net-<name>` | all nine pass on this release's RTL: `k_short` (1,154 checks, 1,325 s, the CM with two masters and k = 1 stays out of SYNCED), `faulty_alone` (708, 1,120 s), `cliques` (1,284, 552 s), `master_loss` (698, 422 s), `sync_frames` (682, 200 s), `residence_step` (394, 174 s), `ca_instant` (555, 161 s), `listen_phase` (421, 121 s) and `sync_regs` (203, 7 s), none failed |
+| Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes, FIFOs from 64 bits in register-file macros) | `make gate-synth` | on the RTL before this release's changes of nk_mac, nk_time, nk_sync, nk_egress and nk_hostport (known issue 2): 1,510,907 cells (223,643 flops, 203,623 um2 without macros) and 818 macros, in 40 minutes (1,732 CPU-s), at most 6.3 GB for Yosys and 6.1 GB for ABC |
 | Netlist from unknown state in Icarus: out of reset with every control output known for 1,000 core cycles | `make gate-x` | PASS, 2 min 18 s (125 CPU-s) and 3.3 GB, after a compile of 7 min 20 s (437 CPU-s) and 9.1 GB. A copy of the netlist whose o_axil_bvalid flop is never reset fails with 999 errors |
 | Netlist from unknown state in Icarus: traffic of every class, the host port included, with the control outputs checked throughout | `make gate-traffic` | PASS, 9,846 core cycles (16.4 us), 14 min 24 s (852 CPU-s) and 3.3 GB |
 | Combinational cells of a mapped FIFO netlist inlined as for the Icarus runs, against the netlist | `make gate-sim-check` | equivalence proven (2,297 points) |
 | The same test on the RTL at the same sizes | `make gate-rtl` | PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation |
 | The same test on the RTL with the RAM wrappers tiled and the FIFOs of the netlist in macros | `make gate-rtl-macros` | PASS, 9,846 core cycles, 1.4 CPU-s of simulation |
-| The traffic test of the netlist in Verilator | `make gate-vl` | not built: Verilator failed at its 9 GB address-space cap after 78 s (known issue 3) |
+| The traffic test of the netlist in Verilator | `make gate-vl` | not built: Verilator failed at its 9 GB address-space cap after 78 s (known issue 2) |
 | Host port, 1,518-byte frames both ways with 500 ns memory reads (target 10 Gb/s each way), and the register answer time under that load (bound 8 core cycles, section 3.3 of the Interface Specification) | `make test-top-host_throughput` | passes on the RTL with the registered receive pop: 19.9 Gb/s host to network and 20.4 Gb/s network to host, the whole load offered; worst register answer 7 core cycles over 3,420 timed accesses, 3,095 of them with DMA reads open. The same monitor runs in every test that starts the host port |
 | Critical traffic under BE overload (no TT or RC loss, no window violation) | `make test-top-be_overload` | passes in the CI run, 4,113 checks, 0 failed |
 | Full load: every port offered line rate, 64 to 9,216-byte frames, unicast, multicast and flooded BE and RC, no schedule | `make test-top-full_load` | passes in the CI run (also seed 2), every frame matches the model, no loss |
@@ -107,9 +109,9 @@ the synthesis report, which no CI target reads.
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,085 of 6,242) and 95.9% of branches (2,530 of 2,639) from 136 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 88.5% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run and again in the 8-core run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 40.3 CPU-minutes and 21.0 minutes of wall time in the CI run (against 124.3 CPU-minutes in the previous release's CI run), and no row compiled the whole chip model |
 | Sync startup model | `make model` | not rerun; the last run found no error in 264 states, and the three variants that break a limit failed as expected |
-| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | run on this release's RTL, every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +137.02 ps (from the schedule running input to the window take output, and +166.52 ps through the class order to the picked head register), nk_time +138.77 ps with the time base adder at +828.44 ps, nk_sched +71.67 ps, nk_hostport +295.30 ps (after its receive pop was registered, with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts), nk_mac +140.18 ps with its port clocks at +3,742 ps or more (nk_mac, nk_time, nk_egress, nk_sync and nk_hostport rerun after their last changes). Worst hold before placement -2.28 ps |
-| Full-size synthesis, slow corner, before placement | `make synth` | misses the core clock by 87.60 ps on 17 endpoints, all in nk_hostport's descriptor ring FIFO counts, with a total negative slack of 616.1 ps (known issue 1). 1,477,017 cells, 245,126 flops and 5,184 macros. The time base adder has +555.5 ps, every port clock +3,742 ps or more, and the worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 98 minutes. It was made on the RTL before the host port's receive pop was registered and has not been repeated since |
-| Layout at reduced sizes | `make pnr` | one of twelve units (known issue 2): nk_mac (XGMII) met every target with 22,905 cells and 24 macros, every net routed, no DRC violation, setup +62.6 ps (slow) and +225.9 ps (fast), hold +52.2 ps (slow) and +22.4 ps (fast), in 161 minutes and 9.0 GB (`make pnr-nk_mac_xgmii`), on the constraints before the core reset and PHY link status pins kept their ideal edge |
+| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +166.88 ps (70,593 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +138.77 ps with the time base adder at +828.44 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous one, which differs from it only in those five units |
+| Full-size synthesis, slow corner, before placement | `make synth` | met on this release's RTL: the core clock with +209.90 ps (worst path from a schedule register request to the gap scan index of port 7), no failing endpoint, the time base adder +539.7 ps, the host descriptor ring paths +674.04 ps from the FIFO read pointers and +455.89 ps into the counts, every port clock +3,742 ps or more. 1,494,218 cells, 246,948 flops and 5,184 macros. The worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 62 minutes and 7.4 GB. The previous release's RTL missed by 87.60 ps in the host port's descriptor ring FIFO counts |
+| Layout at reduced sizes | `make pnr` | four of twelve units run (known issue 1): nk_time met every target on this release's RTL (6,789 cells, setup +60.8/+574.1 ps slow/fast, hold +49.1/+41.6 ps, 14 minutes, 2.8 GB, `make pnr-nk_time`); nk_sync routed with setup +77.6/+351.0 ps and hold +51.8/+9.6 ps but 2 DRC violations (41,067 cells, 108 minutes, 13.4 GB, `make pnr-nk_sync`); nk_queue met every target on this release's RTL (20,522 cells, setup +126.9/+248.3 ps, hold +53.6/+1.7 ps, 43 minutes, 7.2 GB, `make pnr-nk_queue`); nk_mac (XGMII) met every target on the previous release's RTL with 22,905 cells and 24 macros, setup +62.6/+225.9 ps, hold +52.2/+22.4 ps, in 161 minutes and 9.0 GB (`make pnr-nk_mac_xgmii`) |
 
 ## Building and testing
 
@@ -155,7 +157,7 @@ their shipped sizes.
 |---|---|---|
 | default | shipped sizes | `test-dispatch`, `test-dispatch-overload` and every `test-top-*` target without `-min`, seed 2 runs included |
 | min | shipped sizes, the five features left out | every `test-top-*-min` target |
-| reduced | `NUM_CELLS` 4,096, `NUM_VLS` 2,048 | none: `test-top-smoke` took 19 CPU-s there against 27 on the default build and `test-top-lookahead` 568 against 597, while a build takes about 700 CPU-s (known issue 5) |
+| reduced | `NUM_CELLS` 4,096, `NUM_VLS` 2,048 | none: `test-top-smoke` took 19 CPU-s there against 27 on the default build and `test-top-lookahead` 568 against 597, while a build takes about 700 CPU-s (known issue 3) |
 | reduced-min | `NUM_CELLS` 4,096, `NUM_VLS` 2,048, the five features left out | none: it could take the place of the min build, but CI keeps the `-min` tests at shipped sizes |
 
 The tools are Verilator 5.052, Icarus Verilog 13, slang, Yosys with
@@ -177,30 +179,29 @@ testbench writes with tshark.
 
 Each line below is a target not met, a test that fails, a check not run or a
 weakness found, with its reason. The tests that fail are listed, with their
-issue, in `dv/known_issues.tsv`. Items 1, 2 and 4 keep this from being a
+issue, in `dv/known_issues.tsv`. Items 1 and 2 keep this from being a
 release for tape-out.
 
 | # | Issue | Reason or figure |
 |---|---|---|
-| 1 | The core clock was missed in the full-size `make synth` by 87.60 ps (17 endpoints, total negative slack 616.1 ps) on the RTL before the last changes to nk_hostport, nk_sync and nk_egress, on one path: the read pointer of a descriptor ring FIFO through the receive side's descriptor pick and pop to the counts of rings 3 to 5 and the in-flight count. The receive side now takes a frame's descriptor from a registered copy of its ring head and registers the pop. Alone (`make synth-unit UNIT=<module>`), every unit now meets the core clock: nk_hostport with +295.30 ps (the worst path from the ring FIFO read pointers went from +238.33 to +650.10 ps, and into the ring and in-flight counts from +238.33 to +499.66 ps), nk_sync with +272.58 ps (it missed by 24.20 ps from the product register of the receive path to the expected cycle, now summed over two stages, with local time registered before its compare with the collection close) and nk_egress with +137.02 ps (it missed by 9.63 ps from the step strobe input to the picked head register, now applied at the pick registers with the head of each class muxed before the class is picked). The nk_sync and nk_egress changes leave the units' behaviour at their pins unchanged in every cycle; the host port's registered pop can delay a frame's first word by up to two core cycles after a pop of its ring. These are the best figures after two attempts at closing the clock | the full-size run takes 98 minutes and has not been repeated on this RTL |
-| 2 | `make pnr` has laid out one of the twelve layout units, nk_mac (XGMII), which met every target on the constraints before the last change. The pins of a unit alone that meet a neighbour's core logic are timed from the clock pin of one flop of the unit's own clock tree, because the neighbour hangs on the same tree; from the ideal edge of `i_clk`, every input that reaches a flop or macro directly failed hold by the insertion delay, and the first nk_mac layout stopped at 5,035 hold buffers (RSZ-0060). Pins that are pins of the chip (core reset, PHY link status, host memory bus, register bus) keep the ideal edge, after nk_hostport's first layout showed -28.0 ps from a host memory bus input timed from the flop. Hold is repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`) for the fast-corner miss of nk_queue (-1.3 ps on the previous constraints, with every other target met). The first nk_mac (GMII) layout was stopped by the kernel for want of memory in detailed routing. nk_time met every target on the RTL before the step request change of the previous release. The other units, and the one-track pin spacing of the six pin-heavy units, have not been run | one layout takes up to 2 h 40 min and 9 GB on two threads on the shared machine, and the runs of nk_mac (GMII) and nk_csr were stopped before their end so that the 8-core CI run had the machine to itself |
-| 3 | The gate-level test passes on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB |
-| 4 | The precision, short-cable and network synchronization runs (measured results) were made on the RTL before this release's change of backward steps, which touches the schedule (nk_sched, nk_sched_port) and the guard band (nk_egress_guard), and before the change that takes a step off a receive stamp sampled after it (nk_mac_rx_core) and keeps steps 16 core cycles apart (nk_time). They have not been repeated on this release's RTL | the network took 57 minutes to build and a 200-round run 78 minutes on the shared machine, so a repeat did not fit the time left after the change was merged |
-| 5 | Held to two cores, CI took 113 minutes (207 CPU-minutes), against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes), inside the aim of 30. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
-| 6 | The mutant rows took 40.3 CPU-minutes in the CI run held to two cores and 32.3 in the 8-core run, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
-| 7 | The deficit round robin of BE now compares the weighted deficit with the head length a cycle ahead, so a weighted decision waits a cycle after a grant, a charge or a head change | the guard band's choice allowance (GAP_LOSS_NS, 32 ns) was not checked again against the added cycle; the tests of the CI run pass |
-| 8 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
-| 9 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
-| 10 | The lead check of a generated sync frame compares 32 bits of launch minus local time, which is exact only while COMP_DELAY plus one cycle stays below 2^31 ns | |
-| 11 | Built with a 1,024-cell buffer (`NUM_CELLS` 1,024, not a shipped size, and not run in CI), `test-top-rc_long_gap` reports 116 frames of port 1 as sent before earlier frames of their stream (2,733 checks passed, 145 failed). None of those earlier frames left port 1, and the 580 frames that it sent keep the order of every stream. They were dropped at the ingress for the RC quota (NUM_CELLS/4, 256 cells), which the backlog of port 1 exceeds (CNT_DROP_QUOTA 32, 29, 31 and 26 at ports 2 to 5) | the reference model drops a frame for its quota only when the quota is zero, and the test is sized for the shipped buffer. No frame is sent out of order |
-| 12 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set | completions after the error are discarded so that CONS stays in order; software posts them again before it restarts the ring |
-| 13 | The proofs of `make formal` on nk_queue, nk_buffer and the sync midpoint are bounded at depths of 13 to 24 cycles with at most 4 frames or 8 cells, and the guard band has no proof | the deeper runs did not finish |
-| 14 | nk_reset_sync and the asynchronous FIFO pointers use asynchronous reset assertion | either side's reset must clear both sides even when the other clock is slow or stopped |
-| 15 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
-| 16 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
-| 17 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
-| 18 | Top-level tests run on seed 1, except the random mix, full load and drop tests, which also run on seed 2 | |
-| 19 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
-| 20 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
-| 21 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
-| 22 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
+| 1 | `make pnr` has laid out four of the twelve layout units, and three met every target. nk_time met every target on this release's RTL and constraints (6,789 cells, setup +60.8 ps slow and +574.1 ps fast, hold +49.1 and +41.6 ps, 14 minutes, 2.8 GB). nk_mac (XGMII) met every target on the previous release's RTL, before the receive stamp change, and on the constraints before the core reset and PHY link status pins kept their ideal edge. nk_sync, on this release's RTL, routed every net and met setup (+77.6 and +351.0 ps) and hold (+51.8 and +9.6 ps) at both corners, but left 2 metal spacing violations on M5 at the die edge between the `i_clk` pin and the pins `i_cfg[924]` and `i_cfg[925]`, which the one-track pin spacing of the pin-heavy units placed next to it (41,067 cells, 108 minutes, 13.4 GB). nk_queue met every target on this release's RTL and constraints in its second layout of this release (20,522 cells, setup +126.9 and +248.3 ps, hold +53.6 and +1.7 ps, 43 minutes, 7.2 GB), after the first was stopped by the kernel for want of memory in detailed routing. At the sizes of `syn/units.mk`, nk_sched (`SCHED_DEPTH` 16) has 254,557 cells and nk_csr 81,376, over the 40,000-cell layout size, and their layouts were stopped by hand at clock tree synthesis and global routing to free memory. nk_mac (GMII), nk_ingress, nk_lookup, nk_buffer, nk_egress and nk_hostport have not been laid out on the current constraints. The pins of a unit alone that meet a neighbour's core logic are timed from the clock pin of one flop of the unit's own clock tree, because the neighbour hangs on the same tree, and pins that are pins of the chip keep the ideal edge. Hold is repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`) | a layout takes up to 2 h 40 min and up to 13.4 GB on two threads on the shared machine, so at most two or three run at once beside the other work, and detailed routing of nk_queue and nk_sync needed 7 to 13 GB. nk_sched and nk_csr need smaller sizes (a schedule depth and a counter set for layout) before they can be laid out, and nk_sync's pins need two tracks of spacing next to the clock pin |
+| 2 | The gate-level test was run on the RTL before this release's changes of nk_mac, nk_time, nk_sync, nk_egress and nk_hostport, and passed on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB. The runs have not been repeated on this release's RTL, because a repeat takes about 65 minutes and needs 9 GB for the Icarus compile, and the machine's memory went to the layouts and the full-size synthesis |
+| 3 | Held to two cores, CI took 113 minutes (207 CPU-minutes), against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes), inside the aim of 30. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
+| 4 | The mutant rows took 40.3 CPU-minutes in the CI run held to two cores and 32.3 in the 8-core run, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
+| 5 | The deficit round robin of BE now compares the weighted deficit with the head length a cycle ahead, so a weighted decision waits a cycle after a grant, a charge or a head change | the guard band's choice allowance (GAP_LOSS_NS, 32 ns) was not checked again against the added cycle; the tests of the CI run pass |
+| 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
+| 7 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
+| 8 | The lead check of a generated sync frame compares 32 bits of launch minus local time, which is exact only while COMP_DELAY plus one cycle stays below 2^31 ns | |
+| 9 | Built with a 1,024-cell buffer (`NUM_CELLS` 1,024, not a shipped size, and not run in CI), `test-top-rc_long_gap` reports 116 frames of port 1 as sent before earlier frames of their stream (2,733 checks passed, 145 failed). None of those earlier frames left port 1, and the 580 frames that it sent keep the order of every stream. They were dropped at the ingress for the RC quota (NUM_CELLS/4, 256 cells), which the backlog of port 1 exceeds (CNT_DROP_QUOTA 32, 29, 31 and 26 at ports 2 to 5) | the reference model drops a frame for its quota only when the quota is zero, and the test is sized for the shipped buffer. No frame is sent out of order |
+| 10 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set | completions after the error are discarded so that CONS stays in order; software posts them again before it restarts the ring |
+| 11 | The proofs of `make formal` on nk_queue, nk_buffer and the sync midpoint are bounded at depths of 13 to 24 cycles with at most 4 frames or 8 cells, and the guard band has no proof | the deeper runs did not finish |
+| 12 | nk_reset_sync and the asynchronous FIFO pointers use asynchronous reset assertion | either side's reset must clear both sides even when the other clock is slow or stopped |
+| 13 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
+| 14 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
+| 15 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
+| 16 | Top-level tests run on seed 1, except the random mix, full load and drop tests, which also run on seed 2 | |
+| 17 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
+| 18 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
+| 19 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
+| 20 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
+| 21 | While an RC head that the guard band has skipped through a whole schedule cycle waits for a gap long enough for it, every other RC and BE head of its port is held back (section 6.1 of the Interface Specification), so the port can send no untimed frame for up to a schedule cycle, and in `test-top-rc_long_gap` a long RC frame leaves in every second long gap | found in the analysis of the long-gap test on the reduced builds, after the fix that restarts the skip count of a held head. The hold keeps the long frame's gap free; a rule that lets shorter heads pass meanwhile has not been made |
