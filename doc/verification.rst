@@ -1375,9 +1375,16 @@ at ``-O1``.
 9.2 Measured times
 ------------------
 
+On this release's RTL, one run of ``.ci/run`` on a fresh clone, on all eight
+cores while a layout ran on two threads for its first 17 minutes, took 29
+minutes of wall time and 157 CPU-minutes, with the prebuild at 254 s (981
+CPU-s), the formal proofs at 480 CPU-s and the mutant rows at 5.9 minutes
+(33.8 CPU-minutes), and passed 105 targets with none failed.
+
 The table below gives the CPU time of each part of one run of ``.ci/run`` on
-a fresh clone, held to two cores of an 8-core machine with ``taskset -c
-0,1`` while other work ran on the other six. The run took 113 minutes of
+a fresh clone of the previous release's RTL, held to two cores of an 8-core
+machine with ``taskset -c 0,1`` while other work ran on the other six. The
+run took 113 minutes of
 wall time and 207 CPU-minutes, the package installation included, against
 the aim of 100 minutes on two cores. A second run on a fresh clone, on all
 eight cores of the same machine with nothing else running, took 21 minutes of

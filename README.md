@@ -69,22 +69,21 @@ elaboration run on the default build and on the build with all five left out.
 
 The results below were measured on the default build unless stated, with the
 make target named beside each. "The CI run" is one `.ci/run` on a fresh clone
-of this release's RTL, started on 2026-12-21 and held to two cores
-(`taskset -c 0,1`) of the 8-core machine while other work ran on the other
-six. It took 113 minutes of wall time and 207 CPU-minutes, and it counted 103
-passed and 0 failed, with `test-top-step_load` failing as a listed known
-issue. Its verdicts are its own output lines. A second run on a fresh clone,
-on all 8 cores of the machine with nothing else running, took 21 minutes of
-wall time and 140 CPU-minutes (the prebuild 137 s, the mutant rows 5.7
-minutes and 32.3 CPU-minutes) and gave the same verdicts. The clones were
-taken before the last changes of the documents, the layout constraints and
-the synthesis report, which no CI target reads.
+of this release's RTL, started on 2026-12-22 on all 8 cores of the machine,
+while a layout ran on two threads for its first 17 minutes. It took 29
+minutes of wall time and 157 CPU-minutes, and it counted 105 passed and 0
+failed, with no listed known issue. Its verdicts are its own output lines.
+On the previous release's RTL, a run held to two cores (`taskset -c 0,1`)
+while other work ran on the other six took 113 minutes and 207 CPU-minutes,
+and a run on all 8 cores with nothing else running took 21 minutes and 140
+CPU-minutes. The clone was taken before the last changes of the documents,
+which no CI target reads.
 
 | Result | Target | Value |
 |---|---|---|
 | Lint, default build and build with all five features left out | `make lint` | clean in the CI run (Verilator `-Wall`, slang `-Wextra -Werror`) |
 | Elaboration | `make elab` | no latch, combinational loop, undriven or multiply driven net, both builds, in the CI run |
-| Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run except `test-top-step_load`, which was then a listed known issue and passes on this release's RTL (row below). `test-nk_sched` passes its nine runs |
+| Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run. `test-nk_sched` passes its nine runs |
 | Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under RC and BE load over its line rate | `make test-dispatch` | met in the CI run: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; no TT or RC loss; 75,030 checks, 0 failed. RC and BE were offered at 103.6 to 107.9% of line rate on every XGMII port (RC 2.0 to 2.3 Gb/s, BE 8.3 to 8.5 Gb/s) and 304.6 and 306.9% on the GMII ports, from two or more network ports and the host port each |
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
 | Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | met on this release's RTL, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed, in 3,130 s on the shared machine after a network build of 18 minutes. Every figure equals that of the run on the previous release's RTL |
@@ -97,17 +96,17 @@ the synthesis report, which no CI target reads.
 | The same test on the RTL at the same sizes | `make gate-rtl` | PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation |
 | The same test on the RTL with the RAM wrappers tiled and the FIFOs of the netlist in macros | `make gate-rtl-macros` | PASS, 9,846 core cycles, 1.4 CPU-s of simulation |
 | The traffic test of the netlist in Verilator | `make gate-vl` | not built: Verilator failed at its 9 GB address-space cap after 78 s (known issue 2) |
-| Host port, 1,518-byte frames both ways with 500 ns memory reads (target 10 Gb/s each way), and the register answer time under that load (bound 8 core cycles, section 3.3 of the Interface Specification) | `make test-top-host_throughput` | passes on the RTL with the registered receive pop: 19.9 Gb/s host to network and 20.4 Gb/s network to host, the whole load offered; worst register answer 7 core cycles over 3,420 timed accesses, 3,095 of them with DMA reads open. The same monitor runs in every test that starts the host port |
+| Host port, 1,518-byte frames both ways with 500 ns memory reads (target 10 Gb/s each way), and the register answer time under that load (bound 8 core cycles, section 3.3 of the Interface Specification) | `make test-top-host_throughput` | passes in the CI run: 19.9 Gb/s host to network and 20.4 Gb/s network to host, the whole load offered; worst register answer 7 core cycles over 3,420 timed accesses, 3,095 of them with DMA reads open. The same monitor runs in every test that starts the host port |
 | Critical traffic under BE overload (no TT or RC loss, no window violation) | `make test-top-be_overload` | passes in the CI run, 4,113 checks, 0 failed |
 | Full load: every port offered line rate, 64 to 9,216-byte frames, unicast, multicast and flooded BE and RC, no schedule | `make test-top-full_load` | passes in the CI run (also seed 2), every frame matches the model, no loss |
 | Sustained load: every port and the host port offering 65 and 69-byte frames back to back | `make test-top-sustained` | passes in the CI run, also on the build with the five features left out |
 | Random mix, 2,000 frames per 10G port | `make test-top-random_mix`, `-s2` | both pass in the CI run |
 | Look-ahead: RC behind 9,216-byte BE on XGMII port 1 and GMII port 7 | `make test-top-lookahead` | passes in the CI run, 1,635 checks, 0 failed |
-| Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | passes on this release's RTL, run alone after the CI run: 96,439 checks, 0 failed, including the TT frames whose SFD came 6 ns before the step of -33,149 ns, which the CI run failed on its stamps (96,427 passed, 4 failed). `test-top-smoke`, `test-dispatch` (the same 75,030 checks and worst errors as the CI run), `test-top-guard_step`, `test-top-step_staged`, `test-top-slew_dispatch`, `test-top-tt_stale` and `test-top-tt_sync_loss` pass on the same RTL |
-| Receive stamps with a step applied from 40 ns before to 40 ns after the SFD, in every 2 ns bin, on XGMII port 0 and GMII port 6, for steps of +/-24 ns and +/-20 us (stamp seen by the host within 0.84 ns of local time at the SFD), and across steps of +/-20 us the egress sending or dropping each frame as its stamp decides | `make test-top-step_stamp` | to be run on the merged RTL |
+| Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | passes in the CI run, 96,457 checks, 0 failed, including the TT frames whose SFD came 6 ns before the step of -33,149 ns, which the previous release stamped with the step |
+| Receive stamps with a step applied from 40 ns before to 40 ns after the SFD, in every 2 ns bin, on XGMII port 0 and GMII port 6, for steps of +/-24 ns and +/-20 us (stamp seen by the host within 0.84 ns of local time at the SFD, either reading allowed for a step within 0.84 ns of the SFD), and across steps of +/-20 us the egress sending or dropping each frame as its stamp decides | `make test-top-step_stamp` | passes in the CI run, 9,085 checks, 0 failed, 177 CPU-s: of 692 stamps none is outside 0.84 ns of the rule, and 17 had the step within 0.84 ns of the SFD. On the previous release's RTL it failed with 141 stamps carrying a step applied 2.0 to 19.0 ns after the SFD |
 | Formal proofs | `make formal` | 13 of 13 pass in the CI run: FIFO and pulse synchronizer unbounded, nk_queue, nk_buffer (8 cells, and 4 cells for the empty free list) and the midpoint bounded at 13 to 24 cycles, and unbounded proofs that mutant rows M25 and M29 change nothing at their units' outputs |
-| Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,085 of 6,242) and 95.9% of branches (2,530 of 2,639) from 136 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 88.5% |
-| Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run and again in the 8-core run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 40.3 CPU-minutes and 21.0 minutes of wall time in the CI run (against 124.3 CPU-minutes in the previous release's CI run), and no row compiled the whole chip model |
+| Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,159 of 6,316) and 95.9% of branches (2,556 of 2,665) from 137 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 89.0% |
+| Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 33.8 CPU-minutes and 5.9 minutes of wall time, and no row compiled the whole chip model |
 | Sync startup model | `make model` | not rerun; the last run found no error in 264 states, and the three variants that break a limit failed as expected |
 | Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +166.88 ps (70,593 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +138.77 ps with the time base adder at +828.44 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous one, which differs from it only in those five units |
 | Full-size synthesis, slow corner, before placement | `make synth` | met on this release's RTL: the core clock with +209.90 ps (worst path from a schedule register request to the gap scan index of port 7), no failing endpoint, the time base adder +539.7 ps, the host descriptor ring paths +674.04 ps from the FIFO read pointers and +455.89 ps into the counts, every port clock +3,742 ps or more. 1,494,218 cells, 246,948 flops and 5,184 macros. The worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 62 minutes and 7.4 GB. The previous release's RTL missed by 87.60 ps in the host port's descriptor ring FIFO counts |
@@ -186,8 +185,8 @@ release for tape-out.
 |---|---|---|
 | 1 | `make pnr` has laid out four of the twelve layout units, and three met every target. nk_time met every target on this release's RTL and constraints (6,789 cells, setup +60.8 ps slow and +574.1 ps fast, hold +49.1 and +41.6 ps, 14 minutes, 2.8 GB). nk_mac (XGMII) met every target on the previous release's RTL, before the receive stamp change, and on the constraints before the core reset and PHY link status pins kept their ideal edge. nk_sync, on this release's RTL, routed every net and met setup (+77.6 and +351.0 ps) and hold (+51.8 and +9.6 ps) at both corners, but left 2 metal spacing violations on M5 at the die edge between the `i_clk` pin and the pins `i_cfg[924]` and `i_cfg[925]`, which the one-track pin spacing of the pin-heavy units placed next to it (41,067 cells, 108 minutes, 13.4 GB). nk_queue met every target on this release's RTL and constraints in its second layout of this release (20,522 cells, setup +126.9 and +248.3 ps, hold +53.6 and +1.7 ps, 43 minutes, 7.2 GB), after the first was stopped by the kernel for want of memory in detailed routing. At the sizes of `syn/units.mk`, nk_sched (`SCHED_DEPTH` 16) has 254,557 cells and nk_csr 81,376, over the 40,000-cell layout size, and their layouts were stopped by hand at clock tree synthesis and global routing to free memory. nk_mac (GMII), nk_ingress, nk_lookup, nk_buffer, nk_egress and nk_hostport have not been laid out on the current constraints. The pins of a unit alone that meet a neighbour's core logic are timed from the clock pin of one flop of the unit's own clock tree, because the neighbour hangs on the same tree, and pins that are pins of the chip keep the ideal edge. Hold is repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`) | a layout takes up to 2 h 40 min and up to 13.4 GB on two threads on the shared machine, so at most two or three run at once beside the other work, and detailed routing of nk_queue and nk_sync needed 7 to 13 GB. nk_sched and nk_csr need smaller sizes (a schedule depth and a counter set for layout) before they can be laid out, and nk_sync's pins need two tracks of spacing next to the clock pin |
 | 2 | The gate-level test was run on the RTL before this release's changes of nk_mac, nk_time, nk_sync, nk_egress and nk_hostport, and passed on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB. The runs have not been repeated on this release's RTL, because a repeat takes about 65 minutes and needs 9 GB for the Icarus compile, and the machine's memory went to the layouts and the full-size synthesis |
-| 3 | Held to two cores, CI took 113 minutes (207 CPU-minutes), against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes), inside the aim of 30. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
-| 4 | The mutant rows took 40.3 CPU-minutes in the CI run held to two cores and 32.3 in the 8-core run, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
+| 3 | Held to two cores, CI took 113 minutes (207 CPU-minutes) on the previous release's RTL, against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes) with nothing else running, inside the aim of 30. On this release's RTL it took 29 minutes and 157 CPU-minutes on 8 cores, with a layout on two threads for the first 17 minutes, and the two-core run has not been repeated. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
+| 4 | The mutant rows took 33.8 CPU-minutes in the CI run, and 40.3 in the two-core run on the previous release's RTL, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
 | 5 | The deficit round robin of BE now compares the weighted deficit with the head length a cycle ahead, so a weighted decision waits a cycle after a grant, a charge or a head change | the guard band's choice allowance (GAP_LOSS_NS, 32 ns) was not checked again against the added cycle; the tests of the CI run pass |
 | 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
 | 7 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
