@@ -175,6 +175,13 @@ T6   The testbench tasks that wait for one port's   Each wait compares the port'
      released, and the first frame after it                                                          reset of port 2); every top-level
      presented, off the port's own edge.                                                             test resets its port domains through
                                                                                                      these tasks
+T7   On the reduced builds a 1,500-byte RC frame    A head that passes the guard band while another  test-top-rc_long_gap and
+     left in the long gap after the one that the    head holds first place is held back, not         test-top-rc_long_gap-min, which
+     rule of section 6.1 of the Interface           skipped, so its count of skipped cycles restarts passed on the reduced builds in runs
+     Specification made due, because short heads    and the skip age is cleared with it.             outside CI and pass on the full-size
+     held behind it kept counting their skipped                                                      builds in CI
+     cycle, became first as well and won the gap
+     by round robin.
 ==== ============================================== ================================================ ====================================
 
 3 Open budget
@@ -184,6 +191,6 @@ One budget was found tight but not shown to fail. The low 48-bit half of the
 time base adder is a one-cycle accumulation loop at 600 MHz. At the slow
 corner, with ideal clocks and no placement, the adder has a slack of
 +828.44 ps at 1.667 ns in nk_time alone (``make synth-unit UNIT=nk_time``)
-and +555.5 ps in the full-size design (``make synth``, on earlier RTL). The
-layout of nk_time (``make pnr UNIT=nk_time``) met every target before the
-step request change of the previous release and has not been repeated.
+and +539.7 ps in the full-size design (``make synth``). The layout of nk_time
+(``make pnr UNIT=nk_time``) met every target on this release's RTL, with a
+worst setup slack of +60.8 ps at the slow corner.
