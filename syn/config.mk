@@ -94,7 +94,6 @@ export PLACE_DENSITY     = 0.55
 ifneq ($(filter $(NK_UNIT),$(NK_DENSE_PINS)),)
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 # ============================================================================

@@ -21,7 +21,9 @@ NK_PARAMS_nk_sched     := SCHED_DEPTH 16
 
 # These units have more pins than the edge of their core holds at the
 # default pin spacing of two tracks on M4 and M5 (nk_buffer has 9,178 pins
-# on an 816 um edge), so their pins go one track apart on M4 to M7.
+# on an 816 um edge), so their pins also use M6 and M7. The spacing stays at
+# two tracks, because the clock pin of nk_sync left metal spacing violations
+# with its neighbours one track apart.
 NK_DENSE_PINS := nk_buffer nk_ingress nk_lookup nk_egress nk_sched nk_sync
 
 # Unit pins that are pins of the chip keep the timing of the whole-chip
