@@ -71,6 +71,14 @@ test-top-host`` runs every host test on both kinds of build.
 ``test-top-loop`` and ``test-top-axi_loop`` run benches of their own without
 the chip, and every unit test runs its own testbench.
 
+Every test of the chip testbench ends with the same checks, which the table
+does not repeat. Every copy that the model predicts must have arrived, every
+counter of every port (the byte counters included) must equal the model's or,
+where the model leaves an outcome to timing, lie within its bounds, and every
+fault log record must match one that the model expects. No port may show a
+wire error or cut a frame on the wire unless the test allows it, and the DMA
+master must stay idle where the host port is absent or unused.
+
 ================================= ==================================================================
 Target                            Covers
 ================================= ==================================================================
@@ -140,14 +148,27 @@ test-nk_sync                      register rules and refusals (SYNC_K of 3, thre
                                   slews), the delay then raised to 100 ns (SYNC_BIAS 1/64 of the
                                   way per collection, still no slew) and a host step that clears
                                   SYNC_BIAS, and a random mix; 39 runs on fixed seeds
-test-regs                         register header against the RTL package
-test-top-loop                     link-partner models and scoreboard in loopback, without the chip
+test-regs                         ``sw/nk_regs.h`` against ``nk_pkg`` and ``nk_csr_pkg``: every
+                                  register, block and table address and size, counter, fault and
+                                  class codes in both directions, the VL entry fields and the
+                                  byte counter offsets; the header compiles as C99 with
+                                  ``-Wall -Wextra -Werror``
+test-top-loop                     XGMII and GMII link-partner models and the scoreboard in
+                                  loopback without the chip: the frames of the full-load case,
+                                  then one frame with a code error on each port, which the
+                                  scoreboard must see cut; no wire error
 test-top-smoke, -min              one BE and one RC frame through the chip
 test-top-full_load, -min, -s2     every port offered line rate, 64 to 9,216-byte frames with 69-byte
                                   frames among them, unicast, multicast and flooded traffic, order
                                   per class, no loss, send rate while frames wait
-test-top-drops, -min, -s2         every drop reason built so far, with counters and fault log
-test-top-link_mc, -min            link down in the middle of a multicast frame
+test-top-drops, -min, -s2         receive, VL, VLAN and destination errors, RC policing with a
+                                  10 us gap, an RC quota of zero cells, a BE backlog limit of zero
+                                  cells on port 1 and the link of port 3 down at commit, each with
+                                  its counter and fault record and the per-VL counters of the
+                                  policed VL
+test-top-link_mc, -min            link of port 2 down 100 to 400 bytes into a multicast frame that
+                                  it sends: that frame cut with /E/, the other copies delivered,
+                                  and the frames committed after the link returns sent
 test-top-reset, -min              core, port receive and port transmit resets alone in
                                   mid-traffic: a register read in the first cycle after the core
                                   reset and a frame before INIT_DONE, a frame in the first cycle
@@ -193,9 +214,14 @@ test-top-host_axi_error, -min     read SLVERR and DECERR (frame data, descriptor
 test-top-host_reset, -min         core reset with DMA reads and writes open, host block read in the
                                   first cycle after it, no request until HOST_CTRL.ENABLE
 test-top-host_throughput, -min    1,518-byte frames each way at once with 500 ns reads, at least
-                                  10 Gb/s each way, written to results.txt in the run folder
-test-top-host_tt, -min            host TT frames leave port 0 at their window start plus the fixed
-                                  latency, with a spread of at most one core and one port cycle
+                                  10 Gb/s each way, written to results.txt in the run folder; every
+                                  register access to the core blocks, the host block and the port
+                                  blocks answered within 8 core cycles, at least 200 of them while
+                                  DMA reads are open (the same monitor runs in every test that
+                                  starts the host port)
+test-top-host_tt, -min            twelve host TT frames, one per 20 us cycle, each of which must
+                                  leave port 0 between 25.6 and 150 ns after its window start,
+                                  with a spread of at most 8.07 ns (one core and one port clock)
 ================================= ==================================================================
 
 The schedule tests below drive the chip with the schedule model attached to
@@ -270,7 +296,10 @@ test-top-rx_ts_rate, -min           RATE at +500 ppm and then -500 ppm, TT frame
                                     after each edge of their acceptance window: each verdict as
                                     the 0.84 ns timestamp bound fixes it
 test-top-sched_swap                 swaps whose first window is at offset 0 and at offset 1 of
-                                    the new cycle, requested too close to the nearer boundary
+                                    the new cycle, requested too close to the nearer boundary,
+                                    with the cycle length changed from 10 to 12 us and back;
+                                    IRQ_CAUSE.SCHED set only at the boundary and the new bank
+                                    active after it
 test-top-sched_swap_long_frame      swap requested while a 9,216-byte BE frame is on the wire,
                                     on an XGMII and a GMII port
 test-top-guard_long_be              9,216-byte BE frame on GMII ready just before a TT window
@@ -518,86 +547,53 @@ test-net-ca_instant         cold start as in test-precision: the CA leaves the c
                             the masters' offsets from the CPs that follow go to results.txt
 =========================== ==================================================================
 
-The results of the network runs are listed in the table below. Each ran once,
-on seed 1, with the RTL of this release before its latest time base and MAC
-changes, on a machine shared with other work (load 15 to 24 on 8 cores). The
--O1 build simulates the network at 1.4 us per CPU second, and took 0.5 to 1.1
-us per wall second under that load, against 0.3 us per wall second for the
-earlier -O0 build. The precision run took 48 CPU minutes.
+The network targets were run on this release's RTL, once each on seed 1
+and one at a time, on the shared machine after a network build of 18
+minutes. Their results are listed in the table below. None of them runs in
+``make ci``.
 
-========================= ============================================= ========= =========
-Target                    Result                                        Simulated Wall time
-========================= ============================================= ========= =========
-test-precision            misses: synchronized after 7 cycles, spread   4,140 us  6,576 s
-                          78.2 ns in round 0, over 100 ns from round 6,
-                          worst 419.4 ns in round 199; no node left
-                          SYNC; every rate at its 500 ppm limit; 1,615
-                          forwarded sync frames within 5.2 ns; 5,448
-                          checks pass and the precision check fails
-test-net-sync_regs        passes, 149 checks                            8.9 us    12 s
-test-net-residence_step   passes, 394 checks                            232 us    328 s
-test-net-listen_phase     passes, 421 checks                            156 us    177 s
-test-net-faulty_alone     passes, 708 checks                            911 us    2,356 s
-test-net-sync_frames      fails: every drop, counter and fault log      348 us    1,123 s
-                          check passes (681), and the closing spread
-                          is 108.4 ns (limit 100 ns)
-test-net-cliques          not run to the end                            -         -
-test-net-master_loss      not run                                       -         -
-test-net-k_short          not run                                       -         -
-test-net-ca_instant       not run; its code compiles                    -         -
-========================= ============================================= ========= =========
-
-The precision run misses because every generated CA and CP leaves the
-compression master T_FIX plus 7 byte times (42 ns on XGMII) later than the
-masters' frames of the same instant would. Every node then slews back in
-every cycle, and every rate correction runs to the 500 ppm limit within
-seven cycles, after which the nodes drift apart at their oscillator
-differences. The specification now places the SFD of a generated frame at
-its instant (section 6.3), and test-net-ca_instant checks it.
-
-With generated frames launched T_FIX plus 7 byte times ahead, the runs below
-were made once more, on seed 1, on the RTL of this release before its last
-two changes (the register time-out and the timed frame count), on a machine
-shared with a CI run.
-
-========================= ============================================= ========= =========
-Target                    Result                                        Simulated Wall time
-========================= ============================================= ========= =========
-test-precision            meets the target: synchronized after 7        4,140 us  4,541 s
-                          cycles, worst spread 13.6 ns in round 112 of
-                          200; 1,615 forwarded sync frames within 4.6
-                          ns; 5,449 checks, 0 failed. The mean rate of
-                          the nodes against true time wandered between
-                          -50 and +457 ppm
-test-net-ca_instant       passes, 555 checks                            -         860 s
-test-net-sync_frames      passes, 682 checks                            -         275 s
-test-net-master_loss      passes, 698 checks                            590 us    1,227 s
-test-net-cliques          passes, 1,284 checks                          -         755 s
-test-net-k_short          fails: with k = 1 and two masters the         -         1,698 s
-                          compression master reports itself
-                          synchronized from cycle 6 (1,746 checks
-                          pass, 48 fail)
-========================= ============================================= ========= =========
-
-Every network target was run again on the RTL before this release's change
-of backward steps, and all of them passed. Those figures, which supersede
-the two tables above, are given in the README.
+=========================== ================================================ ====== =======
+Target                      Result                                           Checks Wall (s)
+=========================== ================================================ ====== =======
+test-precision              passes: worst pairwise difference 7.66 ns        7,639  3,130
+                            (round 66 of 200, limit 100 ns), synchronized
+                            after 7 integration cycles (149.4 us), mean rate
+                            of the nodes +14.1 to +77.0 ppm against true
+                            time, drift of the mean local time +28.0 to
+                            +49.0 ppm, no rate at its limit, 1,615 forwarded
+                            sync frames with a worst residence error of
+                            4.58 ns
+test-precision-short_cable  passes: worst difference 24.13 ns, mean rate     7,639  3,115
+                            +14.1 to +77.2 ppm, SYNC_BIAS of the compression
+                            master up to 51.2 ns
+test-net-k_short            passes                                           1,154  1,325
+test-net-faulty_alone       passes                                           708    1,120
+test-net-cliques            passes                                           1,284  552
+test-net-master_loss        passes                                           698    422
+test-net-sync_frames        passes                                           682    200
+test-net-residence_step     passes                                           394    174
+test-net-ca_instant         passes                                           555    161
+test-net-listen_phase       passes                                           421    121
+test-net-sync_regs          passes                                           203    7
+=========================== ================================================ ====== =======
 
 Lint and elaboration run on the chip top with the shipped sizes, once with
 every feature (``default`` in the target name) and once with all five
-features left out (``min``). ``make lint`` and ``make elab`` run both builds,
-and the checks are listed in the table below.
+features left out (``min``). ``make lint`` runs the four lint targets and
+``make elab`` the two elaboration targets, which are listed in the table
+below.
 
-=========================== ==================================================================
-Target                      Check
-=========================== ==================================================================
-lint-verilator-<build>      Verilator ``--lint-only -Wall``, with the waivers of
-                            ``lint/verilator_waivers.vlt``, each with its reason
-lint-slang-<build>          slang ``-Wextra -Werror``, with the waivers of
-                            ``lint/slang_waivers.f``
-elab-<build>                Yosys with read_slang (``scripts/elab.tcl``): no latch,
-                            combinational loop, undriven or multiply driven net
-=========================== ==================================================================
+================================== ===========================================================
+Target                             Check
+================================== ===========================================================
+lint-verilator-default, -min       Verilator ``--lint-only -Wall``, with the waivers of
+                                   ``lint/verilator_waivers.vlt``, each with its reason
+lint-slang-default, -min           slang ``-Wextra -Werror``, with the waivers of
+                                   ``lint/slang_waivers.f``, each with its reason
+elab-default, -min                 Yosys with read_slang (``scripts/elab.tcl``): no latch, no
+                                   combinational loop (``scc``), no undriven net and no
+                                   multiply driven net (``check -assert``)
+================================== ===========================================================
 
 3 Mutants
 =========
@@ -605,79 +601,108 @@ elab-<build>                Yosys with read_slang (``scripts/elab.tcl``): no lat
 ``dv/mutants/mutants.tsv`` holds the deliberate one-line faults drawn across
 the unit RTL files, half in control logic, each with the test that must catch
 it. Rows leave it only for ``dv/mutants/removed.tsv``, with the reason.
-``make mutants`` runs every row, and ``make ci`` runs it after the tests. Each
-row is applied to its own copy of the tree, which builds its own binary and
-runs the row's test target. A row whose line has moved since the draw is found
-by its text. ``make mutants-draw`` draws new rows until 30 are live, and
-``make mutant-builds`` lists the build of every top-level target, from which
-the script picks the build of each row.
+``make mutants`` (``scripts/mutants.py run``) runs every row, and ``make ci``
+runs it after the tests. Each row is applied to its own copy of the tree,
+which builds the row's test there and runs it. A row whose line has moved
+since the draw is found by its text. ``make mutants-draw`` draws new rows
+until 30 are live, and ``make mutant-builds`` lists the build of every
+top-level target, from which the script picks the build of each row.
 
-The script reads the simulation logs as they grow, which the copies write
-line by line, and stops the test at its first reported failure. It prints the
-wall and CPU time of each row, counted over every process of the row's copy.
-The outcomes of a row are listed in the table below.
+Each copy writes its simulation logs line by line. The script reads them as
+they grow and stops the test at the first failed check, assertion or
+watchdog line, because every such line also fails the test's own count. The
+wall and CPU time of each row run from the copy to the verdict, and the CPU
+time counts every process of the row. The outcomes of a row are listed in the
+table below.
 
 =============== ===============================================================
 Outcome         Meaning
 =============== ===============================================================
-killed          the test failed by a check (a ``FAIL`` line), an assertion or
-                the testbench's watchdog, which the report names
+killed          the test failed after its simulation ran, by a check (a
+                ``FAIL`` line), an assertion, the testbench's cycle watchdog
+                or its closing count, which the report names
 survived        the test passed; the report gives the row's line and change
 waived          a survivor listed with its reason in ``dv/mutants/waivers.tsv``
 known issue     the row's test is listed in ``dv/known_issues.tsv``, so the
                 row cannot be judged
 not judged      the row's test fails on the unmodified tree
-no build        Verilator rejected the mutated source; the row moves to
-                ``dv/mutants/removed.tsv`` with the error
+no build        Verilator rejected the copy's source; the row stays in the
+                table
 gone            the row's text is no longer in its file, or is there twice;
                 the row moves to ``dv/mutants/removed.tsv``
-timeout         no verdict within the fixed limit of 3,600 s per row; not a
-                kill
-no verdict      the build or the test failed without a Verilator error, check,
-                assertion or watchdog (for example a crash); not a kill
+timeout         no verdict within the wall-clock limit of 3,600 s per row,
+                build included
+no verdict      the simulation ended on a signal, or the build failed without
+                a Verilator error (for example in gcc)
 =============== ===============================================================
 
-The target fails on every row that is not killed, waived, gone or removed for
-not building. Inside ``make ci`` the result of each row's test on the
-unmodified tree comes from the same run. Alone, the target first runs the
-needed tests in the tree itself, which also builds the objects that the copies
-start from. The last lines of its output give the wall time, the CPU time of
-the rows and of those tests apart, and the count of each outcome.
+The target fails on every row that is not killed, waived or gone, and when
+no row could be judged. A build error, a crash and a time-out are never a
+kill. The draw lints every fault on both shipped builds and moves a fault
+that does not build to ``dv/mutants/removed.tsv`` before it enters the
+table, so a copy that does not build fails the target with its error. Inside ``make ci`` the result of each row's test on
+the unmodified tree comes from the same run. Alone, the target first runs
+the needed tests in the tree itself, one at a time, which also builds the
+objects that the copies start from. The last lines of its output give the
+wall time, the CPU time of the rows and of those tests apart, the hits of the
+compiler cache where ccache is installed, and the count of each outcome.
 
-3.1 Builds and results
-----------------------
+3.1 Builds of the copies
+------------------------
 
-A row runs on the smallest build that holds its test, and its copy is
-compiled on the objects of the tree's own build of that test, so only the
-files that hold the changed logic are compiled again. A fault that changes
-the chip model's class header is compiled against the header of the tree's
-build, with the members that it adds made static and the temporaries that
-change type renamed, so the unchanged objects still fit. The rules of these
-builds, the verdicts and CPU time of each row in the last run, and the totals
-are given in sections 2 and 4 of the notes of the mutant table (Mutants),
-and the README gives the verdicts of the CI run.
+A row runs on the smallest build that holds its test. A unit test builds its
+own bench in the copy. A top-level test runs on the chip build that
+``TOP_CONFIG_<target>`` names, and a chip build that the tree does not hold
+yet is built there once, before the rows.
 
-3.2 Settled rows
+In a copy, ``VERILATOR`` names ``scripts/mutants.py verilate``, which runs
+Verilator without its build step on one thread and compares the generated
+C++ with that of the same build folder in the tree. Every object whose C++
+file and included files are unchanged is copied from the tree, so only the
+files that hold the changed logic are compiled. Changed C++ above 4 MB,
+which only the chip model reaches, is compiled at ``-O0``, because the run
+to the first failure is short. Every file of the chip model includes its
+class header, and a one-line fault changes that header, so the copy is
+compiled against the header of the tree's build. A member that the fault
+removed stays as unused storage, a member that it added is made static and
+defined in a file of its own, and a member that the tree's build gives
+another type is renamed in the copy's C++. A header that changed in any
+other way, generated makefiles that differ, or a build folder that the tree
+does not hold make the copy compile the whole model with the build's own
+flags. The copies share the tree's compiler
+cache.
+
+The rules of these builds, the check of the merged header and the verdict,
+CPU time and files compiled of each row in the last run of the whole table
+are given in sections 2 and 4 of the notes of the mutant table (Mutants).
+
+3.2 Results
+-----------
+
+In the CI run of this release (``make ci``, section 9.2), ``make mutants``
+judged all 30 live rows. 28 were killed, and M09 and M21 survived as waived,
+so the target passed. The rows took 5.9 minutes of wall time and 33.8
+CPU-minutes, and no row compiled the whole chip model.
+
+3.3 Settled rows
 ----------------
 
 Several rows name a test other than the one drawn, each after a run of the
-row against the new test killed it. M08, M10 and M47 of nk_csr name the
-register block's unit test ``test-nk_csr``, which killed M47 in 15
-CPU-seconds, where ``test-top-regmap`` took 223. M28, the deficit compare of
-nk_egress_select, names ``test-nk_queue``, whose bench holds the egress and
-killed it with the deficit assertion in 131 CPU-seconds. M12 names
-``test-top-smoke``, which killed it in 210 CPU-seconds, where
-``test-top-full_load`` took 490. M20 names ``test-top-drops``, which sends a
-GMII code error, because ``test-top-full_load`` sends none. M23 counts every
-word that enters the transmit prefetch as an end of frame, and
-``test-top-mac_tx_short`` steps that count through every value. M26 pops
-every SFD timestamp as soon as it is queued, which only the policing state
-shows, so it names ``test-top-policing``. M40 reads every schedule entry as
-zero and names ``test-top-sched_readback``. M45 makes the longest gap of a
-bank shorter than the one that the long RC frames of ``test-top-rc_long_gap``
-need, and names that test. M35 makes the cycle tracker of nk_sync start at the
-current cycle after a restart, which only the ``late_close`` run of
-``test-nk_sync`` shows.
+row against the new test (``scripts/mutants.py run --only <id> --target
+<test>``) killed it. M08, M10 and M47 of nk_csr name the register block's
+unit test ``test-nk_csr``. M12 and M24 of the transmit MAC name
+``test-top-smoke``, a far shorter test than ``test-top-full_load`` that also
+sends frames through the transmit MAC. M20
+names ``test-top-drops``, which sends a GMII code error, because
+``test-top-full_load`` sends none. M23 counts every word that enters the
+transmit prefetch as an end of frame, and ``test-top-mac_tx_short`` steps
+that count through every value. M26 pops every SFD timestamp as soon as it
+is queued, which only the policing state shows, so it names
+``test-top-policing``. M40 reads every schedule entry as zero and names
+``test-top-sched_readback``. M45 makes the longest gap of a bank shorter than
+the one that the long RC frames of ``test-top-rc_long_gap`` need, and names
+that test. M35 makes the cycle tracker of nk_sync start at the current cycle
+after a restart, which only the ``late_close`` run of ``test-nk_sync`` shows.
 
 Three rows were shown harmless and left the table with their proofs. M25
 resets the receive lane view to lane 4, but every frame start writes the view
@@ -703,18 +728,19 @@ points of section 4.1. The shared top-level binaries are built with
 Verilator's ``--coverage-line`` and ``--coverage-user``, so every top-level
 test run writes its own data file (``build/coverage/dat``). The testbench
 ends a run through the C library ``exit``, which the coverage build wraps so
-that the data is written first. The unit testbenches are built with the
-same counters, and each of their test runs writes its own data file too, so
-no test is run twice. The counters change the random stimulus of some unit
+that the data is written first. The unit testbenches of ``rtl/common``,
+nk_buffer, nk_queue, nk_lookup and nk_sync are built with the same counters,
+and each of their test runs writes its own data file too, so no test is run
+twice. The benches of nk_sched and nk_csr, ``test-regs``, the two benches
+without the chip (``test-top-loop`` and ``test-top-axi_loop``) and the
+network targets add no data. The counters change the random stimulus of some unit
 benches against a build without them (the nk_buffer runs count other numbers
 of checks), so the mutant copies build the same way as the tests.
 
-Coverage comes from the test runs themselves because the counters cost
-little. On the full-load test the coverage binary ran 1.29 times as long as
-the plain one (40.4 s against 31.3 s of CPU) with the same checks passed,
-while separate coverage runs would repeat every top-level test. The coverage
-build took 484 s of CPU against 322 s. Its cold files, which hold the set-up
-of the 40,000 coverage points, are compiled unoptimized, because gcc spent
+Coverage comes from the test runs themselves, because separate coverage
+runs would repeat every top-level test. The times of section 9.2 therefore
+include the counters. The cold files of the coverage build, which hold the
+set-up of the coverage points, are compiled unoptimized, because gcc spent
 over twenty minutes on one of them at ``-O1``.
 
 ``scripts/coverage.py`` merges the data with ``verilator_coverage``, writes
@@ -725,13 +751,8 @@ it is hit in any instance. A branch is one outcome of an ``if``, ``else``,
 branches of the whole RTL are below 90%, when a cover point is never hit or
 when a test run left no data. Code is left out only through
 ``dv/coverage/exclusions.tsv``, in which each file or line range carries its
-reason. It is empty.
-
-A partial measurement, merged from the unit coverage runs and five top-level
-tests (``drops``, ``full_load``, ``regmap``, ``sched_swap`` and
-``host_rings-min``), gave 91.2% of lines and 86.3% of branches, with
-nk_time, nk_sched and nk_hostport lowest. The whole set was then measured
-in the CI run, whose figures the README gives.
+reason. It is empty. The figures of the CI run of this release are given
+in the README's measured results.
 
 4.1 Cover points
 ----------------
@@ -1366,49 +1387,25 @@ random_mix on seed 1, regmap) stay on the default build in any case.
 
 The model's longest functions spent 70% of their gcc time in the alias
 walk, whose cost grows with the square of a function's length. The
-top-level builds cap its queries (``TOP_CFLAGS``). The unit benches are
-built once, with the coverage counters, and their test runs give both the
-verdict and the coverage data. Their C++ is compiled unoptimized, except
-for nk_sync, because gcc took far longer on each bench than its runs did
-at ``-O1``.
+top-level builds cap its queries (``TOP_CFLAGS``). The unit benches with
+coverage (section 4) are built once, with the counters, and their test runs
+give both the verdict and the coverage data. Their C++ is compiled
+unoptimized, except for nk_sync, because gcc took far longer on each bench
+than its runs did at ``-O1``. The benches of nk_sched and nk_csr are built
+without counters, with the flags of their own fragments.
 
 9.2 Measured times
 ------------------
 
-On this release's RTL, one run of ``.ci/run`` on a fresh clone, on all eight
-cores while a layout ran on two threads for its first 17 minutes, took 29
-minutes of wall time and 157 CPU-minutes, with the prebuild at 254 s (981
-CPU-s), the formal proofs at 480 CPU-s and the mutant rows at 5.9 minutes
-(33.8 CPU-minutes), and passed 105 targets with none failed.
-
-The table below gives the CPU time of each part of one run of ``.ci/run`` on
-a fresh clone of the previous release's RTL, held to two cores of an 8-core
-machine with ``taskset -c 0,1`` while other work ran on the other six. The
-run took 113 minutes of
-wall time and 207 CPU-minutes, the package installation included, against
-the aim of 100 minutes on two cores. A second run on a fresh clone, on all
-eight cores of the same machine with nothing else running, took 21 minutes of
-wall time and 140 CPU-minutes, with the prebuild at 137 s (788 CPU-s) and the
-mutant rows at 5.7 minutes (32.3 CPU-minutes). The two-core run shared the
-machine's caches with other work, which raised its CPU times.
-
-=============================== ======= ==========================================
-Part                            CPU s   Note
-=============================== ======= ==========================================
-prebuild                        1,153   980 s of wall time
-mutants                         1,472   30 rows, 21.0 minutes of wall time
-formal                          604     13 proofs
-elab                            152     both builds
-lint                            42      both builds
-test-top-lookahead              487
-test-dispatch-overload          423
-test-dispatch                   403
-test-top-host_rings             300
-test-top-step_load              294     failed, then a listed known issue
-86 test-top targets              7,283   including the three above
-11 unit targets                 938     test-nk_sync the longest at 350
-coverage                        9
-=============================== ======= ==========================================
+On this release's RTL, one run of ``.ci/run`` (``make ci``) on a fresh
+clone, on all eight cores while a layout ran on two threads for its first 17
+minutes, took 29 minutes of wall time and 157 CPU-minutes, with the prebuild
+at 254 s (981 CPU-s), the formal proofs at 480 CPU-s and the mutant rows at
+5.9 minutes (33.8 CPU-minutes). It passed 105 targets with none failed: the
+four lint and two elaboration targets counted as ``lint`` and ``elab``,
+``formal``, the 11 unit targets, the 89 top-level targets, ``coverage`` and
+``mutants``. A run held to two cores (``taskset -c 0,1``) has not been made
+on this release's RTL.
 
 A top-level run costs about the same at any table size, because every core
 and port clock edge evaluates the whole chip model, copies the sampled values
