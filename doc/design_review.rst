@@ -26,7 +26,8 @@ R1   With one transmit FIFO per port, a TT frame    high   Each port has an unti
      short BE frame that would end before the              flushes both FIFOs.                      the launch) and test-top-tt_link_mc
      window cannot pass the staged frame.                                                           (link down while TT runs). Link down
                                                                                                     with a frame staged is reached only
-                                                                                                    as cover point c_link_down_staged.
+                                                                                                    as cover point c_link_down_staged
+                                                                                                    of coverage.
 R2   A 9,216-byte BE frame admitted late in a cycle high   A swap takes effect only at a cycle      test-top-sched_swap_long_frame (swap
      against bank A is still on the wire when a            boundary at least the look-ahead plus    while a 9,216-byte BE frame is on
      swap makes bank B live with a window at offset        the port's longest frame wire time after the wire) and test-top-sched_swap
@@ -84,11 +85,14 @@ R12  A 9,216-byte BE frame on GMII admitted with no medium The guard band adds a
 R13  An SFD timestamp error of up to one core cycle low    The compensation is centred and follows  test-top-window_edge,
      on one side lets a TT frame 1 ns after its            the rate of local time, so the error is  test-top-rx_ts_rate (RATE at +500
      window be stamped inside it.                          within +/-0.84 ns.                       and -500 ppm) and
-                                                                                                    test-top-host_throughput (receive
-                                                                                                    timestamps of the host frames)
-R14  A BE request reads the 1R1W BE table twice, so low    One request every two cycles, against a  test-nk_lookup (test_random at full
-     the lookup cannot take a request every cycle.         worst sustained demand of 0.23 per       request rate)
-                                                           cycle.
+                                                                                                    test-top-step_stamp (every stamp
+                                                                                                    seen by the host within 0.84 ns of
+                                                                                                    local time at the SFD)
+R14  A BE request reads the 1R1W BE table twice, so low    One request every two cycles, against a  test-nk_lookup (test_random, with a
+     the lookup cannot take a request every cycle.         worst sustained demand of 0.23 per       request offered in up to every
+                                                           cycle.                                   cycle) and test-top-sustained (every
+                                                                                                    port at line rate with 65- and
+                                                                                                    69-byte frames)
 S1   A long RC frame on a port whose schedule has   high   An untimed head is dropped only when its test-top-rc_long_gap
      one long gap is skipped through a whole cycle         wire time plus margin exceeds the
      and dropped, although it fits that gap. Under         longest gap of the active bank. An RC

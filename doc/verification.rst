@@ -82,14 +82,27 @@ master must stay idle where the host port is absent or unused.
 ================================= ==================================================================
 Target                            Covers
 ================================= ==================================================================
-test-common                       FIFO and asynchronous FIFO on unrelated clocks, each side reset
-                                  alone in mid-traffic, pulse and level synchronizers, a pulse
-                                  sent right after either reset of the pulse synchronizer
+test-common                       FIFOs in flops (depth 5 and depth 1) and in register-file
+                                  storage with the bypass register (80 x 64 and 300 x 8 bits),
+                                  asynchronous FIFOs from a port clock into the core, from the
+                                  core to a GMII clock and between nearly equal clocks, in flops
+                                  and in register-file storage, each with the write side, the
+                                  read side, a one-cycle pulse on each side and both sides reset
+                                  in mid-traffic, and pulse synchronizers in both directions and
+                                  between nearly equal clocks: every pulse delivered once, a
+                                  source reset alone makes no pulse, and a pulse sent in the first
+                                  source cycle after a source reset, or just after a destination
+                                  reset alone, arrives once
 test-common-tiled                 the same benches built with ``NK_RAM_TILED``, so that the FIFOs
                                   of 1,024 bits or more run on the tiled macro view with macro
                                   models
-test-common-ram                   RAM wrappers, array view
-test-common-ram-tiled             RAM wrappers, tiled macro view with macro models
+test-common-ram                   single-port and 1R1W RAM wrappers at sizes that pick different
+                                  macros and tilings, with and without early controls: random
+                                  reads and writes, some within a few addresses of a pending
+                                  write, against a model that returns the old contents on a
+                                  same-cycle write and holds read data until the next read;
+                                  array view
+test-common-ram-tiled             the same bench on the tiled macro view with macro models
 test-nk_buffer                    cell data and SECDED (injected single and double errors), free
                                   list, commit and pruning, quotas and backlog limits, reference
                                   counts with releases in adjacent cycles, reset in mid-traffic,
@@ -104,8 +117,10 @@ test-nk_lookup                    VL, VLAN and BE tables, host writes racing loo
                                   delete with full sets, learning and aging, reset in mid-traffic,
                                   each learning request seen by the next lookup of its port behind
                                   up to 12 queued requests and host commands, a burst of 64
-                                  requests overflowing the queue and counted in LEARN_LOST; run on
-                                  the default bench build and on one without learning
+                                  requests overflowing the queue and counted in LEARN_LOST, a
+                                  lookup held behind its own port's learns while the lookups of
+                                  other ports pass it; run on the default bench build and on one
+                                  without learning
 test-nk_sched                     the window stream of ports 0 and 6 across forward and backward
                                   clock steps, small and large and of whole cycles, against the
                                   windows unrolled in the testbench from the entries and the steps:
@@ -174,10 +189,24 @@ test-top-reset, -min              core, port receive and port transmit resets al
                                   reset and a frame before INIT_DONE, a frame in the first cycle
                                   after the receive reset of port 0, and more frames after the
                                   transmit reset of port 2 while port 3 sends to it
-test-top-regmap, -min             reset values, access types, SLVERR, quota refusal, table windows
-test-top-policing, -min           RC policing across backward and forward clock steps, and a frame
-                                  with a bad FCS between two good ones
-test-top-port_enable, -min        a disabled port neither sends nor forwards
+test-top-regmap, -min             reset values of the global, lookup and port blocks, read and
+                                  write registers with reserved bits reading zero, port CTRL,
+                                  read-only registers ignoring writes, SLVERR on unmapped
+                                  addresses, the quota refusal with its status bit and fault
+                                  record, o_irq and the IRQ_CAUSE W1C, a full fault log and its
+                                  OVERFLOW flag, and the table windows (staged VL entry, VLAN
+                                  word, BE commands with the set index of the worked example and
+                                  a full set, the read-only policing state and per-VL counters)
+test-top-policing, -min           local time stepped 10 s forward and then 5 s back, its lead over
+                                  the monotonic count checked after each step; after the backward
+                                  step a frame at legal spacing on the monotonic count forwarded
+                                  and one right behind it policed; a frame with a bad FCS at a
+                                  legal instant between two good ones leaves the policing state
+                                  as it was, so the next good frame is accepted, and is counted at
+                                  the verdict with no policing drop; the policing state N of each
+                                  VL within 100 ns of the model
+test-top-port_enable, -min        a disabled port neither sends nor forwards, and passes the same
+                                  traffic once it is enabled again
 test-top-link_fault, -min         XGMII local and remote fault on one port: link down and up in
                                   LINK_STATUS and IRQ_CAUSE.LINK, remote fault or idles sent, frames
                                   to the port pruned, link up 128 columns after the last set, runs
@@ -198,11 +227,15 @@ test-top-mac_tx_short, -min       pairs of a 1,028 or 1,044-byte frame and a 64 
 test-top-axi_loop                 host memory against a behavioral AXI4 master without the chip,
                                   with data, strobes, error responses, responses reordered across
                                   IDs and beats of different IDs interleaved
-test-top-host_rings, -min         host port on all six rings with ring wrap, a full transmit ring in
-                                  one producer write, empty rings, stored lengths 60 to 9,212 with
-                                  short frames at all 16 buffer alignments, TX rings served TT, then
-                                  RC, then BE, receive timestamps and write-back against the model,
-                                  host RC frames policed on their time of entry, each interrupt cause
+test-top-host_rings, -min         reset values of the host block and no AXI4 request before
+                                  HOST_CTRL.ENABLE, then the host port on all six rings with ring
+                                  wrap, a full transmit ring in one producer write, empty rings,
+                                  stored lengths 60 to 9,212 with short frames at all 16 buffer
+                                  alignments, descriptor lengths of 59 and 9,213 skipped and logged
+                                  as FAULT_HOST_LEN, TX rings served TT, then RC, then BE, receive
+                                  timestamps and write-back against the model, host RC frames
+                                  policed on their time of entry, and every HOST_IRQ_CAUSE bit but
+                                  the AXI error seen and served
 test-top-host_rx_drop, -min       starved receive ring, too few descriptors, buffers too small and
                                   exactly large enough, CNT_DROP_HOST_RING
 test-top-host_ring_stop, -min     receive ring stopped by an AXI write error and a starved ring while
