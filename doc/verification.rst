@@ -530,10 +530,11 @@ out of the switches is checked against its VL's types and master index, and
 every forwarded sync frame's transparent clock is checked against the cable
 delay and the residence measured on the pins, within 6 ns. The tests are
 listed in the table below. They run one at a time through ``make test-net``
-and are not part of ``make test``. ``NET_CI_TESTS`` lists the runs short
-enough for CI, and ``make test-net-ci`` runs them. The network binary takes
-about 30 minutes to build at -O1 on a loaded machine, which CI must allow
-for.
+and are not part of ``make test``. ``NET_CI_TESTS`` lists the three runs
+short enough for CI (``test-net-sync_regs``, ``test-net-listen_phase`` and
+``test-net-residence_step``), and ``make test-net-ci`` runs them. Neither
+target is part of ``make ci``. The network binary took 18 minutes to build
+at -O1 for the runs of this release.
 
 =========================== ==================================================================
 Target                      Covers
@@ -581,9 +582,8 @@ test-net-ca_instant         cold start as in test-precision: the CA leaves the c
 =========================== ==================================================================
 
 The network targets were run on this release's RTL, once each on seed 1
-and one at a time, on the shared machine after a network build of 18
-minutes. Their results are listed in the table below. None of them runs in
-``make ci``.
+and one at a time, on the shared machine. Their results are listed in the
+table below.
 
 =========================== ================================================ ====== =======
 Target                      Result                                           Checks Wall (s)
@@ -976,7 +976,10 @@ outside the properties.
 (``model/nk_sync_startup.m``) with rumur, and checks that each of the three
 limits it found is needed by running a variant of the model that breaks the
 limit and must fail. The rules and limits are in the specification's
-synchronization section.
+synchronization section. ``make model`` runs outside CI. On this release it
+found no error in the 264 states of the model, and each of the three
+variants failed with the violation expected of it (4 passed, 0 failed, 8 s
+of CPU).
 
 7 Planned tests
 ===============
@@ -1049,14 +1052,12 @@ by module                started with the one-bit copies split by a flow script.
                          copies are now split in the RTL.
 ======================== ============================================================
 
-The front-end passes, not only ABC, set the run time. A read of the full
-design (``read_slang`` keeping the hierarchy, ``proc``, then ``stat`` per
-module, each instance counted once) gave 364,700 flop bits, of which 140,700
-were the arrays of ``nk_fifo`` and 52,100 the crossing FIFOs of
-``nk_async_fifo``, all under the 4,096-bit macro threshold. With FIFOs of
-1,024 bits or more held in fakeregfile macros, the same read gives 226,600
-flop bits (61,900 in ``nk_fifo`` and 800 in ``nk_async_fifo``), and the
-design holds 460 more fakeregfile macros, 5,209 macros in all.
+The front-end passes, not only ABC, set the run time, and most of the flop
+bits that they handled were the arrays of ``nk_fifo`` and the crossing FIFOs
+of ``nk_async_fifo``, each under the 4,096-bit macro threshold. FIFOs of
+1,024 bits or more are therefore held in fakeregfile macros. The full-size
+netlist of this release holds 246,948 flops and 5,184 macros (``make
+synth``).
 
 Each unit was then synthesized alone at full size, slow corner, before
 placement, with ``make synth-unit SYNTH_UNIT=<module>``, after its tables were
