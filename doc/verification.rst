@@ -172,7 +172,8 @@ test-top-loop                     XGMII and GMII link-partner models and the sco
                                   loopback without the chip: the frames of the full-load case,
                                   then one frame with a code error on each port, which the
                                   scoreboard must see cut; no wire error
-test-top-smoke, -min              one BE and one RC frame through the chip
+test-top-smoke, -min              one BE frame to port 1 and one RC frame to port 3 through the
+                                  chip
 test-top-full_load, -min, -s2     every port offered line rate, 64 to 9,216-byte frames with 69-byte
                                   frames among them, unicast, multicast and flooded traffic, order
                                   per class, no loss, send rate while frames wait
@@ -245,10 +246,11 @@ test-top-host_axi_error, -min     read SLVERR and DECERR (frame data, descriptor
                                   and SLVERR (frame data, write-back), each stopping its own ring
                                   only, with fault record, interrupt and restart
 test-top-host_reset, -min         core reset with DMA reads and writes open, host block read in the
-                                  first cycle after it, no request until HOST_CTRL.ENABLE
+                                  first cycle after it, no request until HOST_CTRL.ENABLE, and the
+                                  host port working again once enabled
 test-top-host_throughput, -min    1,518-byte frames each way at once with 500 ns reads, at least
                                   10 Gb/s each way, written to results.txt in the run folder; every
-                                  register access to the core blocks, the host block and the port
+                                  access to the global registers, the host block and the port
                                   blocks answered within 8 core cycles, at least 200 of them while
                                   DMA reads are open (the same monitor runs in every test that
                                   starts the host port)
@@ -636,7 +638,7 @@ the unit RTL files, half in control logic, each with the test that must catch
 it. Rows leave it only for ``dv/mutants/removed.tsv``, with the reason.
 ``make mutants`` (``scripts/mutants.py run``) runs every row, and ``make ci``
 runs it after the tests. Each row is applied to its own copy of the tree,
-which builds the row's test there and runs it. A row whose line has moved
+in which the row's test is built and run. A row whose line has moved
 since the draw is found by its text. ``make mutants-draw`` draws new rows
 until 30 are live, and ``make mutant-builds`` lists the build of every
 top-level target, from which the script picks the build of each row.
@@ -644,8 +646,8 @@ top-level target, from which the script picks the build of each row.
 Each copy writes its simulation logs line by line. The script reads them as
 they grow and stops the test at the first failed check, assertion or
 watchdog line, because every such line also fails the test's own count. The
-wall and CPU time of each row run from the copy to the verdict, and the CPU
-time counts every process of the row. The outcomes of a row are listed in the
+wall and CPU time of a row are counted from the copy to the verdict, the CPU
+time over every process of the row. The outcomes of a row are listed in the
 table below.
 
 =============== ===============================================================
@@ -661,24 +663,25 @@ known issue     the row's test is listed in ``dv/known_issues.tsv``, so the
 not judged      the row's test fails on the unmodified tree
 no build        Verilator rejected the copy's source; the row stays in the
                 table
-gone            the row's text is no longer in its file, or is there twice;
-                the row moves to ``dv/mutants/removed.tsv``
+gone            the row's text is neither at its line nor once elsewhere in
+                its file; the row moves to ``dv/mutants/removed.tsv``
 timeout         no verdict within the wall-clock limit of 3,600 s per row,
                 build included
 no verdict      the simulation ended on a signal, or the build failed without
                 a Verilator error (for example in gcc)
 =============== ===============================================================
 
-The target fails on every row that is not killed, waived or gone, and when
-no row could be judged. A build error, a crash and a time-out are never a
-kill. The draw lints every fault on both shipped builds and moves a fault
-that does not build to ``dv/mutants/removed.tsv`` before it enters the
-table, so a copy that does not build fails the target with its error. Inside ``make ci`` the result of each row's test on
-the unmodified tree comes from the same run. Alone, the target first runs
-the needed tests in the tree itself, one at a time, which also builds the
-objects that the copies start from. The last lines of its output give the
-wall time, the CPU time of the rows and of those tests apart, the hits of the
-compiler cache where ccache is installed, and the count of each outcome.
+The target fails on every row that is not killed, waived or gone, and when no
+row could be judged. A build error, a crash and a time-out are never a kill.
+The draw lints every fault on both shipped builds and moves a fault that does
+not build to ``dv/mutants/removed.tsv`` before it enters the table, so a copy
+that does not build fails the target with its error. Inside ``make ci`` the
+result of each row's test on the unmodified tree comes from the same run.
+Alone, the target first runs the needed tests in the tree itself, one at a
+time, which also builds the objects that the copies start from. The last lines
+of its output give the wall time, the CPU time of the rows and of those tests
+apart, the hits of the compiler cache where ccache is installed, and the count
+of each outcome.
 
 3.1 Builds of the copies
 ------------------------
@@ -693,8 +696,9 @@ Verilator without its build step on one thread and compares the generated
 C++ with that of the same build folder in the tree. Every object whose C++
 file and included files are unchanged is copied from the tree, so only the
 files that hold the changed logic are compiled. Changed C++ above 4 MB,
-which only the chip model reaches, is compiled at ``-O0``, because the run
-to the first failure is short. Every file of the chip model includes its
+which only the chip model reaches, is compiled at ``-O0``, because gcc takes
+about four times as long at ``-O1`` and the run to the first failure is
+short. Every file of the chip model includes its
 class header, and a one-line fault changes that header, so the copy is
 compiled against the header of the tree's build. A member that the fault
 removed stays as unused storage, a member that it added is made static and
@@ -702,8 +706,7 @@ defined in a file of its own, and a member that the tree's build gives
 another type is renamed in the copy's C++. A header that changed in any
 other way, generated makefiles that differ, or a build folder that the tree
 does not hold make the copy compile the whole model with the build's own
-flags. The copies share the tree's compiler
-cache.
+flags. The copies share the tree's compiler cache.
 
 The rules of these builds, the check of the merged header and the verdict,
 CPU time and files compiled of each row in the last run of the whole table
@@ -725,8 +728,8 @@ row against the new test (``scripts/mutants.py run --only <id> --target
 <test>``) killed it. M08, M10 and M47 of nk_csr name the register block's
 unit test ``test-nk_csr``. M12 and M24 of the transmit MAC name
 ``test-top-smoke``, a far shorter test than ``test-top-full_load`` that also
-sends frames through the transmit MAC. M20
-names ``test-top-drops``, which sends a GMII code error, because
+sends frames through the transmit MAC. M20 names ``test-top-drops``, which
+sends a GMII code error, because
 ``test-top-full_load`` sends none. M23 counts every word that enters the
 transmit prefetch as an end of frame, and ``test-top-mac_tx_short`` steps
 that count through every value. M26 pops every SFD timestamp as soon as it
@@ -734,8 +737,9 @@ is queued, which only the policing state shows, so it names
 ``test-top-policing``. M40 reads every schedule entry as zero and names
 ``test-top-sched_readback``. M45 makes the longest gap of a bank shorter than
 the one that the long RC frames of ``test-top-rc_long_gap`` need, and names
-that test. M35 makes the cycle tracker of nk_sync start at the current cycle
-after a restart, which only the ``late_close`` run of ``test-nk_sync`` shows.
+that test. M35 keeps its drawn test. It makes the cycle tracker of nk_sync
+start at the current cycle after a restart, which of the runs of
+``test-nk_sync`` only ``late_close`` shows.
 
 Three rows were shown harmless and left the table with their proofs. M25
 resets the receive lane view to lane 4, but every frame start writes the view
@@ -1435,10 +1439,9 @@ On this release's RTL, one run of ``.ci/run`` (``make ci``) on a fresh
 clone, on all eight cores while a layout ran on two threads for its first 17
 minutes, took 29 minutes of wall time and 157 CPU-minutes, with the prebuild
 at 254 s (981 CPU-s), the formal proofs at 480 CPU-s and the mutant rows at
-5.9 minutes (33.8 CPU-minutes). It passed 105 targets with none failed: the
-four lint and two elaboration targets counted as ``lint`` and ``elab``,
-``formal``, the 11 unit targets, the 89 top-level targets, ``coverage`` and
-``mutants``. A run held to two cores (``taskset -c 0,1``) has not been made
+5.9 minutes (33.8 CPU-minutes). It passed 105 targets with none failed:
+``lint``, ``elab`` and ``formal``, the 11 unit targets, the 89 top-level
+targets, ``coverage`` and ``mutants``. A run held to two cores (``taskset -c 0,1``) has not been made
 on this release's RTL.
 
 A top-level run costs about the same at any table size, because every core
