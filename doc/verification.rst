@@ -108,11 +108,14 @@ test-nk_buffer                    cell data and SECDED (injected single and doub
                                   counts with releases in adjacent cycles, reset in mid-traffic,
                                   conservation of cells, no output before initialization, a free
                                   list run dry under a quota lowered below its use, with writers
-                                  held and frees appended to the empty list; 256 and 16,384 cells
+                                  held and frees appended to the empty list; 3,000 frames on seeds
+                                  1 to 3 at 256 cells and on seed 1 at 16,384 cells
 test-nk_queue                     every queue type, enqueue and dequeue meeting on one queue, TT
                                   limits, egress class order (sync, RC round robin, BE strict and
                                   deficit round robin), release exactly once, link flaps, double
-                                  errors, reset in mid-traffic
+                                  errors, the TT queues drained after dispatch stops, reset in
+                                  mid-traffic; the queue bench on ports 2 and 8 and the egress
+                                  bench on ports 1 and 8, each on a fixed seed
 test-nk_lookup                    VL, VLAN and BE tables, host writes racing lookups, BE insert and
                                   delete with full sets, learning and aging, reset in mid-traffic,
                                   each learning request seen by the next lookup of its port behind
