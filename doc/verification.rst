@@ -167,10 +167,11 @@ test-nk_sync                      register rules and refusals (SYNC_K of 3, thre
                                   way per collection, still no slew) and a host step that clears
                                   SYNC_BIAS, and a random mix; 39 runs on fixed seeds
 test-regs                         ``sw/nk_regs.h`` against ``nk_pkg`` and ``nk_csr_pkg``: every
-                                  register, block and table address and size, counter, fault and
-                                  class codes in both directions, the VL entry fields and the
-                                  byte counter offsets; the header compiles as C99 with
-                                  ``-Wall -Wextra -Werror``
+                                  register, block and table address and size, the port register
+                                  offsets and interrupt bits, the port and counter counts, the
+                                  counter, fault and class codes in both directions, the VL entry
+                                  fields and the byte counter offsets; the header compiles as C99
+                                  with ``-Wall -Wextra -Werror``
 test-top-loop                     XGMII and GMII link-partner models and the scoreboard in
                                   loopback without the chip: the frames of the full-load case,
                                   then one frame with a code error on each port, which the
@@ -586,9 +587,8 @@ test-net-ca_instant         cold start as in test-precision: the CA leaves the c
                             the masters' offsets from the CPs that follow go to results.txt
 =========================== ==================================================================
 
-The network targets were run on this release's RTL, once each on seed 1
-and one at a time, on the shared machine. Their results are listed in the
-table below.
+The network targets were run on this release's RTL, once each on seed 1, on
+the shared machine. Their results are listed in the table below.
 
 =========================== ================================================ ====== =======
 Target                      Result                                           Checks Wall (s)
@@ -638,13 +638,13 @@ elab-default, -min                 Yosys with read_slang (``scripts/elab.tcl``):
 
 ``dv/mutants/mutants.tsv`` holds the deliberate one-line faults drawn across
 the unit RTL files, half in control logic, each with the test that must catch
-it. Rows leave it only for ``dv/mutants/removed.tsv``, with the reason.
-``make mutants`` (``scripts/mutants.py run``) runs every row, and ``make ci``
-runs it after the tests. Each row is applied to its own copy of the tree,
-in which the row's test is built and run. A row whose line has moved
-since the draw is found by its text. ``make mutants-draw`` draws new rows
-until 30 are live, and ``make mutant-builds`` lists the build of every
-top-level target, from which the script picks the build of each row.
+it. Rows leave it only for ``dv/mutants/removed.tsv``, with the reason. ``make
+mutants`` (``scripts/mutants.py run``) runs every row, and ``make ci`` runs it
+after the tests. Each row is applied to its own copy of the tree, in which the
+row's test is built and run. A row whose line has moved since the draw is
+found by its text. ``make mutants-draw`` draws new rows until 30 are live, and
+``make mutant-builds`` lists the build of every top-level target, from which
+the script picks the build of each row.
 
 Each copy writes its simulation logs line by line. The script reads them as
 they grow and stops the test at the first failed check, assertion or
@@ -695,20 +695,19 @@ own bench in the copy. A top-level test runs on the chip build that
 yet is built there once, before the rows.
 
 In a copy, ``VERILATOR`` names ``scripts/mutants.py verilate``, which runs
-Verilator without its build step on one thread and compares the generated
-C++ with that of the same build folder in the tree. Every object whose C++
-file and included files are unchanged is copied from the tree, so only the
-files that hold the changed logic are compiled. Changed C++ above 4 MB,
-which only the chip model reaches, is compiled at ``-O0``, because gcc takes
-about four times as long at ``-O1`` and the run to the first failure is
-short. Every file of the chip model includes its
-class header, and a one-line fault changes that header, so the copy is
-compiled against the header of the tree's build. A member that the fault
-removed stays as unused storage, a member that it added is made static and
-defined in a file of its own, and a member that the tree's build gives
-another type is renamed in the copy's C++. A header that changed in any
-other way, generated makefiles that differ, or a build folder that the tree
-does not hold make the copy compile the whole model with the build's own
+Verilator without its build step on one thread and compares the generated C++
+with that of the same build folder in the tree. Every object whose C++ file
+and included files are unchanged is copied from the tree, so only the files
+that hold the changed logic are compiled. Changed C++ above 4 MB, which only
+the chip model reaches, is compiled at ``-O0``, because gcc takes about four
+times as long at ``-O1`` and the run to the first failure is short. Every file
+of the chip model includes its class header, and a one-line fault changes that
+header, so the copy is compiled against the header of the tree's build. A
+member that the fault removed stays as unused storage, a member that it added
+is made static and defined in a file of its own, and a member that the tree's
+build gives another type is renamed in the copy's C++. A header that changed
+in any other way, generated makefiles that differ, or a build folder that the
+tree does not hold make the copy compile the whole model with the build's own
 flags. The copies share the tree's compiler cache.
 
 The rules of these builds, the check of the merged header and the verdict,
@@ -726,17 +725,16 @@ CPU-minutes, and no row compiled the whole chip model.
 3.3 Settled rows
 ----------------
 
-Several rows name a test other than the one drawn, each after a run of the
-row against the new test (``scripts/mutants.py run --only <id> --target
-<test>``) killed it. M08, M10 and M47 of nk_csr name the register block's
-unit test ``test-nk_csr``. M12 and M24 of the transmit MAC name
-``test-top-smoke``, a far shorter test than ``test-top-full_load`` that also
-sends frames through the transmit MAC. M20 names ``test-top-drops``, which
-sends a GMII code error, because
-``test-top-full_load`` sends none. M23 counts every word that enters the
-transmit prefetch as an end of frame, and ``test-top-mac_tx_short`` steps
-that count through every value. M26 pops every SFD timestamp as soon as it
-is queued, which only the policing state shows, so it names
+Several rows name a test other than the one drawn, each after a run of the row
+against the new test (``scripts/mutants.py run --only <id> --target <test>``)
+killed it. M08, M10 and M47 of nk_csr name the register block's unit test
+``test-nk_csr``. M12 and M24 of the transmit MAC name ``test-top-smoke``, a
+far shorter test than ``test-top-full_load`` that also sends frames through
+the transmit MAC. M20 names ``test-top-drops``, which sends a GMII code error,
+because ``test-top-full_load`` sends none. M23 counts every word that enters
+the transmit prefetch as an end of frame, and ``test-top-mac_tx_short`` steps
+that count through every value. M26 pops every SFD timestamp as soon as it is
+queued, which only the policing state shows, so it names
 ``test-top-policing``. M40 reads every schedule entry as zero and names
 ``test-top-sched_readback``. M45 makes the longest gap of a bank shorter than
 the one that the long RC frames of ``test-top-rc_long_gap`` need, and names
@@ -766,16 +764,16 @@ proved, and M21 would need a proof across both clocks.
 ``make coverage`` measures line and branch coverage of the RTL and the cover
 points of section 4.1. The shared top-level binaries are built with
 Verilator's ``--coverage-line`` and ``--coverage-user``, so every top-level
-test run writes its own data file (``build/coverage/dat``). The testbench
-ends a run through the C library ``exit``, which the coverage build wraps so
-that the data is written first. The unit testbenches of ``rtl/common``,
-nk_buffer, nk_queue, nk_lookup and nk_sync are built with the same counters,
-and each of their test runs writes its own data file too, so no test is run
-twice. The benches of nk_sched and nk_csr, ``test-regs``, the two benches
-without the chip (``test-top-loop`` and ``test-top-axi_loop``) and the
-network targets add no data. The counters change the random stimulus of some unit
-benches against a build without them (the nk_buffer runs count other numbers
-of checks), so the mutant copies build the same way as the tests.
+test run writes its own data file (``build/coverage/dat``). The testbench ends
+a run through the C library ``exit``, which the coverage build wraps so that
+the data is written first. The unit testbenches of ``rtl/common``, nk_buffer,
+nk_queue, nk_lookup and nk_sync are built with the same counters, and each of
+their test runs writes its own data file too, so no test is run twice. The
+benches of nk_sched and nk_csr, ``test-regs``, the two benches without the
+chip (``test-top-loop`` and ``test-top-axi_loop``) and the network targets add
+no data. The counters change the random stimulus of some unit benches against
+a build without them (the nk_buffer runs count other numbers of checks), so
+the mutant copies build the same way as the tests.
 
 Coverage comes from the test runs themselves, because separate coverage
 runs would repeat every top-level test. The times of section 9.2 therefore
