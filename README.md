@@ -1,10 +1,15 @@
 # Nickeline-TTE
 
-Nickeline-TTE is a time-triggered Ethernet switch and end-system chip in
-SystemVerilog, for ASAP7 with the core at 600 MHz. It has eight network ports
-at 10 Gb/s (64-bit SDR XGMII) or 1 Gb/s (GMII), a host port, a 1 MiB shared
-cell buffer with SECDED and 4,096 virtual links carrying time-triggered (TT),
-rate-constrained (RC) and 802.1Q best-effort (BE) traffic.
+Nickeline-TTE release 1.0 is a time-triggered Ethernet switch and end-system
+chip in SystemVerilog, for ASAP7 with the core at 600 MHz, XGMII at 156.25 MHz
+and GMII at 125 MHz. It has eight network ports at 10 Gb/s (64-bit SDR XGMII)
+or 1 Gb/s (GMII), a host port, a 1 MiB shared cell buffer with SECDED and 4,096
+virtual links carrying time-triggered (TT), rate-constrained (RC) and 802.1Q
+best-effort (BE) traffic. The core moves frames as 256-bit words into 64-byte
+cells, which gives the buffer 153.6 Gb/s each way. Local time is agreed across
+the network by the project's own synchronization protocol on the IEEE local
+experimental EtherType (0x88B5), and no compliance with a time-triggered
+Ethernet standard is claimed.
 
 Every unit is built: MACs, classification, learning, buffer, queues, the
 egress with TT dispatch and guard band, the schedules, the time base, the
@@ -12,23 +17,23 @@ synchronization unit, the host DMA port and the registers. The dispatch target
 is met over 10,184 TT frames in `make test-dispatch`, with RC and BE offered
 over every port's line rate, and again with BE at over twice the line rate.
 The precision target is met with a worst difference of 7.66 ns over 200
-rounds, with the network's mean rate held within the oscillators' range.
-Clock steps at random instants under full load leave no frame in another
-class's TT window, and a step applied after an SFD is left out of its receive
-stamp. The
+rounds, with the network's mean rate held within the oscillators' range. Clock
+steps at random instants under full load leave no frame in another class's TT
+window, and a step applied after an SFD is left out of its receive stamp. The
 full-size synthesis meets the core clock at 600 MHz before placement. The
 netlist of the top at the test network's sizes passed the gate-level test in
 Icarus from unknown state, with traffic of every class, on the previous
-release's RTL. Four of the twelve layout units have been laid out, and
-nk_time and nk_queue met every target on this release's RTL and constraints,
-so this is not yet release 1.0.
-The known issues list the faults that the tests still find and the checks not
-yet run. The documents in `doc/` are the Interface Specification, which
-specifies the behaviour at the pins and registers, the Architecture
-description of the units, the Plan Review with the test that covers each
-finding, and the Verification Plan.
+release's RTL. Four of the twelve layout units have been laid out, and nk_time
+and nk_queue met every target on this release's RTL and constraints, so
+release 1.0 has not yet passed `make pnr`. The known issues list the checks
+not yet met or run and the weaknesses found. The documents in `doc/` are the
+Interface Specification, which specifies the behaviour at the pins and
+registers, the Architecture description of the units, the Plan Review with the
+test that covers each finding, and the Verification Plan.
 
-## Block diagram
+## 1 Block diagram
+
+The units and their main paths are shown below.
 
 ```
  XGMII/GMII -> nk_mac RX -> nk_ingress -> nk_buffer -> commit -> nk_queue x9 -> nk_egress x9 -> nk_mac TX -> XGMII/GMII
@@ -41,23 +46,38 @@ finding, and the Verification Plan.
  AXI4 master <-> nk_hostport, port 8                  AXI4-Lite <-> nk_csr -> every unit, o_irq
 ```
 
-## Features in this release
+## 2 Release 1.0
+
+Release 1.0 has every unit and build option of section 2.1, and none of the
+known issues of section 4 is a data corruption or a hang. It is signed off
+once every layout unit meets its targets and the gate-level test has passed on
+its RTL, and known issues 1 and 2 give what is still open.
+
+This release's RTL is the RTL of release 1.0, and every figure of the CI run
+was measured on it. The previous release's RTL differs from it in nk_mac,
+nk_time, nk_sync, nk_egress and nk_hostport, and in the two port connections
+of nk_top that carry clock steps to the MACs. A figure measured on the previous
+release's RTL says so.
+
+### 2.1 Features
+
+The table below gives what each unit does in this release.
 
 | Unit | What works |
 |---|---|
 | nk_mac (8) | XGMII or GMII per port by `PORT_GMII`; lane-0 and lane-4 starts; preamble, SFD and FCS check and generation; 64 to 9,216-byte frames; /E/ and RX_ER; received local and remote fault handled as a 10G reconciliation sublayer does (link down, a frame on the wire cut with a column of /E/, remote fault or idle sent back, both counted); SFD timestamps (local and monotonic) centred on local time with the crossing compensated and scaled by the rate of local time, and a step applied after the SFD taken off the local stamp; untimed and timed transmit crossings; timed frames started in lane 0 on each launch, a launch held until its frame has crossed; deficit idle count for full line rate; frames counted as sent when they leave the pins; link-down flush with every held frame counted as drained |
 | nk_ingress | nine port parsers (DA, SA, 802.1Q, EtherType), CT marker and VL classification, PCP-to-queue map, cell FIFOs, shared request pipeline (one request every two cycles, round robin), TT acceptance windows in the current or previous cycle of the ingress port at whole-ns edges, sync payload checks against the VL and one record per good sync frame to nk_sync, RC gap and jitter policing on the monotonic count (port 8 included), updates held until the frame ends good, per-VL statistics |
-| nk_sched (8) | two banks per port in a 1R1W RAM with staged entry writes, cycle lengths from 10 us to 1 s, start, stop, swap at the first boundary the swap rule allows (at once while stopped), window stream in start order with look-ahead across the boundary and into the next bank, entries walked one per cycle, out-of-order entries skipped and logged once per swap or start, catch-up of one cycle per core cycle after a step or a past START (forward and backward), the current cycle kept across a backward step, no window offered at or before the latest local time reached before a step, nor one taken by the egress before a backward step, so that no window fires twice, longest gap of each bank found by a scan after every write so that it is known before the bank runs, current and previous cycle for the ingress, SLVERR for refused writes |
-| nk_lookup | VL table with atomic 8-word writes, VLAN membership, 2,048-set 4-way BE table with hash, flooding, host insert and delete, learning and aging, all through one serialized read-modify-write pipeline with forwarding; table addresses taken from registered request fields and host addresses decoded a cycle ahead; a learn takes effect before the same port's next lookup, and a request that waits for its own port's learn is held aside while other ports' requests pass it; a learn lost to a full 16-deep queue is counted in LEARN_LOST |
+| nk_sched (8) | two banks of up to 4,096 entries (`SCHED_DEPTH`) per port in a 1R1W RAM with staged entry writes, cycle lengths from 10 us to 1 s, start, stop, swap at the first boundary the swap rule allows (at once while stopped), window stream in start order with look-ahead across the boundary and into the next bank, entries walked one per cycle, out-of-order entries skipped and logged once per swap or start, catch-up of one cycle per core cycle after a step or a past START (forward and backward), the current cycle kept across a backward step, no window offered at or before the latest local time reached before a step, nor one taken by the egress before a backward step, so that no window fires twice, longest gap of each bank found by a scan after every write so that it is known before the bank runs, current and previous cycle for the ingress, SLVERR for refused writes |
+| nk_lookup | VL table with atomic 8-word writes, so that a lookup sees the whole old or the whole new entry, VLAN membership, 2,048-set 4-way BE table with hash, flooding, host insert and delete, learning and aging, all through one serialized read-modify-write pipeline with forwarding; table addresses taken from registered request fields and host addresses decoded a cycle ahead; a learn takes effect before the same port's next lookup, and a request that waits for its own port's learn is held aside while other ports' requests pass it; a learn lost to a full 16-deep queue is counted in LEARN_LOST |
 | nk_buffer | 16,384 cells in two single-port banks driven from register copies at the RAM tiles, (72,64) SECDED, linked free list with prefetch, multicast reference counts with forwarding, class quotas, per-port backlog limits, round-robin write and read arbiters |
 | nk_queue (9) | one TT queue per VL, 8 RC, 8 BE and a sync queue per port, exact results when enqueue and dequeue meet, per-VL TT queue limit |
 | nk_egress (9) | windows taken L_TT ahead; TT heads staged with stale and length drops and launched at the window start (T_FIX 36.4 ns on XGMII, 43.5 ns on GMII); guard band with each head's wire time and rate margin, window reservation to the window end plus T_FIX, taken windows that have not opened dropped at a forward step and offered again, and kept reserved across a backward step, the wire-free instant moved at each timed launch and by each step, untimed choices held after a step until the schedule shows its next window, a forward step held until every port's wire is clear of its next window (heads chosen while it waits are checked with the step added), every held instant moved with a step, the next untimed frame chosen only once the frame ahead has been passed to the MAC, a drop of heads longer than the usable part of the longest gap, and RC heads skipped for a cycle served first; sync frames as timed frames with the residence patch; generated sync frames launched T_FIX and 7 byte times ahead so that their SFD leaves at the protocol's instant; port 8 frame details and ring drops; RC round robin, BE strict priority and deficit round robin (several frames a visit, held while the round waits for a head's guard-band margin), cell fetch, release, double-error abort, link-down drain; TT queues drained one read a cycle after a TT stop, within 7 us on an idle port |
-| nk_hostport | three transmit and three receive descriptor rings (TT, RC, BE) in host memory, descriptor prefetch per ring, 128-bit AXI4 master with up to eight frame reads outstanding under their own IDs and an eight-slot reorder buffer, frames at any byte alignment with byte strobes, bursts of up to 32 beats that never cross 4 KiB, write-back after the write responses, AXI error stop and restart, length check of transmit descriptors, entry timestamps in local time and the monotonic count |
+| nk_hostport | three transmit and three receive descriptor rings (TT, RC, BE) in host memory, descriptor prefetch per ring, 128-bit AXI4 master with up to eight frame reads outstanding under their own IDs and an eight-slot reorder buffer, frames at any byte alignment with byte strobes, bursts of up to 32 beats that never cross 4 KiB, TT frames of the TT transmit ring launched in their VL's windows at the window start plus T_FIX, write-back after the write responses, AXI error stop and restart, length check of transmit descriptors, entry timestamps in local time and the monotonic count |
 | nk_time | 64-bit ns with 32-bit fraction, two-stage adder, rate correction (+/-500 ppm), bounded slew, step held while a timed frame is staged or a port's wire is not clear of a forward step, steps applied at least 16 core cycles apart, a request that arrives in the cycle the waiting one would be applied replacing it, atomic read, monotonic count; rate, slew and step commands from nk_sync |
 | nk_sync | compression master and client roles; integration cycles derived from local time; permanence points with cable delay; collection of the first frame of up to 8 masters per cycle into a sorted register array; fault-tolerant midpoint with k from 0 to 2; largest agreeing group for integration and clique joining; INTEGRATE, COLDSTART, TENTATIVE and SYNC with the model's timers; a collection counts toward SYNCED and the clique rules only when it can form a fault-tolerant midpoint, and SYNC_THRESH is kept at least 2 x SYNC_K + 1; the compression master makes no correction at all in SYNC, so its oscillator sets the network's time and rate, sends its CP at E + COMP_DELAY and keeps SYNC_BIAS as a running mean of its midpoint; slewed offset and shift-gain rate correction on clients, at a quarter of the previous release's gain; CA and CP offered to the egress with their launch instants; SYNC_* registers with the setting rules |
 | common wrappers | single-port, 1R1W and two-clock RAM wrappers over the ASAP7 macros, every table of nk_lookup, nk_queue, nk_sched, the per-VL statistics, the policing state and the host transmit reorder buffer read through the early-read form (read address, enable and forwarding compare from flops a cycle ahead); FIFOs of 1,024 bits or more keep their words in register-file macros with the same port behaviour as flop storage; pulse and level synchronizers |
 | nk_csr | AXI4-Lite slave, register map, 24 counters per port and byte counters (two events of one counter in one cycle both count), 16-entry fault log, interrupt cause and mask, SLVERR and a fault record for a unit access not answered in 65,536 cycles; its own registers and the host port's answered within 8 core cycles under any traffic |
-| sync protocol | startup, integration and clique resolution model-checked with rumur (`make model`) |
+| sync protocol | startup, integration and clique resolution, with one faulty master, model-checked with rumur (`make model`) |
 
 The build options `EN_LEARNING`, `EN_HOSTPORT`, `EN_RC_POLICING`,
 `EN_RESIDENCE` and `EN_STATISTICS` leave those features out. Lint, tests and
@@ -65,7 +85,7 @@ elaboration run on the default build and on the build with all five left out.
 `sw/nk_regs.h` is the register header, checked against the RTL package by
 `make test-regs`.
 
-## Measured results
+### 2.2 Measured results
 
 The results below were measured on the default build unless stated, with the
 make target named beside each. "The CI run" is one `.ci/run` on a fresh clone
@@ -77,7 +97,8 @@ On the previous release's RTL, a run held to two cores (`taskset -c 0,1`)
 while other work ran on the other six took 113 minutes and 207 CPU-minutes,
 and a run on all 8 cores with nothing else running took 21 minutes and 140
 CPU-minutes. The clone was taken before the last changes of the documents,
-which no CI target reads.
+which no CI target reads, and before the pin spacing change of the layout
+configuration, which only `make pnr` uses.
 
 | Result | Target | Value |
 |---|---|---|
@@ -86,20 +107,20 @@ which no CI target reads.
 | Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run. `test-nk_sched` passes its nine runs |
 | Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under RC and BE load over its line rate | `make test-dispatch` | met in the CI run: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; no TT or RC loss; 75,030 checks, 0 failed. RC and BE were offered at 103.6 to 107.9% of line rate on every XGMII port (RC 2.0 to 2.3 Gb/s, BE 8.3 to 8.5 Gb/s) and 304.6 and 306.9% on the GMII ports, from two or more network ports and the host port each |
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
-| Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | met on this release's RTL, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed, in 3,130 s on the shared machine after a network build of 18 minutes. Every figure equals that of the run on the previous release's RTL |
+| Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips in a line and five end-system masters, cables of 5 to 500 ns, oscillators from -97 to +99 ppm drifting by 2 to 3 ppm, 20 us integration cycle (limit 100 ns) | `make test-precision` | met on this release's RTL, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed, in 3,130 s on the shared machine after a network build of 18 minutes. Every figure equals that of the run on the previous release's RTL |
 | Precision with every CABLE_DELAY register 20 ns short | `make test-precision-short_cable` | passes on this release's RTL, 24.13 ns worst over 200 rounds, mean rate of the nodes +14.1 to +77.2 ppm (limit +/-100 ppm), SYNC_BIAS of the CM up to 51.2 ns, 7,639 checks, 0 failed (3,115 s) |
 | Synchronization tests of the test network | `make test-net-<name>` | all nine pass on this release's RTL: `k_short` (1,154 checks, 1,325 s, the CM with two masters and k = 1 stays out of SYNCED), `faulty_alone` (708, 1,120 s), `cliques` (1,284, 552 s), `master_loss` (698, 422 s), `sync_frames` (682, 200 s), `residence_step` (394, 174 s), `ca_instant` (555, 161 s), `listen_phase` (421, 121 s) and `sync_regs` (203, 7 s), none failed |
 | Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes, FIFOs from 64 bits in register-file macros) | `make gate-synth` | on the RTL before this release's changes of nk_mac, nk_time, nk_sync, nk_egress and nk_hostport (known issue 2): 1,510,907 cells (223,643 flops, 203,623 um2 without macros) and 818 macros, in 40 minutes (1,732 CPU-s), at most 6.3 GB for Yosys and 6.1 GB for ABC |
-| Netlist from unknown state in Icarus: out of reset with every control output known for 1,000 core cycles | `make gate-x` | PASS, 2 min 18 s (125 CPU-s) and 3.3 GB, after a compile of 7 min 20 s (437 CPU-s) and 9.1 GB. A copy of the netlist whose o_axil_bvalid flop is never reset fails with 999 errors |
-| Netlist from unknown state in Icarus: traffic of every class, the host port included, with the control outputs checked throughout | `make gate-traffic` | PASS, 9,846 core cycles (16.4 us), 14 min 24 s (852 CPU-s) and 3.3 GB |
+| Netlist from unknown state in Icarus: out of reset with every control output known for 1,000 core cycles | `make gate-x` | PASS on the netlist above (previous release's RTL), 2 min 18 s (125 CPU-s) and 3.3 GB, after a compile of 7 min 20 s (437 CPU-s) and 9.1 GB. A copy of the netlist whose o_axil_bvalid flop is never reset fails with 999 errors |
+| Netlist from unknown state in Icarus: traffic of every class, the host port included, with the control outputs checked throughout | `make gate-traffic` | PASS on the same netlist, 9,846 core cycles (16.4 us), 14 min 24 s (852 CPU-s) and 3.3 GB |
 | Combinational cells of a mapped FIFO netlist inlined as for the Icarus runs, against the netlist | `make gate-sim-check` | equivalence proven (2,297 points) |
-| The same test on the RTL at the same sizes | `make gate-rtl` | PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation |
-| The same test on the RTL with the RAM wrappers tiled and the FIFOs of the netlist in macros | `make gate-rtl-macros` | PASS, 9,846 core cycles, 1.4 CPU-s of simulation |
+| The same test on the RTL at the same sizes | `make gate-rtl` | PASS on the previous release's RTL, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation |
+| The same test on the RTL with the RAM wrappers tiled and the FIFOs of the netlist in macros | `make gate-rtl-macros` | PASS on the previous release's RTL, 9,846 core cycles, 1.4 CPU-s of simulation |
 | The traffic test of the netlist in Verilator | `make gate-vl` | not built: Verilator failed at its 9 GB address-space cap after 78 s (known issue 2) |
 | Host port, 1,518-byte frames both ways with 500 ns memory reads (target 10 Gb/s each way), and the register answer time under that load (bound 8 core cycles, section 3.3 of the Interface Specification) | `make test-top-host_throughput` | passes in the CI run: 19.9 Gb/s host to network and 20.4 Gb/s network to host, the whole load offered; worst register answer 7 core cycles over 3,420 timed accesses, 3,095 of them with DMA reads open. The same monitor runs in every test that starts the host port |
 | Critical traffic under BE overload (no TT or RC loss, no window violation) | `make test-top-be_overload` | passes in the CI run, 4,113 checks, 0 failed |
 | Full load: every port offered line rate, 64 to 9,216-byte frames, unicast, multicast and flooded BE and RC, no schedule | `make test-top-full_load` | passes in the CI run (also seed 2), every frame matches the model, no loss |
-| Sustained load: every port and the host port offering 65 and 69-byte frames back to back | `make test-top-sustained` | passes in the CI run, also on the build with the five features left out |
+| Sustained load: every port and the host port offering 65 and 69-byte frames back to back, BE with every fourth frame of most ports RC, no egress port oversubscribed | `make test-top-sustained` | passes in the CI run, also on the build with the five features left out: no loss, and every port fed by a network port sent at over 99% of its line rate |
 | Random mix, 2,000 frames per 10G port | `make test-top-random_mix`, `-s2` | both pass in the CI run |
 | Look-ahead: RC behind 9,216-byte BE on XGMII port 1 and GMII port 7 | `make test-top-lookahead` | passes in the CI run, 1,635 checks, 0 failed |
 | Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | passes in the CI run, 96,457 checks, 0 failed, including the TT frames whose SFD came 6 ns before the step of -33,149 ns, which the previous release stamped with the step |
@@ -107,20 +128,66 @@ which no CI target reads.
 | Formal proofs | `make formal` | 13 of 13 pass in the CI run: FIFO and pulse synchronizer unbounded, nk_queue, nk_buffer (8 cells, and 4 cells for the empty free list) and the midpoint bounded at 13 to 24 cycles, and unbounded proofs that mutant rows M25 and M29 change nothing at their units' outputs |
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,159 of 6,316) and 95.9% of branches (2,556 of 2,665) from 137 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 89.0% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 33.8 CPU-minutes and 5.9 minutes of wall time, and no row compiled the whole chip model |
-| Sync startup model | `make model` | not rerun; the last run found no error in 264 states, and the three variants that break a limit failed as expected |
-| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +166.88 ps (70,593 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +138.77 ps with the time base adder at +828.44 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous one, which differs from it only in those five units |
+| Sync startup model with one faulty master | `make model` | passes with rumur 2025.02.02, run on the model of this release: no error in 264 states (1,098 rules fired), and the three variants that break a limit (cold-start threshold 1, integration threshold 1, short cold-start window) fail as expected, 4 passed, 0 failed, 9 s (8.7 CPU-s) |
+| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +166.88 ps (70,593 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +138.77 ps with the time base adder at +828.44 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous release's RTL |
 | Full-size synthesis, slow corner, before placement | `make synth` | met on this release's RTL: the core clock with +209.90 ps (worst path from a schedule register request to the gap scan index of port 7), no failing endpoint, the time base adder +539.7 ps, the host descriptor ring paths +674.04 ps from the FIFO read pointers and +455.89 ps into the counts, every port clock +3,742 ps or more. 1,494,218 cells, 246,948 flops and 5,184 macros. The worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 62 minutes and 7.4 GB. The previous release's RTL missed by 87.60 ps in the host port's descriptor ring FIFO counts |
-| Layout at reduced sizes | `make pnr` | four of twelve units run (known issue 1): nk_time met every target on this release's RTL (6,789 cells, setup +60.8/+574.1 ps slow/fast, hold +49.1/+41.6 ps, 14 minutes, 2.8 GB, `make pnr-nk_time`); nk_sync routed with setup +77.6/+351.0 ps and hold +51.8/+9.6 ps but 2 DRC violations (41,067 cells, 108 minutes, 13.4 GB, `make pnr-nk_sync`); nk_queue met every target on this release's RTL (20,522 cells, setup +126.9/+248.3 ps, hold +53.6/+1.7 ps, 43 minutes, 7.2 GB, `make pnr-nk_queue`); nk_mac (XGMII) met every target on the previous release's RTL with 22,905 cells and 24 macros, setup +62.6/+225.9 ps, hold +52.2/+22.4 ps, in 161 minutes and 9.0 GB (`make pnr-nk_mac_xgmii`) |
+| Layout at reduced sizes, unit by unit | `make pnr` | four of twelve units run: nk_time and nk_queue met every target on this release's RTL and nk_mac (XGMII) on the previous release's, and nk_sync left 2 DRC violations (section 2.3, known issue 1) |
 
-## Building and testing
+### 2.3 Layout
 
-The test command is `make ci`. It runs lint, every unit and top-level test on
-both builds, elaboration, the formal proofs, coverage and every mutant row, in
-parallel once the shared simulation binaries are built, and ends with one
+`make pnr` lays out each unit of `syn/units.mk` alone, at the reduced sizes
+given there, from one configuration (`syn/config.mk`) and one constraint file
+(`syn/constraint.sdc`), because the full-size chip is far over the
+40,000-cell layout size. A unit meets its targets when every net is routed,
+the router leaves no DRC violation, and the worst setup and hold slack are not
+negative at the slow and fast corners. `make pnr-<unit>` lays out one unit,
+and `make pnr-report` prints one row per unit from the flow's reports. The
+latest layout of each unit is listed in the table below.
+
+| Unit | RTL and constraints | Cells | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Run | Result |
+|---|---|---|---|---|---|---|---|
+| nk_mac_xgmii | previous release, before the core reset and PHY link status pins kept their ideal edge | 22,905 and 24 macros | +62.6/+225.9 | +52.2/+22.4 | 0 | 161 min, 9.0 GB | met |
+| nk_mac_gmii | not laid out on the current constraints | | | | | | not run |
+| nk_ingress | not laid out on the current constraints | | | | | | not run |
+| nk_lookup | not laid out on the current constraints | | | | | | not run |
+| nk_buffer | not laid out on the current constraints | | | | | | not run |
+| nk_queue | this release | 20,522 | +126.9/+248.3 | +53.6/+1.7 | 0 | 43 min, 7.2 GB | met |
+| nk_egress | not laid out on the current constraints | | | | | | not run |
+| nk_sched | this release, `SCHED_DEPTH` 16 | 254,557 | | | | stopped by hand at clock tree synthesis | not run |
+| nk_time | this release | 6,789 | +60.8/+574.1 | +49.1/+41.6 | 0 | 14 min, 2.8 GB | met |
+| nk_sync | this release, pins one track apart | 41,067 | +77.6/+351.0 | +51.8/+9.6 | 2 | 108 min, 13.4 GB | missed |
+| nk_hostport | not laid out on the current constraints | | | | | | not run |
+| nk_csr | this release | 81,376 | | | | stopped by hand at global routing | not run |
+
+Both DRC violations of nk_sync are metal spacing on M5 at the die edge,
+between the `i_clk` pin and the pins `i_cfg[924]` and `i_cfg[925]`, which the
+one-track pin spacing of the pin-heavy units placed next to it. The
+configuration now keeps the pins of those units two tracks apart on M4 to M7,
+and nk_sync has not been laid out again since. The first nk_queue layout of
+this release was stopped by the kernel for want of memory in detailed routing.
+nk_sched and nk_csr are over the 40,000-cell layout size at the sizes of
+`syn/units.mk`, and their layouts were stopped to free memory for the other
+runs.
+
+The pins of a unit alone that meet a neighbour's core logic are timed from the
+clock pin of one flop of the unit's own clock tree, because the neighbour
+hangs on the same tree. Pins that are pins of the chip keep the ideal edge of
+the whole-chip constraints. Hold is repaired to a 20 ps margin
+(`HOLD_SLACK_MARGIN`).
+
+## 3 Building and testing
+
+The test command is `make -j$(nproc) ci`, which `.ci/run` calls after it
+installs tshark, make, g++, ccache and scapy and checks that every tool and
+the ASAP7 platform under `FLOW_HOME` are present. A missing one ends the run
+with `0 passed, 1 failed`. `make ci` runs lint, every unit and top-level test
+on both builds, elaboration, the formal proofs, coverage and every mutant row,
+in parallel once the shared simulation binaries are built, and ends with one
 `N passed, M failed` line. A target listed in `dv/known_issues.tsv` still
 runs, and its failure is reported on a line of its own and left out of that
-count. CI calls it through `.ci/run`, which installs tshark, scapy and ccache
-first.
+count.
+
+The make targets are listed in the table below.
 
 | Target | What it does |
 |---|---|
@@ -160,30 +227,30 @@ their shipped sizes.
 | reduced-min | `NUM_CELLS` 4,096, `NUM_VLS` 2,048, the five features left out | none: it could take the place of the min build, but CI keeps the `-min` tests at shipped sizes |
 
 The tools are Verilator 5.052, Icarus Verilog 13, slang, Yosys with
-read_slang, Verible, rumur, scapy and tshark, and the OpenROAD flow with ASAP7.
+read_slang, Verible, rumur 2025.02.02, scapy and tshark, and the OpenROAD flow with ASAP7.
 Test frames are built by `scripts/gen_frames.py` (scapy) into
 `dv/tests/cases`, and `scripts/pcap_check.py` decodes the captures that the
-testbench writes with tshark.
+testbench writes with tshark. The folders of the repository are listed below.
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, `rtl/nk_rtl.f` lists it in compile order; `rtl/common/` holds the RAM, FIFO and synchronizer wrappers |
 | `dv/` | top-level testbench (`tb/`), reference model (`model/`), tests and frame files (`tests/`), three-switch network (`net/`), unit testbenches (`unit/`), mutant table (`mutants/`), known failing tests (`known_issues.tsv`) |
-| `doc/` | specification, architecture, plan review |
+| `doc/` | specification, architecture, plan review, verification plan |
 | `model/` | Murphi model of the sync startup protocol |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
 | `sw/` | C register header |
 
-## Known issues
+## 4 Known issues
 
 Each line below is a target not met, a test that fails, a check not run or a
-weakness found, with its reason. The tests that fail are listed, with their
-issue, in `dv/known_issues.tsv`. Items 1 and 2 keep this from being a
-release for tape-out.
+weakness found, with its reason. A test that fails is listed with its issue
+in `dv/known_issues.tsv`, which is empty because no test fails in the CI run.
+Items 1 and 2 keep release 1.0 from sign-off.
 
 | # | Issue | Reason or figure |
 |---|---|---|
-| 1 | `make pnr` has laid out four of the twelve layout units, and three met every target. nk_time met every target on this release's RTL and constraints (6,789 cells, setup +60.8 ps slow and +574.1 ps fast, hold +49.1 and +41.6 ps, 14 minutes, 2.8 GB). nk_mac (XGMII) met every target on the previous release's RTL, before the receive stamp change, and on the constraints before the core reset and PHY link status pins kept their ideal edge. nk_sync, on this release's RTL, routed every net and met setup (+77.6 and +351.0 ps) and hold (+51.8 and +9.6 ps) at both corners, but left 2 metal spacing violations on M5 at the die edge between the `i_clk` pin and the pins `i_cfg[924]` and `i_cfg[925]`, which the one-track pin spacing of the pin-heavy units placed next to it (41,067 cells, 108 minutes, 13.4 GB). nk_queue met every target on this release's RTL and constraints in its second layout of this release (20,522 cells, setup +126.9 and +248.3 ps, hold +53.6 and +1.7 ps, 43 minutes, 7.2 GB), after the first was stopped by the kernel for want of memory in detailed routing. At the sizes of `syn/units.mk`, nk_sched (`SCHED_DEPTH` 16) has 254,557 cells and nk_csr 81,376, over the 40,000-cell layout size, and their layouts were stopped by hand at clock tree synthesis and global routing to free memory. nk_mac (GMII), nk_ingress, nk_lookup, nk_buffer, nk_egress and nk_hostport have not been laid out on the current constraints. The pins of a unit alone that meet a neighbour's core logic are timed from the clock pin of one flop of the unit's own clock tree, because the neighbour hangs on the same tree, and pins that are pins of the chip keep the ideal edge. Hold is repaired to a 20 ps margin (`HOLD_SLACK_MARGIN`) | a layout takes up to 2 h 40 min and up to 13.4 GB on two threads on the shared machine, so at most two or three run at once beside the other work, and detailed routing of nk_queue and nk_sync needed 7 to 13 GB. nk_sched and nk_csr need smaller sizes (a schedule depth and a counter set for layout) before they can be laid out, and nk_sync's pins need two tracks of spacing next to the clock pin |
+| 1 | `make pnr` has not passed. Of the twelve layout units, nk_time and nk_queue met every target on this release's RTL and constraints and nk_mac (XGMII) on the previous release's, nk_sync left 2 DRC violations, the layouts of nk_sched and nk_csr were stopped, and nk_mac (GMII), nk_ingress, nk_lookup, nk_buffer, nk_egress and nk_hostport have not been laid out on the current constraints (section 2.3) | a layout takes up to 2 h 40 min and up to 13.4 GB on two threads on the shared machine, so at most two or three run at once beside the other work, and detailed routing of nk_queue and nk_sync needed 7 to 13 GB. nk_sched and nk_csr need smaller sizes (a schedule depth and a counter set for layout) before they can be laid out, and nk_sync must be laid out again with its pins two tracks apart |
 | 2 | The gate-level test was run on the RTL before this release's changes of nk_mac, nk_time, nk_sync, nk_egress and nk_hostport, and passed on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB. The runs have not been repeated on this release's RTL, because a repeat takes about 65 minutes and needs 9 GB for the Icarus compile, and the machine's memory went to the layouts and the full-size synthesis |
 | 3 | Held to two cores, CI took 113 minutes (207 CPU-minutes) on the previous release's RTL, against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes) with nothing else running, inside the aim of 30. On this release's RTL it took 29 minutes and 157 CPU-minutes on 8 cores, with a layout on two threads for the first 17 minutes, and the two-core run has not been repeated. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
 | 4 | The mutant rows took 33.8 CPU-minutes in the CI run, and 40.3 in the two-core run on the previous release's RTL, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
