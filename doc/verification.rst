@@ -1018,7 +1018,7 @@ its attributes. Reset ports are left out of the pre-placement report, because
 their fan-out is buffered only at placement.
 
 ``make synth-unit SYNTH_UNIT=<module>`` synthesizes one unit alone in the
-same flow, mapped flat, with its ``i_clk`` at the core period and the port
+same flow, at its layout size of ``syn/units.mk``, mapped flat, with its ``i_clk`` at the core period and the port
 delays of the chip pins (``syn/constraint.sdc``, which also constrains nk_mac's
 port clocks), and writes the same report to ``build/synth_<module>``.
 
@@ -1064,8 +1064,10 @@ of ``nk_async_fifo``, each under the 4,096-bit macro threshold. FIFOs of
 netlist of this release holds 246,948 flops and 5,184 macros (``make
 synth``).
 
-Each unit was then synthesized alone at full size, slow corner, before
-placement, with ``make synth-unit SYNTH_UNIT=<module>``, after its tables were
+Each unit was then synthesized alone, slow corner, before placement, with
+``make synth-unit SYNTH_UNIT=<module>``, at the layout sizes of
+``syn/units.mk`` where it has one there (section 8.2) and at full size
+otherwise, after its tables were
 moved to the early-read form and its wide sums split. The figures are listed
 in the table below. The hold figures of -1.94 and -2.28 ps are a flop driving a
 macro enable pin directly at the fast corner with ideal clocks, which is left
@@ -1251,8 +1253,8 @@ the shared machine.
 8.1.3 Results
 ~~~~~~~~~~~~~
 
-The runs are listed in the table below. The machine was shared with two
-layouts and other builds.
+The runs are listed in the table below. Every run without a note was made on
+this release's RTL, on the machine shared with two layouts and other builds.
 
 =========================== ===========================================================
 Run                         Result
@@ -1271,29 +1273,33 @@ ABC area script             by the kernel's out-of-memory handler at 9.8 GB afte
 in flops below 1,024 bits   Neither Icarus with the PDK's cell models (10.8 GB in the
                             compiler) nor Verilator (a 7 GB address-space cap) could
                             read it.
-``make gate-synth``         1,510,907 cells, of which 223,643 flops (222,731 DFFHQx4
-                            and 912 DFFASRHQNx1), 1,286,446 combinational cells
-                            (203,623 um2 without macros) and 818 macros (731
+``make gate-synth``,        1,510,907 cells, of which 223,643 flops, and 818 macros.
+previous release's RTL      ``make gate-x`` and ``make gate-traffic`` passed on it.
+``make gate-synth``         1,529,407 cells, of which 225,107 flops (224,195 DFFHQx4
+                            and 912 DFFASRHQNx1), 1,303,482 combinational cells
+                            (205,895 um2 without macros) and 818 macros (731
                             fakeregfile_32x46, 63 fakeregfile_128x64, 6
                             fakeregfile_64x64 and 18 fakeram7_256x32). The front end
-                            took 38 s (0.4 GB), the generic passes 33 min 38 s (1,388
-                            CPU-s, 6.3 GB) and the mapping 6 min 4 s (319 CPU-s, ABC
-                            6.1 GB). ``check`` found no problem.
-Simulation netlist          26 s (25 CPU-s, 14 MB). The Icarus compile took 7 min 20 s
-                            (437 CPU-s) and 9.1 GB.
+                            took 12 s (0.4 GB), the generic passes 16 min 44 s (1,207
+                            CPU-s, 6.3 GB) and the mapping 5 min 0 s (308 CPU-s, 6.2
+                            GB). ``check`` found no problem.
+Simulation netlist          29 s (28 CPU-s), 207 copies of ``i_core_clk``. The Icarus
+                            compile took 7 min 23 s (436 CPU-s) and 9.2 GB.
 ``make gate-x``             PASS, every control output known for 1,000 core cycles
-                            out of reset. 2 min 18 s (125 CPU-s), 3.3 GB.
+                            out of reset. 2 min 32 s (150 CPU-s), 3.3 GB.
 ``make gate-traffic``       PASS, 9,846 core cycles (16.4 us), every check of the table
                             above, TT first word at 14,172.8 ns (allowed 14,167.7 to
-                            14,186.9 ns). 14 min 24 s (852 CPU-s), 3.3 GB.
-Planted fault, by hand      On a copy of the simulation netlist whose o_axil_bvalid
-                            flop takes its own output as D, and so is never reset, the
-                            ``+x_only`` run FAILs with 999 errors, the first at 141.7 ns.
-``make gate-sim-check``     Equivalence proven, 2,297 of 2,297 points.
-``make gate-rtl``           PASS, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation
-                            after a build of 354 CPU-s.
-``make gate-rtl-macros``    PASS, 9,846 core cycles, 1.4 CPU-s of simulation after a
-                            build of 5 min 34 s (1.0 GB).
+                            14,186.9 ns). 16 min 33 s (980 CPU-s), 3.3 GB.
+Planted fault, by hand      On a copy of the previous release's simulation netlist
+                            whose o_axil_bvalid flop takes its own output as D, and so
+                            is never reset, the ``+x_only`` run FAILs with 999 errors,
+                            the first at 141.7 ns. It was not repeated on this
+                            release's netlist.
+``make gate-sim-check``     Equivalence proven, 2,297 of 2,297 points, 8 s.
+``make gate-rtl``           PASS, 9,846 core cycles (16.4 us), 1.1 CPU-s of simulation,
+                            2 min 4 s with the build.
+``make gate-rtl-macros``    PASS, 9,846 core cycles, 1.5 CPU-s of simulation, 2 min 24
+                            s with the build (0.9 GB).
 ``make gate-vl``            Not built. Verilator failed at the 9 GB address-space cap
                             (GATE_VL_LIMIT, 8.95 GB resident) after 1 min 18 s, before
                             writing any C++. The traffic is therefore checked in Icarus.

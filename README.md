@@ -21,9 +21,8 @@ rounds, with the network's mean rate held within the oscillators' range. Clock
 steps at random instants under full load leave no frame in another class's TT
 window, and a step applied after an SFD is left out of its receive stamp. The
 full-size synthesis meets the core clock at 600 MHz before placement. The
-netlist of the top at the test network's sizes passed the gate-level test in
-Icarus from unknown state, with traffic of every class, on the previous
-release's RTL. Four of the twelve layout units have been laid out, and nk_time
+netlist of the top at the test network's sizes passes the gate-level test in
+Icarus from unknown state, with traffic of every class. Four of the twelve layout units have been laid out, and nk_time
 and nk_queue met every target on this release's RTL and constraints, so
 release 1.0 has not yet passed `make pnr`. The known issues list the checks
 not yet met or run and the weaknesses found. The documents in `doc/` are the
@@ -110,12 +109,12 @@ configuration, which only `make pnr` uses.
 | Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips in a line and five end-system masters, cables of 5 to 500 ns, oscillators from -97 to +99 ppm drifting by 2 to 3 ppm, 20 us integration cycle (limit 100 ns) | `make test-precision` | met on this release's RTL, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed, in 3,130 s on the shared machine after a network build of 18 minutes. Every figure equals that of the run on the previous release's RTL |
 | Precision with every CABLE_DELAY register 20 ns short | `make test-precision-short_cable` | passes on this release's RTL, 24.13 ns worst over 200 rounds, mean rate of the nodes +14.1 to +77.2 ppm (limit +/-100 ppm), SYNC_BIAS of the CM up to 51.2 ns, 7,639 checks, 0 failed (3,115 s) |
 | Synchronization tests of the test network | `make test-net-<name>` | all nine pass on this release's RTL: `k_short` (1,154 checks, 1,325 s, the CM with two masters and k = 1 stays out of SYNCED), `faulty_alone` (708, 1,120 s), `cliques` (1,284, 552 s), `master_loss` (698, 422 s), `sync_frames` (682, 200 s), `residence_step` (394, 174 s), `ca_instant` (555, 161 s), `listen_phase` (421, 121 s) and `sync_regs` (203, 7 s), none failed |
-| Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes, FIFOs from 64 bits in register-file macros) | `make gate-synth` | on the RTL before this release's changes of nk_mac, nk_time, nk_sync, nk_egress and nk_hostport (known issue 2): 1,510,907 cells (223,643 flops, 203,623 um2 without macros) and 818 macros, in 40 minutes (1,732 CPU-s), at most 6.3 GB for Yosys and 6.1 GB for ABC |
-| Netlist from unknown state in Icarus: out of reset with every control output known for 1,000 core cycles | `make gate-x` | PASS on the netlist above (previous release's RTL), 2 min 18 s (125 CPU-s) and 3.3 GB, after a compile of 7 min 20 s (437 CPU-s) and 9.1 GB. A copy of the netlist whose o_axil_bvalid flop is never reset fails with 999 errors |
-| Netlist from unknown state in Icarus: traffic of every class, the host port included, with the control outputs checked throughout | `make gate-traffic` | PASS on the same netlist, 9,846 core cycles (16.4 us), 14 min 24 s (852 CPU-s) and 3.3 GB |
+| Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes, FIFOs from 64 bits in register-file macros) | `make gate-synth` | 1,529,407 cells (225,107 flops, 205,895 um2 without macros) and 818 macros, in 22 minutes (1,543 CPU-s), at most 6.3 GB for Yosys and 6.2 GB for ABC |
+| Netlist from unknown state in Icarus: out of reset with every control output known for 1,000 core cycles | `make gate-x` | PASS, 2 min 32 s (150 CPU-s) and 3.3 GB, after a compile of 7 min 23 s (436 CPU-s) and 9.2 GB. On the previous release's netlist, a copy whose o_axil_bvalid flop is never reset failed with 999 errors |
+| Netlist from unknown state in Icarus: traffic of every class, the host port included, with the control outputs checked throughout | `make gate-traffic` | PASS, 9,846 core cycles (16.4 us), TT first word 5.1 ns after the earliest allowed instant, 16 min 33 s (980 CPU-s) and 3.3 GB |
 | Combinational cells of a mapped FIFO netlist inlined as for the Icarus runs, against the netlist | `make gate-sim-check` | equivalence proven (2,297 points) |
-| The same test on the RTL at the same sizes | `make gate-rtl` | PASS on the previous release's RTL, 9,846 core cycles (16.4 us), 2.1 CPU-s of simulation |
-| The same test on the RTL with the RAM wrappers tiled and the FIFOs of the netlist in macros | `make gate-rtl-macros` | PASS on the previous release's RTL, 9,846 core cycles, 1.4 CPU-s of simulation |
+| The same test on the RTL at the same sizes | `make gate-rtl` | PASS, 9,846 core cycles (16.4 us), 1.1 CPU-s of simulation |
+| The same test on the RTL with the RAM wrappers tiled and the FIFOs of the netlist in macros | `make gate-rtl-macros` | PASS, 9,846 core cycles, 1.5 CPU-s of simulation |
 | The traffic test of the netlist in Verilator | `make gate-vl` | not built: Verilator failed at its 9 GB address-space cap after 78 s (known issue 2) |
 | Host port, 1,518-byte frames both ways with 500 ns memory reads (target 10 Gb/s each way), and the register answer time under that load (bound 8 core cycles, section 3.3 of the Interface Specification) | `make test-top-host_throughput` | passes in the CI run: 19.9 Gb/s host to network and 20.4 Gb/s network to host, the whole load offered; worst register answer 7 core cycles over 3,420 timed accesses, 3,095 of them with DMA reads open. The same monitor runs in every test that starts the host port |
 | Critical traffic under BE overload (no TT or RC loss, no window violation) | `make test-top-be_overload` | passes in the CI run, 4,113 checks, 0 failed |
@@ -129,7 +128,7 @@ configuration, which only `make pnr` uses.
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,159 of 6,316) and 95.9% of branches (2,556 of 2,665) from 137 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 89.0% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 33.8 CPU-minutes and 5.9 minutes of wall time, and no row compiled the whole chip model |
 | Sync startup model with one faulty master | `make model` | passes with rumur 2025.02.02, run on the model of this release: no error in 264 states (1,098 rules fired), and the three variants that break a limit (cold-start threshold 1, integration threshold 1, short cold-start window) fail as expected, 4 passed, 0 failed, 9 s (8.7 CPU-s) |
-| Synthesis of each unit alone, slow corner, before placement, at full size | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +166.88 ps (70,593 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +138.77 ps with the time base adder at +828.44 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous release's RTL |
+| Synthesis of each unit alone, slow corner, before placement, at the layout sizes of `syn/units.mk` (full size where it gives none) | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +166.88 ps (70,593 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +138.77 ps with the time base adder at +828.44 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous release's RTL |
 | Full-size synthesis, slow corner, before placement | `make synth` | met on this release's RTL: the core clock with +209.90 ps (worst path from a schedule register request to the gap scan index of port 7), no failing endpoint, the time base adder +539.7 ps, the host descriptor ring paths +674.04 ps from the FIFO read pointers and +455.89 ps into the counts, every port clock +3,742 ps or more. 1,494,218 cells, 246,948 flops and 5,184 macros. The worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 62 minutes and 7.4 GB. The previous release's RTL missed by 87.60 ps in the host port's descriptor ring FIFO counts |
 | Layout at reduced sizes, unit by unit | `make pnr` | four of twelve units run: nk_time and nk_queue met every target on this release's RTL and nk_mac (XGMII) on the previous release's, and nk_sync left 2 DRC violations (section 2.3, known issue 1) |
 
@@ -251,7 +250,7 @@ Items 1 and 2 keep release 1.0 from sign-off.
 | # | Issue | Reason or figure |
 |---|---|---|
 | 1 | `make pnr` has not passed. Of the twelve layout units, nk_time and nk_queue met every target on this release's RTL and constraints and nk_mac (XGMII) on the previous release's, nk_sync left 2 DRC violations, the layouts of nk_sched and nk_csr were stopped, and nk_mac (GMII), nk_ingress, nk_lookup, nk_buffer, nk_egress and nk_hostport have not been laid out on the current constraints (section 2.3) | a layout takes up to 2 h 40 min and up to 13.4 GB on two threads on the shared machine, so at most two or three run at once beside the other work, and detailed routing of nk_queue and nk_sync needed 7 to 13 GB. nk_sched and nk_csr need smaller sizes (a schedule depth and a counter set for layout) before they can be laid out, and nk_sync must be laid out again with its pins two tracks apart |
-| 2 | The gate-level test was run on the RTL before this release's changes of nk_mac, nk_time, nk_sync, nk_egress and nk_hostport, and passed on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB. The runs have not been repeated on this release's RTL, because a repeat takes about 65 minutes and needs 9 GB for the Icarus compile, and the machine's memory went to the layouts and the full-size synthesis |
+| 2 | The gate-level test passes on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB |
 | 3 | Held to two cores, CI took 113 minutes (207 CPU-minutes) on the previous release's RTL, against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes) with nothing else running, inside the aim of 30. On this release's RTL it took 29 minutes and 157 CPU-minutes on 8 cores, with a layout on two threads for the first 17 minutes, and the two-core run has not been repeated. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
 | 4 | The mutant rows took 33.8 CPU-minutes in the CI run, and 40.3 in the two-core run on the previous release's RTL, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
 | 5 | The deficit round robin of BE now compares the weighted deficit with the head length a cycle ahead, so a weighted decision waits a cycle after a grant, a charge or a head change | the guard band's choice allowance (GAP_LOSS_NS, 32 ns) was not checked again against the added cycle; the tests of the CI run pass |
