@@ -912,6 +912,268 @@
   endclass
 
   // ==========================================================================
+  // Weighted BE heads at the edge of the longest gap
+  // ==========================================================================
+
+  // Every BE queue of ports 1 and 7 is weighted. Window A is followed by the
+  // longest gap of the cycle, whose usable part is exactly the reservation
+  // of an edge frame of EDGE_LEN bytes, and every other gap misses that
+  // reservation by 1 ns from the earliest start after a window. An edge head
+  // that waits through A must leave in the long gap that follows it, before
+  // window B. A head one step longer is dropped and counted, and the frames
+  // behind it still leave. The second case lowers the quantum so that the
+  // edge head needs several rounds, beside a second weighted queue.
+  class guard_drr_test extends guard_bench;
+
+    localparam int     EDGE_LEN     = 1500;
+    localparam int     SHORT_LEN    = 200;
+    localparam int     EDGE_QUEUE   = 1;
+    localparam int     OTHER_QUEUE  = 3;
+    localparam int     LOW_QUANTUM  = 400;
+    localparam longint MIN_CYCLE_NS = 10000;
+    localparam real    CHOICE_BOUND = 138.0;
+    localparam real    ROUNDING_NS  = 1.0;
+
+    // Part of the longest gap after T_FIX that no head can use
+    localparam longint GAP_LOSS_NS  = 141;
+
+    static longint cycle_len[NUM_NET_PORTS];
+    static longint long_gap[NUM_NET_PORTS];
+    static longint short_gap[NUM_NET_PORTS];
+    static longint b_start[NUM_NET_PORTS];
+    static int     windows[NUM_NET_PORTS];
+    static int     launches;
+
+    static function longint win_len(int port);
+      return gmii(port) ? 1000 : 300;
+    endfunction
+
+    static function int tt_source(int port);
+      return (port == 1) ? 4 : 5;
+    endfunction
+
+    static function int vl_of(int port, int index);
+      return 'h3A0 + ((port == 7) ? 8 : 0) + index;
+    endfunction
+
+    // Shortest frame whose reservation passes that of the edge frame
+    static function int outside_len(int port);
+      int len = EDGE_LEN + 1;
+      while (len < MAX_FRAME_BYTES && needed(port, len) <= needed(port, EDGE_LEN)) len++;
+      return len;
+    endfunction
+
+    // Tagged BE frame, so that its PCP picks the BE queue
+    static function nk_frame be_frame(int in_port, int port, int len, int queue);
+      nk_frame     frame = new();
+      logic [47:0] da = station(port, 1);
+      logic [47:0] sa = station(in_port, 2);
+      frame.id      = 100000 + int'(serial);
+      frame.in_port = in_port;
+      for (int i = 0; i < 6; i++) frame.data.push_back(da[47-8*i-:8]);
+      for (int i = 0; i < 6; i++) frame.data.push_back(sa[47-8*i-:8]);
+      frame.data.push_back(8'h81);
+      frame.data.push_back(8'h00);
+      frame.data.push_back({3'(queue), 1'b0, 4'(VID_ALL >> 8)});
+      frame.data.push_back(8'(VID_ALL));
+      frame.data.push_back(8'h88);
+      frame.data.push_back(8'hB6);
+      for (int i = 0; i < 4; i++) frame.data.push_back(serial[31-8*i-:8]);
+      while (frame.data.size() < len - FCS_BYTES) frame.data.push_back(8'(frame.data.size()));
+      serial++;
+      return frame;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Schedule
+    // ------------------------------------------------------------------------
+
+    // A at 0 and B after the long gap, then windows at the short spacing
+    // until the cycle reaches its shortest length. The gap across the cycle
+    // boundary is a short one too.
+    static task configure_port(int port);
+      longint len = win_len(port);
+      longint edge_ns = needed(port, EDGE_LEN);
+      longint cycle;
+      long_gap[port]  = longint'($ceil(sm.t_fix(port))) + GAP_LOSS_NS + edge_ns;
+      short_gap[port] = longint'($floor(sm.t_fix(port))) + 100 + edge_ns - 1;
+      b_start[port]   = len + long_gap[port];
+      windows[port]   = 2;
+      cycle           = b_start[port] + len + short_gap[port];
+      while (cycle < MIN_CYCLE_NS) begin
+        windows[port]++;
+        cycle += len + short_gap[port];
+      end
+      cycle_len[port] = cycle;
+      check(windows[port] <= 8, $sformatf("port %0d: %0d windows fit the VL range", port,
+                                          windows[port]));
+      for (int k = 0; k < windows[port]; k++) begin
+        longint start = (k == 0) ? 0 : b_start[port] + (k - 1) * (len + short_gap[port]);
+        set_vl(vl_of(port, k), tt_entry(tt_source(port), NUM_PORTS'(1) << port, 0, 0));
+        write_entry(port, 1, k, start, len, vl_of(port, k));
+      end
+      set_bank(port, 1, cycle_len[port], windows[port]);
+      set_port(port, PREG_BE_STRICT, 32'h00);
+      note($sformatf("port %0d: long gap %0d ns, short gaps %0d ns, %0d windows in %0d ns, reservation %0d ns for %0d bytes and %0d ns for %0d",
+                     port, long_gap[port], short_gap[port], windows[port], cycle_len[port], edge_ns,
+                     EDGE_LEN, needed(port, outside_len(port)), outside_len(port)));
+    endtask
+
+    static task set_quantum(int port, int queue, int value);
+      wr(port_reg(port, 8'(PREG_BE_QUANTUM0 + 4 * queue)), 32'(value));
+    endtask
+
+    static task send_tt(int port, real cycle);
+      send_local(make_frame(tt_source(port), critical_da(vl_of(port, 0)), 64), cycle - 3500.0);
+      send_local(make_frame(tt_source(port), critical_da(vl_of(port, 1)), 64),
+                 cycle + real'(b_start[port]) - 3500.0);
+      launches += 2;
+    endtask
+
+    // Frames queued back to back, the last one complete at ready
+    static task send_burst(int port, nk_frame frames[$], real ready);
+      real total = 0.0;
+      foreach (frames[i]) total += rx_wire(partner(port), frames[i].len());
+      foreach (frames[i]) send_local(frames[i], ready - total);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Checks from the rule
+    // ------------------------------------------------------------------------
+
+    // Offset of a first word in the cycle that holds it, and that cycle
+    static function real cycle_offset(int port, real first, real start_ns, output real cycle);
+      real index = $floor((first - start_ns) / real'(cycle_len[port]));
+      cycle = start_ns + index * real'(cycle_len[port]);
+      return first - cycle;
+    endfunction
+
+    // Sent in a long gap: after A and ending before B
+    static function void check_long_gap(int port, nk_frame frame, real start_ns, string what);
+      real first = guard.first_word(port, frame, scoreboard);
+      real cycle;
+      real offset;
+      check(first >= 0.0, $sformatf("port %0d %s: edge frame sent", port, what));
+      if (first < 0.0) return;
+      offset = cycle_offset(port, first, start_ns, cycle);
+      check(offset >= real'(win_len(port)) &&
+            offset + real'(needed(port, frame.len())) <= real'(b_start[port]),
+            $sformatf("port %0d %s: edge frame starts %.1f ns into its cycle, inside the long gap from %0d to %0d",
+                      port, what, offset, win_len(port), b_start[port] - needed(port, frame.len())));
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Cases
+    // ------------------------------------------------------------------------
+
+    // One edge frame alone in its queue, with a quantum that covers it. The
+    // round is at its queue, so it must be chosen within the choice bound
+    // once A has ended, and its first word is then no later than A's end on
+    // the pins plus the bound.
+    static task edge_alone(int port, real cycle, real start_ns);
+      nk_frame frame = be_frame(partner(port), port, EDGE_LEN, EDGE_QUEUE);
+      nk_frame frames[$];
+      nk_window a_window;
+      real      first;
+      real      a_end;
+
+      note($sformatf("port %0d: edge frame alone, cycle at %.0f ns", port, cycle));
+      set_quantum(port, EDGE_QUEUE, 2048);
+      frames.push_back(frame);
+      send_burst(port, frames, cycle - 1000.0);
+      send_tt(port, cycle);
+      wait_local(cycle + real'(cycle_len[port]));
+      wait_arrived(frame, 100);
+      a_window = guard.window_at(port, vl_of(port, 0), cycle);
+      first    = guard.first_word(port, frame, scoreboard);
+      check(a_window != null, $sformatf("port %0d: window A fired at %.0f", port, cycle));
+      check(first >= 0.0, $sformatf("port %0d: edge frame alone sent", port));
+      if (a_window == null || first < 0.0) return;
+      a_end = guard.window_cont(a_window) + real'(win_len(port)) + sm.t_fix(port);
+      note($sformatf("port %0d: edge frame alone starts %.1f ns after the end of A on the pins",
+                     port, first - a_end));
+      check(first >= a_end && first <= a_end + CHOICE_BOUND + ROUNDING_NS,
+            $sformatf("port %0d: edge frame alone starts %.1f ns after the end of A on the pins, bound %.0f",
+                      port, first - a_end, CHOICE_BOUND));
+      check_long_gap(port, frame, start_ns, "alone");
+    endtask
+
+    // Edge frame behind a head that can never fit, with a short frame behind
+    // it and short frames in a second weighted queue. The edge frame needs
+    // several rounds of the lower quantum.
+    static task edge_rounds(int port, real cycle, real start_ns);
+      int      source = partner(port);
+      nk_frame outside = be_frame(source, port, outside_len(port), EDGE_QUEUE);
+      nk_frame edge_frame = be_frame(source, port, EDGE_LEN, EDGE_QUEUE);
+      nk_frame behind = be_frame(source, port, SHORT_LEN, EDGE_QUEUE);
+      nk_frame frames[$];
+      int      dropped = ref_model.cnt[port][CNT_DROP_GUARD];
+
+      note($sformatf("port %0d: edge frame behind a head that never fits, cycle at %.0f ns", port,
+                     cycle));
+      set_quantum(port, EDGE_QUEUE, LOW_QUANTUM);
+      frames.push_back(outside);
+      frames.push_back(be_frame(source, port, SHORT_LEN, OTHER_QUEUE));
+      frames.push_back(edge_frame);
+      frames.push_back(be_frame(source, port, SHORT_LEN, OTHER_QUEUE));
+      frames.push_back(behind);
+      send_burst(port, frames, cycle - 1000.0);
+      send_tt(port, cycle);
+      wait_done(300);
+      check(ref_model.cnt[port][CNT_DROP_GUARD] == dropped + 1,
+            $sformatf("port %0d: model drops the head of %0d bytes at the guard band", port,
+                      outside_len(port)));
+      check(guard.first_word(port, outside, scoreboard) < 0.0,
+            $sformatf("port %0d: head of %0d bytes never on the wire", port, outside_len(port)));
+      check(behind.arrived_copies == 1,
+            $sformatf("port %0d: frame behind the edge frame sent", port));
+      check_long_gap(port, edge_frame, start_ns, "after rounds");
+    endtask
+
+    static task run();
+      longint start_ns;
+      real    cycle;
+
+      start_guard();
+      launches = 0;
+      configure_port(1);
+      configure_port(7);
+      for (int p = 1; p < NUM_NET_PORTS; p += 6) begin
+        check(outside_len(p) < MAX_FRAME_BYTES,
+              $sformatf("port %0d: a head of %0d bytes needs %0d ns, more than the usable gap of %0d ns",
+                        p, outside_len(p), needed(p, outside_len(p)), needed(p, EDGE_LEN)));
+      end
+      set_free_run(1'b1);
+      start_ns = start_after(20000.0);
+      enable_sched(1, start_ns);
+      enable_sched(7, start_ns);
+      wait_local(real'(start_ns) + 100.0);
+
+      // Each case a few cycles after the last, on XGMII and then GMII
+      cycle = real'(start_ns) + 2.0 * real'(cycle_len[1]);
+      edge_alone(1, cycle, real'(start_ns));
+      cycle += 3.0 * real'(cycle_len[1]);
+      edge_rounds(1, cycle, real'(start_ns));
+
+      cycle = real'(start_ns) + $ceil((sm.local_now + 20000.0 - real'(start_ns)) /
+                                      real'(cycle_len[7])) * real'(cycle_len[7]);
+      edge_alone(7, cycle, real'(start_ns));
+      cycle = real'(start_ns) + $ceil((sm.local_now + 20000.0 - real'(start_ns)) /
+                                      real'(cycle_len[7])) * real'(cycle_len[7]);
+      edge_rounds(7, cycle, real'(start_ns));
+
+      expect_reg(counter_reg(1, CNT_DROP_GUARD), EN_STATISTICS ? 32'd1 : 32'd0, '1,
+                 "port 1 CNT_DROP_GUARD after the head that never fits");
+      expect_reg(counter_reg(7, CNT_DROP_GUARD), EN_STATISTICS ? 32'd1 : 32'd0, '1,
+                 "port 7 CNT_DROP_GUARD after the head that never fits");
+      check_guard_wire(1);
+      check_guard_wire(7);
+      check_dispatch(launches);
+    endtask
+
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -921,6 +1183,7 @@
       "guard_step":   guard_step_test::run();
       "guard_margin": guard_margin_test::run();
       "step_staged":  step_staged_test::run();
+      "guard_drr":    guard_drr_test::run();
       default:        found = 0;
     endcase
   endtask
