@@ -366,6 +366,16 @@ test-top-guard_margin               9,216-byte BE frames that fit 32 ns ahead of
                                     limits, then at +100 ppm with both at their negative limits;
                                     the rate of local time per core cycle in each phase;
                                     SLEW_LIMIT and RATE saturation
+test-top-guard_drr                  every BE queue of XGMII port 1 and GMII port 7 weighted,
+                                    with a longest gap of T_FIX rounded up, 141 ns and the
+                                    reservation of a 1,500-byte frame after window A, and
+                                    every other gap 1 ns short of that reservation from the
+                                    earliest start. A 1,500-byte head that waits through A
+                                    leaves in the long gap, no later than 138 ns after the end
+                                    of A on the pins, alone with a quantum that covers it and
+                                    again after rounds of a 400-byte quantum beside a second
+                                    weighted queue. The 1,501-byte head ahead of it is dropped
+                                    and counted CNT_DROP_GUARD, and the frames behind it leave
 test-top-step_load                  the schedules and full load of the dispatch target, fed
                                     one window ahead in the local time of the moment, with 16
                                     steps at random instants (1 to 9 ns and 12 to 45 us, each

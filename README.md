@@ -253,7 +253,7 @@ Items 1 and 2 keep release 1.0 from sign-off.
 | 2 | The gate-level test passes on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB |
 | 3 | Held to two cores, CI took 113 minutes (207 CPU-minutes) on the previous release's RTL, against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes) with nothing else running, inside the aim of 30. On this release's RTL it took 29 minutes and 157 CPU-minutes on 8 cores, with a layout on two threads for the first 17 minutes, and the two-core run has not been repeated. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
 | 4 | The mutant rows took 33.8 CPU-minutes in the CI run, and 40.3 in the two-core run on the previous release's RTL, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
-| 5 | The deficit round robin of BE now compares the weighted deficit with the head length a cycle ahead, so a weighted decision waits a cycle after a grant, a charge or a head change | the guard band's choice allowance (GAP_LOSS_NS, 32 ns) was not checked again against the added cycle; the tests of the CI run pass |
+| 5 | By count, D_START (100 ns) does not bound the delay from a choice to the first word on the pins when all eight other ports are ahead of the frame in the buffer read arbiter for both of its first two cells. From the local time that the guard band reads, the count gives up to 132 ns on XGMII and 141 ns on GMII, against the 109 ns that S allows for. With no other reads, `make test-top-guard_drr` measured the first word of a weighted BE head 79.6 ns (XGMII) and 88.1 ns (GMII) after the end of the window on the pins | the excess (at most 23 ns and 32 ns) is less than the earliest first word of a TT frame after its window start (32.4 ns and 38.8 ns), so no frame reaches a TT window, but no test loads the read arbiter this way. The MAC part of the count is taken as one port cycle more than the 4 to 5 of the timed path. The deficit round robin, which compares the deficit with the head length a cycle ahead, was checked against the choice allowance of 32 ns. A weighted head is taken only in a cycle in which its own fit bit passes, so S is never older than the 5 cycles that the guard band allows for, and a head at the edge of the longest gap passes for at least 19 core cycles. When one quantum brings its deficit up to its length, the round takes it within 5 of them, or within 13 while the 8-cycle hold after a choice runs |
 | 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
 | 7 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
 | 8 | The lead check of a generated sync frame compares 32 bits of launch minus local time, which is exact only while COMP_DELAY plus one cycle stays below 2^31 ns | |
