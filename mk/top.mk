@@ -165,3 +165,7 @@ top-frames:
 # Second seeds: other port clock offsets, random initial state and draws
 $(eval $(call top_target,full_load,default,-s2,2))
 $(eval $(call top_target,drops,default,-s2,2))
+
+# Seed 11 draws an initial state that trips the read-address assertion of the
+# host port's queue table RAM in core reset (known issue)
+$(eval $(call top_target,smoke,default,-s11,11))
