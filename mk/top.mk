@@ -169,3 +169,7 @@ $(eval $(call top_target,drops,default,-s2,2))
 # Seed 11 draws an initial state that trips the read-address assertion of the
 # host port's queue table RAM in core reset (known issue)
 $(eval $(call top_target,smoke,default,-s11,11))
+
+# Seed 17 draws a host step of -1 ns, which moves local time by -65,537 ns
+# (known issue)
+$(eval $(call top_target,step_load,default,-s17,17))

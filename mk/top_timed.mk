@@ -5,7 +5,7 @@
 # Read after top.mk, whose build rules and run macro it uses. Every run here
 # needs the full-size default build, and step_stamp also the host port.
 
-TIMED_NAMES := step_load step_stamp lookahead
+TIMED_NAMES := step_load step_stamp lookahead step_sizes
 
 define timed_test_target
 .PHONY: test-top-$(1)

@@ -348,6 +348,67 @@
   endclass
 
   // ==========================================================================
+  // Step sizes on an idle chip
+  // ==========================================================================
+
+  // Host steps whose low 16 ns bits are all ones, beside their neighbours,
+  // each checked against the move of local time from the monotonic count.
+  // Reading both counters takes some tens of ns, which the tolerance covers.
+  // The forward steps come first so that local time never goes below zero.
+  class step_sizes_test extends bench;
+
+    localparam longint TOLERANCE_NS = 200;
+
+    static task offset_from_mono(output longint offset);
+      logic [31:0] low;
+      logic [31:0] high;
+      longint      mono;
+      rd(REG_MONO_NS_LO, low);
+      rd(REG_MONO_NS_HI, high);
+      mono = {high, low};
+      rd(REG_TIME_NS_LO, low);
+      rd(REG_TIME_NS_HI, high);
+      offset = longint'({high, low}) - mono;
+    endtask
+
+    static task run();
+      longint      sizes[$] = '{65535, 65536, 262144, 64'sh0000_0000_FFFF_FFFF,
+                                64'sh0000_0001_0000_0000, 16, -1, -2, 1, -16, -65535, -65536,
+                                -65537, -131071, -64'sh0000_0001_0000_0000,
+                                -64'sh0000_0001_0000_0001};
+      logic [31:0] status;
+      logic [31:0] count;
+
+      start();
+      foreach (sizes[i]) begin
+        longint offset_before;
+        longint offset_after;
+        longint moved;
+        int     polls = 0;
+
+        offset_from_mono(offset_before);
+        wr(REG_STEP_LO, sizes[i][31:0]);
+        wr(REG_STEP_HI, sizes[i][63:32]);
+        do begin
+          rd(REG_TIME_STATUS, status);
+          polls++;
+        end while (status[0] && polls < 100);
+        check(!status[0], $sformatf("step of %0d ns applied", sizes[i]));
+        rd(REG_STEP_COUNT, count);
+        check(count == 32'(i + 1), $sformatf("STEP_COUNT %0d after %0d steps", count, i + 1));
+
+        offset_from_mono(offset_after);
+        moved = offset_after - offset_before;
+        check(moved > sizes[i] - TOLERANCE_NS && moved < sizes[i] + TOLERANCE_NS,
+              $sformatf("step of %0d ns (0x%016h) moved local time by %0d ns", sizes[i], sizes[i],
+                        moved));
+        #(2us);
+      end
+    endtask
+
+  endclass
+
+  // ==========================================================================
   // Untimed look-ahead
   // ==========================================================================
 
@@ -608,6 +669,7 @@
     case (name)
       "step_load": step_load_test::run();
       "lookahead": lookahead_test::run();
+      "step_sizes": step_sizes_test::run();
       default:     found = 0;
     endcase
   endtask
