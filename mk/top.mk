@@ -173,3 +173,7 @@ $(eval $(call top_target,smoke,default,-s11,11))
 # Seed 17 draws a host step of -1 ns, which moves local time by -65,537 ns
 # (known issue)
 $(eval $(call top_target,step_load,default,-s17,17))
+
+# Seed 12 draws an initial state under which GMII port 7 sends a 9,216-byte
+# BE frame across a TT window (known issue)
+$(eval $(call top_target,guard_margin,default,-s12,12))
