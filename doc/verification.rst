@@ -64,7 +64,9 @@ The tests below run in ``make test``, and ``make test-top`` runs the
 chip testbench that the make variable ``TOP_CONFIG_<target>`` names (section
 9.1). A target ending in ``-min`` runs its test on a build with all five
 features left out, and a target ending in ``-s2`` runs it again on seed 2,
-which draws other port clock offsets and initial state. Without the host
+which draws other port clock offsets and initial state. ``test-top-smoke-s11``
+runs the smoke test on seed 11, whose initial state fails an assertion in
+reset (section 2.1). Without the host
 port, the host tests check only that port 8 is down, BLK_HOST reads as zero
 and the DMA master stays idle with BREADY and RREADY high. ``make
 test-top-host`` runs every host test on both kinds of build.
@@ -142,7 +144,7 @@ test-nk_sync                      register rules and refusals (SYNC_K of 3, thre
                                   SYNC_BIAS, and a random mix; 39 runs on fixed seeds
 test-regs                         register header against the RTL package
 test-top-loop                     link-partner models and scoreboard in loopback, without the chip
-test-top-smoke, -min              one BE and one RC frame through the chip
+test-top-smoke, -min, -s11        one BE and one RC frame through the chip
 test-top-full_load, -min, -s2     every port offered line rate, 64 to 9,216-byte frames with 69-byte
                                   frames among them, unicast, multicast and flooded traffic, order
                                   per class, no loss, send rate while frames wait
@@ -321,6 +323,11 @@ test-top-step_load                  the schedules and full load of the dispatch 
                                     whose staging instant a forward step passed are counted
                                     apart, because the specification gives them no latency
                                     bound
+test-top-step_sizes                 16 host steps on an idle chip, among them every step whose
+                                    low 16 ns bits are all ones (65,535, 0xFFFF_FFFF, -1,
+                                    -65,537 and -0x1_0000_0001 ns) and their neighbours: each
+                                    applied, STEP_COUNT up by one, and local time moved against
+                                    the monotonic count by the value requested, within 200 ns
 test-top-step_staged                host steps of +2,500 and -2,500 ns and a host slew with a TT
                                     frame staged; as a client, a step forward on the first CP,
                                     a slew on the next and a step back after reintegration, each
@@ -598,6 +605,52 @@ lint-slang-<build>          slang ``-Wextra -Werror``, with the waivers of
 elab-<build>                Yosys with read_slang (``scripts/elab.tcl``): no latch,
                             combinational loop, undriven or multiply driven net
 =========================== ==================================================================
+
+2.1 Runs on other seeds
+-----------------------
+
+The seeded top-level tests were also run outside CI on seeds 10 to 23, to look
+for data corruption and hangs that seeds 1 and 2 miss. Each run is the make
+target with the seed set on the command line (for example ``make
+test-top-random_mix TOP_SEED=15``), and its checks are the scoreboard, the
+model's checks and ``scripts/pcap_check.py``. No run on the shipped build
+ended on the 3 ms simulation limit or on a wait for traffic, and none sent a
+frame with a bad FCS, an unexpected frame or a duplicate. The findings are
+listed in the table below.
+
+====================== ========================= ==================================================
+Target                 Seeds that fail           Finding
+====================== ========================= ==================================================
+every test             10, 11, 13, 16 (and 24,   The run stops at the first core clock edge, with
+                       26, 28, 40, 52, 54, 59    the core in reset, on the read-address assertion
+                       of seeds 1 to 60)         of the host port queue's table RAM. Known issue
+                                                 22 of the README, kept as ``test-top-smoke-s11``
+test-top-step_load     17                        A host step of -1 ns moves local time by
+                                                 -65,537 ns. ``test-top-step_sizes`` shows that
+                                                 every step whose low 16 ns bits are all ones is
+                                                 applied 65,536 ns short. Known issue 23, kept as
+                                                 ``test-top-step_load-s17``
+test-top-step_load     15                        The chip sends a TT frame committed after a
+                                                 forward step passed the window's staging instant,
+                                                 146 ns before the window start. Section 6.2 of
+                                                 the Interface Specification allows it, but the
+                                                 reference model stages such a window in the core
+                                                 cycle of the step and accepts no later frame in
+                                                 it. A fault of the model, not yet fixed
+test-top-guard_margin  12, 18, 19                GMII port 7 sends a 9,216-byte BE frame across
+                                                 a TT window. The initial state decides it, and
+                                                 an all-zero initial state fails as well. Known
+                                                 issue 24, kept as ``test-top-guard_margin-s12``
+====================== ========================= ==================================================
+
+The reduced build (section 9.1) was run on the same seeds for the load and order
+tests. ``test-top-random_mix`` and ``test-top-step_load`` fail there on every
+seed, because the tests are sized for the shipped buffer and the model
+predicts no quota drop unless the quota is zero. In the random mix the frames
+missing from the scoreboard equal the chip's CNT_DROP_QUOTA exactly, and a copy
+of the step load test that read USED_TT every 500 ns found it at QUOTA_TT (512
+cells) while TT frames went missing. The buffer empties at the end of every
+run.
 
 3 Mutants
 =========
