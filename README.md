@@ -145,18 +145,18 @@ latest layout of each unit is listed in the table below.
 
 | Unit | RTL and constraints | Cells | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Run | Result |
 |---|---|---|---|---|---|---|---|
-| nk_mac_xgmii | previous release, before the core reset and PHY link status pins kept their ideal edge | 22,905 and 24 macros | +62.6/+225.9 | +52.2/+22.4 | 0 | 161 min, 9.0 GB | met |
-| nk_mac_gmii | not laid out on the current constraints | | | | | | not run |
-| nk_ingress | not laid out on the current constraints | | | | | | not run |
+| nk_mac_xgmii | this release | 25,191 and 24 macros | +56.4/+275.9 | +53.2/+21.2 | 0 | 57 min, 9.7 GB | met |
+| nk_mac_gmii | this release | 22,129 and 24 macros | +10.6/+217.9 | +47.4/+16.3 | 0 | 89 min, of which 30 held after global routing for memory, 8.9 GB | met |
+| nk_ingress | this release, `NUM_VLS` 64 | 138,929 after synthesis | | | | not started | over the layout size |
 | nk_lookup | not laid out on the current constraints | | | | | | not run |
-| nk_buffer | not laid out on the current constraints | | | | | | not run |
+| nk_buffer | this release, `NUM_CELLS` 256 | 55,271 after synthesis | | | | not started | over the layout size |
 | nk_queue | this release | 20,522 | +126.9/+248.3 | +53.6/+1.7 | 0 | 43 min, 7.2 GB | met |
-| nk_egress | not laid out on the current constraints | | | | | | not run |
-| nk_sched | this release, `SCHED_DEPTH` 16 | 254,557 | | | | stopped by hand at clock tree synthesis | not run |
+| nk_egress | this release, `NUM_VLS` 64 | 70,593 after synthesis | | | | stopped in the floorplan (PDN-0179) | over the layout size |
+| nk_sched | this release, `SCHED_DEPTH` 16 | 254,557 after synthesis | | | | stopped by hand at clock tree synthesis | over the layout size |
 | nk_time | this release | 6,789 | +60.8/+574.1 | +49.1/+41.6 | 0 | 14 min, 2.8 GB | met |
 | nk_sync | this release, pins one track apart | 41,067 | +77.6/+351.0 | +51.8/+9.6 | 2 | 108 min, 13.4 GB | missed |
-| nk_hostport | not laid out on the current constraints | | | | | | not run |
-| nk_csr | this release | 81,376 | | | | stopped by hand at global routing | not run |
+| nk_hostport | this release | 63,040 after synthesis | | | | not started on the current constraints | over the layout size |
+| nk_csr | this release | 81,376 after synthesis | | | | stopped by hand at global routing | over the layout size |
 
 Both DRC violations of nk_sync are metal spacing on M5 at the die edge,
 between the `i_clk` pin and the pins `i_cfg[924]` and `i_cfg[925]`, which the
