@@ -638,9 +638,13 @@ test-top-step_load     15                        The chip sends a TT frame commi
                                                  cycle of the step and accepts no later frame in
                                                  it. A fault of the model, not yet fixed
 test-top-guard_margin  12, 18, 19                GMII port 7 sends a 9,216-byte BE frame across
-                                                 a TT window. The initial state decides it, and
-                                                 an all-zero initial state fails as well. Known
+                                                 a TT window. Seed 1 passes, but fails from an
+                                                 all-zero initial state. Known
                                                  issue 24, kept as ``test-top-guard_margin-s12``
+test-top-rc_long_gap   14, 15                    XGMII port 1 sends an RC frame that runs 62 ns
+                                                 into the second TT window of the first cycle.
+                                                 Known issue 25, kept as
+                                                 ``test-top-rc_long_gap-s14``
 ====================== ========================= ==================================================
 
 The reduced build (section 9.1) was run on the same seeds for the load and order

@@ -177,3 +177,7 @@ $(eval $(call top_target,step_load,default,-s17,17))
 # Seed 12 draws an initial state under which GMII port 7 sends a 9,216-byte
 # BE frame across a TT window (known issue)
 $(eval $(call top_target,guard_margin,default,-s12,12))
+
+# Seed 14 sends a short RC frame 62 ns into a TT window in the first cycle
+# of the schedule (known issue)
+$(eval $(call top_target,rc_long_gap,default,-s14,14))
