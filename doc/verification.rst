@@ -1429,6 +1429,13 @@ nk_queue     this release          20,522  0   +126.9/+248.3 +53.6/+1.7    43 mi
                                                                            7.2 GB
 nk_time      this release          6,789   0   +60.8/+574.1  +49.1/+41.6   14 min,   met
                                                                            2.8 GB
+nk_mac_xgmii this release          25,191  0   +56.4/+275.9  +53.2/+21.2   57 min,   met
+                                                                           9.7 GB
+nk_mac_gmii  this release          22,129  0   +10.6/+217.9  +47.4/+16.3   89 min,   met
+                                                                           8.9 GB
+nk_egress    this release,         70,593                                  stopped   not run
+             ``NUM_VLS`` 64                                                in the
+                                                                           floorplan
 nk_sync      this release          41,067  2   +77.6/+351.0  +51.8/+9.6    108 min,  missed
                                                                            13.4 GB
 nk_sched     this release          254,557                                 stopped   not run
@@ -1436,6 +1443,18 @@ nk_sched     this release          254,557                                 stopp
 nk_csr       this release          81,376                                  stopped   not run
                                                                            at GRT
 ============ ===================== ======= === ============= ============= ========= =======
+
+The nk_mac_gmii run includes 30 minutes for which its flow was held after
+global routing, to leave memory to the gate-level compile. The floorplan of
+nk_egress stopped in the power grid step, which could not connect a 1.1 um
+channel between a macro and the top edge of the core (PDN-0179). Six units
+are over the 40,000-cell layout size at the sizes of ``syn/units.mk``, by their
+cell counts after synthesis (``make synth-unit UNIT=<unit>``): nk_ingress
+138,929, nk_buffer 55,271, nk_egress 70,593, nk_sched 254,557, nk_hostport
+63,040 and nk_csr 81,376. They were not laid out, because a layout of that size
+takes more memory than the machine had beside the other runs, and they need
+smaller layout sizes or a layout of their sub-units, which the configuration
+does not set up.
 
 Both DRC violations of nk_sync are metal spacing on M5 at the die edge,
 between the ``i_clk`` pin and the pins ``i_cfg[924]`` and ``i_cfg[925]``,
