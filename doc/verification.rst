@@ -65,8 +65,9 @@ chip testbench that the make variable ``TOP_CONFIG_<target>`` names (section
 9.1). A target ending in ``-min`` runs its test on a build with all five
 features left out, and a target ending in ``-s2`` runs it again on seed 2,
 which draws other port clock offsets and initial state. ``test-top-smoke-s11``
-runs the smoke test on seed 11, whose initial state fails an assertion in
-reset (section 2.1). Without the host
+runs the smoke test on seed 11, whose initial state starts the sweep index
+of the host port queue past the one entry of its table RAM (section 2.1).
+Without the host
 port, the host tests check only that port 8 is down, BLK_HOST reads as zero
 and the DMA master stays idle with BREADY and RREADY high. ``make
 test-top-host`` runs every host test on both kinds of build.
@@ -665,10 +666,15 @@ listed in the table below.
 ====================== ========================= ==================================================
 Target                 Seeds that fail           Finding
 ====================== ========================= ==================================================
-every test             10, 11, 13, 16 (and 24,   The run stops at the first core clock edge, with
-                       26, 28, 40, 52, 54, 59    the core in reset, on the read-address assertion
-                       of seeds 1 to 60)         of the host port queue's table RAM. Known issue
-                                                 22 of the README, kept as ``test-top-smoke-s11``
+every test             none                      On seeds 10, 11, 13, 16, 24, 26, 28, 40, 52, 54
+                                                 and 59 the run stopped at the first core clock
+                                                 edge, with the core in reset, on the
+                                                 read-address assertion of the host port queue's
+                                                 table RAM. The queue now reads that one-entry
+                                                 RAM at address 0 on every path. Only
+                                                 ``test-top-smoke`` was run again on those seeds,
+                                                 and it passes on all eleven. Kept as
+                                                 ``test-top-smoke-s11``
 test-top-step_load     17                        A host step of -1 ns moves local time by
                                                  -65,537 ns. ``test-top-step_sizes`` shows that
                                                  every step whose low 16 ns bits are all ones is

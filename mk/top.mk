@@ -166,8 +166,8 @@ top-frames:
 $(eval $(call top_target,full_load,default,-s2,2))
 $(eval $(call top_target,drops,default,-s2,2))
 
-# Seed 11 draws an initial state that trips the read-address assertion of the
-# host port's queue table RAM in core reset (known issue)
+# Seed 11 draws an initial state whose sweep index starts past the one table
+# entry of the host port's queue
 $(eval $(call top_target,smoke,default,-s11,11))
 
 # Seed 17 draws a host step of -1 ns, which moves local time by -65,537 ns

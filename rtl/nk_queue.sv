@@ -281,7 +281,7 @@ module nk_queue
   always_comb begin
     s0_valid = 1'b1;
     s0_op    = OP_ENQ;
-    s0_index = IS_HOST ? '0 : TT_INDEX_W'(e0_enq_r.frame.vl);
+    s0_index = TT_INDEX_W'(e0_enq_r.frame.vl);
     if (e0_valid_r && e0_tt) begin
       s0_op = OP_ENQ;
     end else if (init_active_r) begin
@@ -289,9 +289,15 @@ module nk_queue
       s0_index = init_index_r;
     end else if (egress_take) begin
       s0_op    = (i_tt_req.op == TT_POP) ? OP_POP : OP_PEEK;
-      s0_index = IS_HOST ? '0 : TT_INDEX_W'(i_tt_req.vl);
+      s0_index = TT_INDEX_W'(i_tt_req.vl);
     end else begin
       s0_valid = 1'b0;
+    end
+
+    // Port 8 holds its index at zero on every path. The one-bit sweep index
+    // is random at the first clock edge in reset, and 1 is past its one entry.
+    if (IS_HOST) begin
+      s0_index = '0;
     end
   end
 

@@ -264,12 +264,12 @@ test shows, keep release 1.0 from sign-off.
 | 13 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
 | 14 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
 | 15 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
-| 16 | Top-level tests run on seed 1. The random mix, full load and drop tests also run on seed 2, and the smoke, step load and guard margin tests also run on seeds 11, 17 and 12, which find known issues 22, 23 and 24 | |
+| 16 | Top-level tests run on seed 1. The random mix, full load and drop tests also run on seed 2, and the smoke, step load and guard margin tests also run on seeds 11, 17 and 12. Seeds 17 and 12 find known issues 23 and 24 | |
 | 17 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
 | 18 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
 | 19 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
 | 20 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
 | 21 | While an RC head that the guard band has skipped through a whole schedule cycle waits for a gap long enough for it, every other RC and BE head of its port is held back (section 6.1 of the Interface Specification), so the port can send no untimed frame for up to a schedule cycle, and in `test-top-rc_long_gap` a long RC frame leaves in every second long gap | found in the analysis of the long-gap test on the reduced builds, after the fix that restarts the skip count of a held head. The hold keeps the long frame's gap free; a rule that lets shorter heads pass meanwhile has not been made |
-| 22 | On 11 of seeds 1 to 60 (10, 11, 13, 16, 24, 26, 28, 40, 52, 54 and 59), every top-level test stops at the first core clock edge, while the core is still in reset, on the assertion `a_raddr_range` of the table RAM of the host port's queue (`g_port[8].u_queue.u_table_ram`, read address 1 out of range). `test-top-smoke-s11` fails for it, and the min and reduced builds stop in the same way | the initial state that the seed draws leaves the RAM's read address out of range in reset, and either the address is not held in range or the assertion is not disabled in reset. No frame is held in reset, but no test can run on those seeds |
+| 22 | Fixed: no initial state puts the read address of the host port queue's table RAM out of range in reset. The queue reads that one-entry RAM at address 0 on every path | |
 | 23 | A host step whose low 16 ns bits are all ones moves local time by 65,536 ns less than requested: in `test-top-step_sizes`, steps of 65,535, 0xFFFF_FFFF, -1, -65,537 and -0x1_0000_0001 ns moved it by -5, 0xFFFF_FFFF - 65,537, -65,539, -131,076 and -0x1_0000_0001 - 65,537 ns (the test reads within a few ns), while its other 11 steps were exact. `test-top-step_load-s17` fails at its step of -1 ns (local time moved by -65,537 ns), and the reduced build fails the same way on seed 2 | a fault of the time base step path, not yet located. It corrupts local time, and every schedule, window and timestamp with it, so it keeps this from being release 1.0 |
 | 24 | In `test-top-guard_margin-s12`, GMII port 7 starts a 9,216-byte BE frame (73,960 ns of wire time) 9,804 ns before a TT window and sends it through that window, and the window's TT frame leaves 64,084 ns late. The same happens on seeds 18 and 19 and from an all-zero initial state, while seeds 1, 15 and 17 pass. The initial state decides it, not the test's draws (initial state of seed 12 with the draws of seed 1 fails, and the reverse passes) | a fault of the guard band or the window stream that it reads, not yet located, which depends on state that the core reset does not clear. It breaks the rule that no frame is on the wire during another class's TT window, so it keeps this from being release 1.0 |
