@@ -105,6 +105,9 @@ test-common-ram                   single-port and 1R1W RAM wrappers at sizes tha
                                   write, against a model that returns the old contents on a
                                   same-cycle write and holds read data until the next read;
                                   array view
+test-common-ram-s11               the same bench on seed 11, whose initial state starts the
+                                  early address flops of the 1-, 3,000- and 4,500-entry RAMs
+                                  past their last entry
 test-common-ram-tiled             the same bench on the tiled macro view with macro models
 test-nk_buffer                    cell data and SECDED (injected single and double errors), free
                                   list, commit and pruning, quotas and backlog limits, reference

@@ -2,7 +2,7 @@
 # common.mk : wrapper testbenches for rtl/common
 # ============================================================================
 
-UNIT_TESTS += test-common test-common-tiled test-common-ram test-common-ram-tiled
+UNIT_TESTS += test-common test-common-tiled test-common-ram test-common-ram-s11 test-common-ram-tiled
 
 COMMON_BUILD := $(BUILD)/common
 COMMON_SEED  ?= 1
@@ -11,7 +11,7 @@ COMMON_DV    := dv/unit/common
 
 COMMON_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
                  --timescale 1ns/1ps -j 2 lint/verilator_tb.vlt
-COMMON_RUN    := +verilator+rand+reset+2 +verilator+seed+$(COMMON_SEED) +verilator+quiet
+COMMON_RUN     = +verilator+rand+reset+2 +verilator+seed+$(COMMON_SEED) +verilator+quiet
 
 COMMON_FIFO_TB := $(COMMON_DV)/tb_fifo_agent.sv $(COMMON_DV)/tb_async_fifo_agent.sv \
                   $(COMMON_DV)/tb_sync_pulse_agent.sv $(COMMON_DV)/tb_nk_common.sv
@@ -45,7 +45,7 @@ define common_run
 	  test $$status -eq 0 && tail -n 1 $(2) | grep -q '^[0-9]* passed, 0 failed$$'
 endef
 
-.PHONY: test-common test-common-tiled test-common-ram test-common-ram-tiled
+.PHONY: test-common test-common-tiled test-common-ram test-common-ram-s11 test-common-ram-tiled
 
 test-common: $(COMMON_BUILD)/fifo/Vtb_nk_common
 	$(call common_run,$<,$(COMMON_BUILD)/fifo/test.log,common-fifo)
@@ -55,6 +55,12 @@ test-common-tiled: $(COMMON_BUILD)/fifo_tiled/Vtb_nk_common
 
 test-common-ram: $(COMMON_BUILD)/ram/Vtb_nk_ram
 	$(call common_run,$<,$(COMMON_BUILD)/ram/test.log,common-ram)
+
+# Seed 11 starts the early address flops of the 1-, 3,000- and 4,500-entry
+# RAMs past their last entry
+test-common-ram-s11: COMMON_SEED := 11
+test-common-ram-s11: $(COMMON_BUILD)/ram/Vtb_nk_ram
+	$(call common_run,$<,$(COMMON_BUILD)/ram/test-s11.log,common-ram-s11)
 
 test-common-ram-tiled: $(COMMON_BUILD)/ram_tiled/Vtb_nk_ram
 	$(call common_run,$<,$(COMMON_BUILD)/ram_tiled/test.log,common-ram_tiled)

@@ -37,6 +37,8 @@ module nk_ram_1r1w
     // Array model
     // ========================================================================
 
+    localparam bit FULL_RANGE = (DEPTH == (1 << ADDR_W));
+
     logic [ WIDTH-1:0] mem_r [DEPTH];
     logic              re;
     logic [ADDR_W-1:0] raddr;
@@ -50,8 +52,11 @@ module nk_ram_1r1w
         raddr_r <= i_raddr;
       end
 
+      // The address flop is not reset, so it can start past the last entry
+      // when DEPTH is not a power of two (a one-entry RAM included). Entry 0
+      // is read in that case.
       assign re    = re_r;
-      assign raddr = raddr_r;
+      assign raddr = (FULL_RANGE || (32'(raddr_r) < DEPTH)) ? raddr_r : '0;
     end else begin : g_direct
       assign re    = i_re;
       assign raddr = i_raddr;
@@ -264,6 +269,12 @@ module nk_ram_1r1w
   a_raddr_range :
   assert property (@(posedge i_clk) !i_re || (32'(i_raddr) < DEPTH))
   else $error("nk_ram_1r1w: read address %0d out of range", i_raddr);
+
+  if (!TILED && EARLY_READ) begin : g_early_assert
+    a_early_raddr_range :
+    assert property (@(posedge i_clk) !g_model.re || (32'(g_model.raddr) < DEPTH))
+    else $error("nk_ram_1r1w: early read address %0d out of range", g_model.raddr);
+  end
 `endif
 
 endmodule

@@ -36,6 +36,8 @@ module nk_ram_sp
     // Array model
     // ========================================================================
 
+    localparam bit FULL_RANGE = (DEPTH == (1 << ADDR_W));
+
     logic [ WIDTH-1:0] mem_r[DEPTH];
     logic              en;
     logic              we;
@@ -52,9 +54,11 @@ module nk_ram_sp
         addr_r <= i_addr;
       end
 
+      // The address flop is not reset, so it can start past the last entry
+      // when DEPTH is not a power of two. Entry 0 is used in that case.
       assign en   = en_r;
       assign we   = we_r;
-      assign addr = addr_r;
+      assign addr = (FULL_RANGE || (32'(addr_r) < DEPTH)) ? addr_r : '0;
     end else begin : g_direct
       assign en   = i_en;
       assign we   = i_we;
@@ -225,6 +229,12 @@ module nk_ram_sp
   a_addr_range :
   assert property (@(posedge i_clk) !i_en || (32'(i_addr) < DEPTH))
   else $error("nk_ram_sp: address %0d out of range", i_addr);
+
+  if (!TILED && EARLY_CTRL) begin : g_early_assert
+    a_early_addr_range :
+    assert property (@(posedge i_clk) !g_model.en || (32'(g_model.addr) < DEPTH))
+    else $error("nk_ram_sp: early address %0d out of range", g_model.addr);
+  end
 `endif
 
 endmodule

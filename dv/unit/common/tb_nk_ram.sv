@@ -10,7 +10,7 @@ module tb_nk_ram;
   localparam int WATCHDOG_STEPS = 100_000;
 
   logic       core_clk;
-  logic [8:0] done;
+  logic [9:0] done;
   int         passed;
   int         failed;
 
@@ -114,6 +114,18 @@ module tb_nk_ram;
       .o_done(done[8])
   );
 
+  // One entry, whose unreset address flop can start at 1
+  tb_ram_agent #(
+      .DUAL (1'b1),
+      .EARLY(1'b1),
+      .DEPTH(1),
+      .WIDTH(12),
+      .SEED (50)
+  ) u_rf_early_single (
+      .i_clk (core_clk),
+      .o_done(done[9])
+  );
+
   initial begin
     fork
       wait (&done);
@@ -121,10 +133,10 @@ module tb_nk_ram;
     join_any
     passed = u_rf_wide.passed + u_rf_narrow.passed + u_rf_flop.passed
            + u_sp_deep.passed + u_sp_narrow.passed + u_sp_wide.passed + u_rf_early.passed
-           + u_sp_early.passed + u_sp_early_flop.passed;
+           + u_sp_early.passed + u_sp_early_flop.passed + u_rf_early_single.passed;
     failed = u_rf_wide.failed + u_rf_narrow.failed + u_rf_flop.failed
            + u_sp_deep.failed + u_sp_narrow.failed + u_sp_wide.failed + u_rf_early.failed
-           + u_sp_early.failed + u_sp_early_flop.failed;
+           + u_sp_early.failed + u_sp_early_flop.failed + u_rf_early_single.failed;
     if (!(&done)) begin
       $display("FAIL watchdog: agents not done %b", done);
       failed++;

@@ -270,6 +270,6 @@ test shows, keep release 1.0 from sign-off.
 | 19 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
 | 20 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
 | 21 | While an RC head that the guard band has skipped through a whole schedule cycle waits for a gap long enough for it, every other RC and BE head of its port is held back (section 6.1 of the Interface Specification), so the port can send no untimed frame for up to a schedule cycle, and in `test-top-rc_long_gap` a long RC frame leaves in every second long gap | found in the analysis of the long-gap test on the reduced builds, after the fix that restarts the skip count of a held head. The hold keeps the long frame's gap free; a rule that lets shorter heads pass meanwhile has not been made |
-| 22 | Fixed: no initial state puts the read address of the host port queue's table RAM out of range in reset. The queue reads that one-entry RAM at address 0 on every path | |
+| 22 | Fixed: no initial state puts a RAM read address out of range in reset. The host port's queue reads its one-entry table RAM at address 0 on every path, and the RAM wrappers use entry 0 while an unreset early address flop holds a value past DEPTH (`test-common-ram-s11`) | |
 | 23 | A host step whose low 16 ns bits are all ones moves local time by 65,536 ns less than requested: in `test-top-step_sizes`, steps of 65,535, 0xFFFF_FFFF, -1, -65,537 and -0x1_0000_0001 ns moved it by -5, 0xFFFF_FFFF - 65,537, -65,539, -131,076 and -0x1_0000_0001 - 65,537 ns (the test reads within a few ns), while its other 11 steps were exact. `test-top-step_load-s17` fails at its step of -1 ns (local time moved by -65,537 ns), and the reduced build fails the same way on seed 2 | a fault of the time base step path, not yet located. It corrupts local time, and every schedule, window and timestamp with it, so it keeps this from being release 1.0 |
 | 24 | In `test-top-guard_margin-s12`, GMII port 7 starts a 9,216-byte BE frame (73,960 ns of wire time) 9,804 ns before a TT window and sends it through that window, and the window's TT frame leaves 64,084 ns late. The same happens on seeds 18 and 19 and from an all-zero initial state, while seeds 1, 15 and 17 pass. The initial state decides it, not the test's draws (initial state of seed 12 with the draws of seed 1 fails, and the reverse passes) | a fault of the guard band or the window stream that it reads, not yet located, which depends on state that the core reset does not clear. It breaks the rule that no frame is on the wire during another class's TT window, so it keeps this from being release 1.0 |
