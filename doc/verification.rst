@@ -681,11 +681,13 @@ test-top-step_load     15                        The chip sends a TT frame commi
                                                  reference model stages such a window in the core
                                                  cycle of the step and accepts no later frame in
                                                  it. A fault of the model, not yet fixed
-test-top-guard_margin  12, 18, 19                GMII port 7 sends a 9,216-byte BE frame across
-                                                 a TT window. The initial state decides it, and
-                                                 an all-zero initial state fails as well. Known
-                                                 issue 24, kept as ``test-top-guard_margin-s12``
 ====================== ========================= ==================================================
+
+``test-top-guard_margin`` passes on seeds 12, 18 and 19 and from an all-zero
+initial state (``+verilator+rand+reset+0``) on the current RTL. Seed 12 runs in
+CI as ``test-top-guard_margin-s12``, because its initial state places the first
+BE frame of GMII port 7 in the cell that the empty queue's head register
+already holds.
 
 The reduced build (section 9.1) was run on the same seeds for the load and order
 tests. ``test-top-random_mix`` and ``test-top-step_load`` fail there on every

@@ -174,6 +174,6 @@ $(eval $(call top_target,smoke,default,-s11,11))
 # (known issue)
 $(eval $(call top_target,step_load,default,-s17,17))
 
-# Seed 12 draws an initial state under which GMII port 7 sends a 9,216-byte
-# BE frame across a TT window (known issue)
+# Seed 12 draws an initial state in which the first BE frame of GMII port 7
+# reaches an empty queue whose head register already holds that frame's cell
 $(eval $(call top_target,guard_margin,default,-s12,12))

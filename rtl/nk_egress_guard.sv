@@ -599,21 +599,29 @@ module nk_egress_guard
   // ==========================================================================
 
   logic [NUM_REG_QUEUES-1:0][CELL_IDX_W-1:0] head_prev_r;
+  logic [NUM_REG_QUEUES-1:0]                 nonempty_prev_r;
   logic [NUM_REG_QUEUES-1:0][     AGE_W-1:0] age_r;
   logic [NUM_REG_QUEUES-1:0]                 settled;
 
   // The margin of a head is ready four cycles after it appears, as it
-  // settles. An empty
-  // queue keeps its age at zero, because a frame that reuses the head cell of
-  // the last one would otherwise inherit its settled margin.
+  // settles. The first cycle of a frame in an empty queue counts as a head
+  // change, because the head register of an empty queue keeps the cell and
+  // length of its last frame (or of no frame after reset). A new frame in
+  // the same cell would otherwise settle a cycle before its own margin and
+  // pass on the margin of that stale length.
   for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_head
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        age_r[q] <= '0;
-      end else if (!i_rq_nonempty[q] || (i_rq_head[q].head != head_prev_r[q])) begin
-        age_r[q] <= '0;
-      end else if (age_r[q] != '1) begin
-        age_r[q] <= age_r[q] + 1'b1;
+        age_r[q]           <= '0;
+        nonempty_prev_r[q] <= 1'b0;
+      end else begin
+        nonempty_prev_r[q] <= i_rq_nonempty[q];
+        if (!i_rq_nonempty[q] || !nonempty_prev_r[q]
+            || (i_rq_head[q].head != head_prev_r[q])) begin
+          age_r[q] <= '0;
+        end else if (age_r[q] != '1) begin
+          age_r[q] <= age_r[q] + 1'b1;
+        end
       end
     end
 

@@ -70,7 +70,7 @@ The table below gives what each unit does in this release.
 | nk_lookup | VL table with atomic 8-word writes, so that a lookup sees the whole old or the whole new entry, VLAN membership, 2,048-set 4-way BE table with hash, flooding, host insert and delete, learning and aging, all through one serialized read-modify-write pipeline with forwarding; table addresses taken from registered request fields and host addresses decoded a cycle ahead; a learn takes effect before the same port's next lookup, and a request that waits for its own port's learn is held aside while other ports' requests pass it; a learn lost to a full 16-deep queue is counted in LEARN_LOST |
 | nk_buffer | 16,384 cells in two single-port banks driven from register copies at the RAM tiles, (72,64) SECDED, linked free list with prefetch, multicast reference counts with forwarding, class quotas, per-port backlog limits, round-robin write and read arbiters |
 | nk_queue (9) | one TT queue per VL, 8 RC, 8 BE and a sync queue per port, exact results when enqueue and dequeue meet, per-VL TT queue limit |
-| nk_egress (9) | windows taken L_TT ahead; TT heads staged with stale and length drops and launched at the window start (T_FIX 36.4 ns on XGMII, 43.5 ns on GMII); guard band with each head's wire time and rate margin, window reservation to the window end plus T_FIX, taken windows that have not opened dropped at a forward step and offered again, and kept reserved across a backward step, the wire-free instant moved at each timed launch and by each step, untimed choices held after a step until the schedule shows its next window, a forward step held until every port's wire is clear of its next window (heads chosen while it waits are checked with the step added), every held instant moved with a step, the next untimed frame chosen only once the frame ahead has been passed to the MAC, a drop of heads longer than the usable part of the longest gap, and RC heads skipped for a cycle served first; sync frames as timed frames with the residence patch; generated sync frames launched T_FIX and 7 byte times ahead so that their SFD leaves at the protocol's instant; port 8 frame details and ring drops; RC round robin, BE strict priority and deficit round robin (several frames a visit, held while the round waits for a head's guard-band margin), cell fetch, release, double-error abort, link-down drain; TT queues drained one read a cycle after a TT stop, within 7 us on an idle port |
+| nk_egress (9) | windows taken L_TT ahead; TT heads staged with stale and length drops and launched at the window start (T_FIX 36.4 ns on XGMII, 43.5 ns on GMII); guard band with each head's wire time and rate margin (a head is judged only once its own margin has settled, counted from the first cycle of a frame in an empty queue, so that the length left in the head register of an empty queue is never used), window reservation to the window end plus T_FIX, taken windows that have not opened dropped at a forward step and offered again, and kept reserved across a backward step, the wire-free instant moved at each timed launch and by each step, untimed choices held after a step until the schedule shows its next window, a forward step held until every port's wire is clear of its next window (heads chosen while it waits are checked with the step added), every held instant moved with a step, the next untimed frame chosen only once the frame ahead has been passed to the MAC, a drop of heads longer than the usable part of the longest gap, and RC heads skipped for a cycle served first; sync frames as timed frames with the residence patch; generated sync frames launched T_FIX and 7 byte times ahead so that their SFD leaves at the protocol's instant; port 8 frame details and ring drops; RC round robin, BE strict priority and deficit round robin (several frames a visit, held while the round waits for a head's guard-band margin), cell fetch, release, double-error abort, link-down drain; TT queues drained one read a cycle after a TT stop, within 7 us on an idle port |
 | nk_hostport | three transmit and three receive descriptor rings (TT, RC, BE) in host memory, descriptor prefetch per ring, 128-bit AXI4 master with up to eight frame reads outstanding under their own IDs and an eight-slot reorder buffer, frames at any byte alignment with byte strobes, bursts of up to 32 beats that never cross 4 KiB, TT frames of the TT transmit ring launched in their VL's windows at the window start plus T_FIX, write-back after the write responses, AXI error stop and restart, length check of transmit descriptors, entry timestamps in local time and the monotonic count |
 | nk_time | 64-bit ns with 32-bit fraction, two-stage adder, rate correction (+/-500 ppm), bounded slew, step held while a timed frame is staged or a port's wire is not clear of a forward step, steps applied at least 16 core cycles apart, a request that arrives in the cycle the waiting one would be applied replacing it, atomic read, monotonic count; rate, slew and step commands from nk_sync |
 | nk_sync | compression master and client roles; integration cycles derived from local time; permanence points with cable delay; collection of the first frame of up to 8 masters per cycle into a sorted register array; fault-tolerant midpoint with k from 0 to 2; largest agreeing group for integration and clique joining; INTEGRATE, COLDSTART, TENTATIVE and SYNC with the model's timers; a collection counts toward SYNCED and the clique rules only when it can form a fault-tolerant midpoint, and SYNC_THRESH is kept at least 2 x SYNC_K + 1; the compression master makes no correction at all in SYNC, so its oscillator sets the network's time and rate, sends its CP at E + COMP_DELAY and keeps SYNC_BIAS as a running mean of its midpoint; slewed offset and shift-gain rate correction on clients, at a quarter of the previous release's gain; CA and CP offered to the egress with their launch instants; SYNC_* registers with the setting rules |
@@ -128,7 +128,7 @@ configuration, which only `make pnr` uses.
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,159 of 6,316) and 95.9% of branches (2,556 of 2,665) from 137 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 89.0% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 33.8 CPU-minutes and 5.9 minutes of wall time, and no row compiled the whole chip model |
 | Sync startup model with one faulty master | `make model` | passes with rumur 2025.02.02, run on the model of this release: no error in 264 states (1,098 rules fired), and the three variants that break a limit (cold-start threshold 1, integration threshold 1, short cold-start window) fail as expected, 4 passed, 0 failed, 9 s (8.7 CPU-s) |
-| Synthesis of each unit alone, slow corner, before placement, at the layout sizes of `syn/units.mk` (full size where it gives none) | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +166.88 ps (70,593 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +138.77 ps with the time base adder at +828.44 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous release's RTL |
+| Synthesis of each unit alone, slow corner, before placement, at the layout sizes of `syn/units.mk` (full size where it gives none) | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +138.50 ps (71,027 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +138.77 ps with the time base adder at +828.44 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous release's RTL |
 | Full-size synthesis, slow corner, before placement | `make synth` | met on this release's RTL: the core clock with +209.90 ps (worst path from a schedule register request to the gap scan index of port 7), no failing endpoint, the time base adder +539.7 ps, the host descriptor ring paths +674.04 ps from the FIFO read pointers and +455.89 ps into the counts, every port clock +3,742 ps or more. 1,494,218 cells, 246,948 flops and 5,184 macros. The worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 62 minutes and 7.4 GB. The previous release's RTL missed by 87.60 ps in the host port's descriptor ring FIFO counts |
 | Layout at reduced sizes, unit by unit | `make pnr` | four of twelve units run: nk_time and nk_queue met every target on this release's RTL and nk_mac (XGMII) on the previous release's, and nk_sync left 2 DRC violations (section 2.3, known issue 1) |
 
@@ -264,7 +264,7 @@ test shows, keep release 1.0 from sign-off.
 | 13 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
 | 14 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
 | 15 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
-| 16 | Top-level tests run on seed 1. The random mix, full load and drop tests also run on seed 2, and the smoke, step load and guard margin tests also run on seeds 11, 17 and 12, which find known issues 22, 23 and 24 | |
+| 16 | Top-level tests run on seed 1. The random mix, full load and drop tests also run on seed 2, and the smoke, step load and guard margin tests also run on seeds 11, 17 and 12. The first two find known issues 22 and 23 | |
 | 17 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
 | 18 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
 | 19 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
@@ -272,4 +272,3 @@ test shows, keep release 1.0 from sign-off.
 | 21 | While an RC head that the guard band has skipped through a whole schedule cycle waits for a gap long enough for it, every other RC and BE head of its port is held back (section 6.1 of the Interface Specification), so the port can send no untimed frame for up to a schedule cycle, and in `test-top-rc_long_gap` a long RC frame leaves in every second long gap | found in the analysis of the long-gap test on the reduced builds, after the fix that restarts the skip count of a held head. The hold keeps the long frame's gap free; a rule that lets shorter heads pass meanwhile has not been made |
 | 22 | On 11 of seeds 1 to 60 (10, 11, 13, 16, 24, 26, 28, 40, 52, 54 and 59), every top-level test stops at the first core clock edge, while the core is still in reset, on the assertion `a_raddr_range` of the table RAM of the host port's queue (`g_port[8].u_queue.u_table_ram`, read address 1 out of range). `test-top-smoke-s11` fails for it, and the min and reduced builds stop in the same way | the initial state that the seed draws leaves the RAM's read address out of range in reset, and either the address is not held in range or the assertion is not disabled in reset. No frame is held in reset, but no test can run on those seeds |
 | 23 | A host step whose low 16 ns bits are all ones moves local time by 65,536 ns less than requested: in `test-top-step_sizes`, steps of 65,535, 0xFFFF_FFFF, -1, -65,537 and -0x1_0000_0001 ns moved it by -5, 0xFFFF_FFFF - 65,537, -65,539, -131,076 and -0x1_0000_0001 - 65,537 ns (the test reads within a few ns), while its other 11 steps were exact. `test-top-step_load-s17` fails at its step of -1 ns (local time moved by -65,537 ns), and the reduced build fails the same way on seed 2 | a fault of the time base step path, not yet located. It corrupts local time, and every schedule, window and timestamp with it, so it keeps this from being release 1.0 |
-| 24 | In `test-top-guard_margin-s12`, GMII port 7 starts a 9,216-byte BE frame (73,960 ns of wire time) 9,804 ns before a TT window and sends it through that window, and the window's TT frame leaves 64,084 ns late. The same happens on seeds 18 and 19 and from an all-zero initial state, while seeds 1, 15 and 17 pass. The initial state decides it, not the test's draws (initial state of seed 12 with the draws of seed 1 fails, and the reverse passes) | a fault of the guard band or the window stream that it reads, not yet located, which depends on state that the core reset does not clear. It breaks the rule that no frame is on the wire during another class's TT window, so it keeps this from being release 1.0 |
