@@ -289,18 +289,24 @@ module nk_time
   logic [HALF_W-1:0] time_inc_r;
   logic [BASE_W-1:0] mono_base_r;
   logic [BASE_W-1:0] mono_inc_r;
+  logic [      16:0] inject_ns_sum;
+  logic              inject_carry_r;
 
   assign slew_term = !slewing ? '0 : slew_neg_r ? -BASE_W'(slew_limit_r) : BASE_W'(slew_limit_r);
 
+  assign inject_ns_sum = 17'(base_inc_r[BASE_W-1:32])
+                       + (step_apply ? 17'(step_req_r[15:0]) : 17'd0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rate_inc_r   <= '0;
-      base_inc_r   <= '0;
-      mono_base_r  <= '0;
-      mono_inc_r   <= '0;
-      time_inc_r   <= '0;
-      inject_inc_r <= 1'b0;
-      step_live_r  <= '0;
+      rate_inc_r     <= '0;
+      base_inc_r     <= '0;
+      mono_base_r    <= '0;
+      mono_inc_r     <= '0;
+      time_inc_r     <= '0;
+      inject_inc_r   <= 1'b0;
+      inject_carry_r <= 1'b0;
+      step_live_r    <= '0;
     end else begin
       rate_inc_r <= NOMINAL_INC + BASE_W'(rate_r);
       base_inc_r <= rate_inc_r + slew_term;
@@ -310,11 +316,13 @@ module nk_time
       mono_base_r <= rate_inc_r;
       mono_inc_r <= mono_base_r;
 
-      // The low 16 ns bits of a step ride in the increment for one cycle
-      time_inc_r[31:0] <= base_inc_r[31:0];
-      time_inc_r[HALF_W-1:32] <= 16'(base_inc_r[BASE_W-1:32])
-                               + (step_apply ? step_req_r[15:0] : 16'd0);
-      inject_inc_r <= step_apply;
+      // The low 16 ns bits of a step ride in the increment for one cycle.
+      // Their carry out of bit 15 is added to the upper part of the step,
+      // because the increment has no bit for it.
+      time_inc_r[31:0]        <= base_inc_r[31:0];
+      time_inc_r[HALF_W-1:32] <= inject_ns_sum[15:0];
+      inject_carry_r          <= inject_ns_sum[16];
+      inject_inc_r            <= step_apply;
       if (step_apply) begin
         step_live_r <= step_req_r;
       end
@@ -351,6 +359,7 @@ module nk_time
   logic [HALF_W-1:0] mono_low_out_r;
   logic [  HALF_W:0] mono_low_sum;
   logic [HALF_W-1:0] step_high;
+  logic              step_carry_r;
 
   assign time_low_sum = {1'b0, time_low_r} + {1'b0, time_inc_r};
   assign mono_low_sum = {1'b0, mono_low_r} + {{(HALF_W + 1 - BASE_W) {1'b0}}, mono_inc_r};
@@ -367,12 +376,13 @@ module nk_time
       mono_high_r    <= '0;
       mono_low_out_r <= '0;
       inject_low_r   <= 1'b0;
+      step_carry_r   <= 1'b0;
       o_step_valid   <= 1'b0;
       o_step_delta   <= '0;
     end else begin
       time_low_r     <= time_low_sum[HALF_W-1:0];
       time_carry_r   <= time_low_sum[HALF_W];
-      time_high_r    <= time_high_r + step_high + HALF_W'(time_carry_r);
+      time_high_r    <= time_high_r + step_high + HALF_W'(time_carry_r) + HALF_W'(step_carry_r);
       time_low_out_r <= time_low_r;
 
       mono_low_r     <= mono_low_sum[HALF_W-1:0];
@@ -381,6 +391,7 @@ module nk_time
       mono_low_out_r <= mono_low_r;
 
       inject_low_r   <= inject_inc_r;
+      step_carry_r   <= inject_carry_r;
       o_step_valid   <= inject_low_r;
       if (inject_low_r) begin
         o_step_delta <= step_live_r;
