@@ -145,6 +145,14 @@ test-nk_csr                       stand-in units answering at random delays, a u
                                   answer and sees none until the late answer has come, events
                                   of a core unit and of a port's own MAC or host port on one
                                   counter in one cycle
+test-nk_time                      host steps (STEP_LO then STEP_HI) and steps of the synchronization
+                                  command: 20 edge sizes (every step whose low 16 ns bits are all
+                                  ones, their neighbours, 0 and both extremes) from both sources at
+                                  nominal rate and once more at the upper or lower rate limit, and
+                                  400 random sizes with the egress hold raised at random. Each step
+                                  is reported once with its own size, STEP_COUNT goes up by one, and
+                                  local time moves against the monotonic count by exactly the size
+                                  reported, in the cycle it is reported and in no other
 test-nk_sync                      register rules and refusals (SYNC_K of 3, thresholds of 1, a
                                   cold-start window not above the listen time), CS or IN frames of
                                   one master alone, masters with out-of-phase listen timers meeting
@@ -669,10 +677,14 @@ every test             10, 11, 13, 16 (and 24,   The run stops at the first core
                        26, 28, 40, 52, 54, 59    the core in reset, on the read-address assertion
                        of seeds 1 to 60)         of the host port queue's table RAM. Known issue
                                                  22 of the README, kept as ``test-top-smoke-s11``
-test-top-step_load     17                        A host step of -1 ns moves local time by
-                                                 -65,537 ns. ``test-top-step_sizes`` shows that
-                                                 every step whose low 16 ns bits are all ones is
-                                                 applied 65,536 ns short. Known issue 23, kept as
+test-top-step_load     17                        Port 1 sends no TT frame of VL 22b at its
+                                                 window at 407,882 ns, and later sends a newer
+                                                 frame of that stream before the older one. A
+                                                 host step of -1 ns also moved local time by
+                                                 -65,537 ns, because every step whose low 16 ns
+                                                 bits are all ones lost its carry out of bit 15
+                                                 of the ns field. The step is now exact, and the
+                                                 missed window is known issue 23, kept as
                                                  ``test-top-step_load-s17``
 test-top-step_load     15                        The chip sends a TT frame committed after a
                                                  forward step passed the window's staging instant,

@@ -123,13 +123,14 @@ configuration, which only `make pnr` uses.
 | Random mix, 2,000 frames per 10G port | `make test-top-random_mix`, `-s2` | both pass in the CI run |
 | Look-ahead: RC behind 9,216-byte BE on XGMII port 1 and GMII port 7 | `make test-top-lookahead` | passes in the CI run, 1,635 checks, 0 failed |
 | Clock steps at random instants under full load, wire monitor on | `make test-top-step_load` | passes in the CI run, 96,457 checks, 0 failed, including the TT frames whose SFD came 6 ns before the step of -33,149 ns, which the previous release stamped with the step |
+| Host steps of 16 sizes on an idle chip, among them every size whose low 16 ns bits are all ones, against the monotonic count | `make test-top-step_sizes` | passes on this release's RTL, 847 checks, 0 failed |
 | Receive stamps with a step applied from 40 ns before to 40 ns after the SFD, in every 2 ns bin, on XGMII port 0 and GMII port 6, for steps of +/-24 ns and +/-20 us (stamp seen by the host within 0.84 ns of local time at the SFD, either reading allowed for a step within 0.84 ns of the SFD), and across steps of +/-20 us the egress sending or dropping each frame as its stamp decides | `make test-top-step_stamp` | passes in the CI run, 9,085 checks, 0 failed, 177 CPU-s: of 692 stamps none is outside 0.84 ns of the rule, and 17 had the step within 0.84 ns of the SFD. On the previous release's RTL it failed with 141 stamps carrying a step applied 2.0 to 19.0 ns after the SFD |
 | Formal proofs | `make formal` | 13 of 13 pass in the CI run: FIFO and pulse synchronizer unbounded, nk_queue, nk_buffer (8 cells, and 4 cells for the empty free list) and the midpoint bounded at 13 to 24 cycles, and unbounded proofs that mutant rows M25 and M29 change nothing at their units' outputs |
 | Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,159 of 6,316) and 95.9% of branches (2,556 of 2,665) from 137 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 89.0% |
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 33.8 CPU-minutes and 5.9 minutes of wall time, and no row compiled the whole chip model |
 | Sync startup model with one faulty master | `make model` | passes with rumur 2025.02.02, run on the model of this release: no error in 264 states (1,098 rules fired), and the three variants that break a limit (cold-start threshold 1, integration threshold 1, short cold-start window) fail as expected, 4 passed, 0 failed, 9 s (8.7 CPU-s) |
-| Synthesis of each unit alone, slow corner, before placement, at the layout sizes of `syn/units.mk` (full size where it gives none) | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +166.88 ps (70,593 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +138.77 ps with the time base adder at +828.44 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous release's RTL |
-| Full-size synthesis, slow corner, before placement | `make synth` | met on this release's RTL: the core clock with +209.90 ps (worst path from a schedule register request to the gap scan index of port 7), no failing endpoint, the time base adder +539.7 ps, the host descriptor ring paths +674.04 ps from the FIFO read pointers and +455.89 ps into the counts, every port clock +3,742 ps or more. 1,494,218 cells, 246,948 flops and 5,184 macros. The worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 62 minutes and 7.4 GB. The previous release's RTL missed by 87.60 ps in the host port's descriptor ring FIFO counts |
+| Synthesis of each unit alone, slow corner, before placement, at the layout sizes of `syn/units.mk` (full size where it gives none) | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +166.88 ps (70,593 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +121.16 ps with the time base adder at +671.38 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous release's RTL |
+| Full-size synthesis, slow corner, before placement | `make synth` | met on this release's RTL: the core clock with +209.90 ps (worst path from a schedule register request to the gap scan index of port 7), no failing endpoint, the time base adder +539.7 ps, the host descriptor ring paths +674.04 ps from the FIFO read pointers and +455.89 ps into the counts, every port clock +3,742 ps or more. 1,494,218 cells, 246,948 flops and 5,184 macros. The worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 62 minutes and 7.4 GB. nk_time has changed since this run (the carry of a step's low 16 ns bits) and was synthesized again alone only. The previous release's RTL missed by 87.60 ps in the host port's descriptor ring FIFO counts |
 | Layout at reduced sizes, unit by unit | `make pnr` | four of twelve units run: nk_time and nk_queue met every target on this release's RTL and nk_mac (XGMII) on the previous release's, and nk_sync left 2 DRC violations (section 2.3, known issue 1) |
 
 ### 2.3 Layout
@@ -191,7 +192,7 @@ The make targets are listed in the table below.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both builds (`make lint-verilator-<build>` and `make lint-slang-<build>` with `default` or `min` run one); waivers with reasons in `lint/` |
-| `make test` | unit tests (`test-common*`, `test-nk_buffer`, `test-nk_queue`, `test-nk_lookup`, `test-nk_sync`, `test-nk_sched`, `test-nk_csr`, `test-regs`), the dispatch targets (`test-dispatch`, `test-dispatch-overload`) and top-level tests (`test-top-*`, most also as `-min` on a build with all five features left out, and three also as `-s2` on seed 2); each runs alone as `make <target>`, `make test-top` runs the top-level tests and `make test-top-host` the host tests |
+| `make test` | unit tests (`test-common*`, `test-nk_buffer`, `test-nk_queue`, `test-nk_lookup`, `test-nk_sync`, `test-nk_sched`, `test-nk_csr`, `test-nk_time`, `test-regs`), the dispatch targets (`test-dispatch`, `test-dispatch-overload`) and top-level tests (`test-top-*`, most also as `-min` on a build with all five features left out, and three also as `-s2` on seed 2); each runs alone as `make <target>`, `make test-top` runs the top-level tests and `make test-top-host` the host tests |
 | `make elab` | Yosys with read_slang on both builds (`make elab-<build>` runs one); fails on a latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO and synchronizer wrappers, nk_queue, nk_buffer and the sync midpoint at small sizes, and the proofs that mutant rows M25 and M29 change nothing at their units' outputs (`formal/`; `make formal-equiv` runs the latter alone, `make formal-buffer-tail` the two proofs of the empty free list, and `make formal-mutants` writes the mutated copies that the equivalence proofs read) |
 | `make coverage` | line and branch coverage of the RTL and the cover points, merged from the test runs, which the shared top-level binaries record; fails below 90% |
@@ -264,12 +265,12 @@ test shows, keep release 1.0 from sign-off.
 | 13 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
 | 14 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
 | 15 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
-| 16 | Top-level tests run on seed 1. The random mix, full load and drop tests also run on seed 2, and the smoke, step load and guard margin tests also run on seeds 11, 17 and 12, which find known issues 22, 23 and 24 | |
+| 16 | Top-level tests run on seed 1. The random mix, full load and drop tests also run on seed 2, and the smoke, step load and guard margin tests also run on seeds 11, 17 and 12 (known issues 22, 23 and 24) | |
 | 17 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
 | 18 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
 | 19 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
 | 20 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
 | 21 | While an RC head that the guard band has skipped through a whole schedule cycle waits for a gap long enough for it, every other RC and BE head of its port is held back (section 6.1 of the Interface Specification), so the port can send no untimed frame for up to a schedule cycle, and in `test-top-rc_long_gap` a long RC frame leaves in every second long gap | found in the analysis of the long-gap test on the reduced builds, after the fix that restarts the skip count of a held head. The hold keeps the long frame's gap free; a rule that lets shorter heads pass meanwhile has not been made |
 | 22 | On 11 of seeds 1 to 60 (10, 11, 13, 16, 24, 26, 28, 40, 52, 54 and 59), every top-level test stops at the first core clock edge, while the core is still in reset, on the assertion `a_raddr_range` of the table RAM of the host port's queue (`g_port[8].u_queue.u_table_ram`, read address 1 out of range). `test-top-smoke-s11` fails for it, and the min and reduced builds stop in the same way | the initial state that the seed draws leaves the RAM's read address out of range in reset, and either the address is not held in range or the assertion is not disabled in reset. No frame is held in reset, but no test can run on those seeds |
-| 23 | A host step whose low 16 ns bits are all ones moves local time by 65,536 ns less than requested: in `test-top-step_sizes`, steps of 65,535, 0xFFFF_FFFF, -1, -65,537 and -0x1_0000_0001 ns moved it by -5, 0xFFFF_FFFF - 65,537, -65,539, -131,076 and -0x1_0000_0001 - 65,537 ns (the test reads within a few ns), while its other 11 steps were exact. `test-top-step_load-s17` fails at its step of -1 ns (local time moved by -65,537 ns), and the reduced build fails the same way on seed 2 | a fault of the time base step path, not yet located. It corrupts local time, and every schedule, window and timestamp with it, so it keeps this from being release 1.0 |
+| 23 | In `test-top-step_load-s17` port 1 sends no TT frame of VL 22b at its window at 407,882 ns of local time, and later sends frame 113456 of that stream (port 0, DA 0a4e4b00022b) before frame 108064 (89,025 checks passed, 2 failed). The window comes 5.2 us after a step of -4 ns and 4.7 us before a step of -1 ns. Steps whose low 16 ns bits are all ones carry out of the ns field of the time base increment, and that carry is now added with the upper part of the step, so `test-nk_time` and `test-top-step_sizes` pass. The reduced build on seed 2 has not been run again | not yet located. Every step of the run moves local time by the size requested, so the failures do not come from the step size. A missing TT frame breaks the schedule, so it keeps this from being release 1.0 |
 | 24 | In `test-top-guard_margin-s12`, GMII port 7 starts a 9,216-byte BE frame (73,960 ns of wire time) 9,804 ns before a TT window and sends it through that window, and the window's TT frame leaves 64,084 ns late. The same happens on seeds 18 and 19 and from an all-zero initial state, while seeds 1, 15 and 17 pass. The initial state decides it, not the test's draws (initial state of seed 12 with the draws of seed 1 fails, and the reverse passes) | a fault of the guard band or the window stream that it reads, not yet located, which depends on state that the core reset does not clear. It breaks the rule that no frame is on the wire during another class's TT window, so it keeps this from being release 1.0 |
