@@ -194,7 +194,8 @@ T7   On the reduced builds a 1,500-byte RC frame    A head that passes the guard
 One budget was found tight but not shown to fail. The low 48-bit half of the
 time base adder is a one-cycle accumulation loop at 600 MHz. At the slow
 corner, with ideal clocks and no placement, the adder has a slack of
-+828.44 ps at 1.667 ns in nk_time alone (``make synth-unit UNIT=nk_time``)
-and +539.7 ps in the full-size design (``make synth``). The layout of nk_time
++671.38 ps at 1.667 ns in nk_time alone (``make synth-unit UNIT=nk_time``)
+and had +539.7 ps in the full-size design (``make synth``), which was run
+before the carry of a step's low 16 ns bits was added. The layout of nk_time
 (``make pnr UNIT=nk_time``) met every target on this release's RTL, with a
-worst setup slack of +60.8 ps at the slow corner.
+worst setup slack of +54.5 ps at the slow corner.

@@ -1435,8 +1435,8 @@ nk_queue     this release          20,874                                  57 mi
                                                                            6.7 GB
 nk_queue     this release          20,522  0   +126.9/+248.3 +53.6/+1.7    43 min,   met
                                                                            7.2 GB
-nk_time      this release          6,789   0   +60.8/+574.1  +49.1/+41.6   14 min,   met
-                                                                           2.8 GB
+nk_time      this release          6,678   0   +54.5/+570.6  +39.2/+41.8   16 min,   met
+                                                                           4.5 GB
 nk_sync      this release          41,067  2   +77.6/+351.0  +51.8/+9.6    108 min,  missed
                                                                            13.4 GB
 nk_sched     this release          254,557                                 stopped   not run

@@ -154,7 +154,7 @@ latest layout of each unit is listed in the table below.
 | nk_queue | this release | 20,522 | +126.9/+248.3 | +53.6/+1.7 | 0 | 43 min, 7.2 GB | met |
 | nk_egress | not laid out on the current constraints | | | | | | not run |
 | nk_sched | this release, `SCHED_DEPTH` 16 | 254,557 | | | | stopped by hand at clock tree synthesis | not run |
-| nk_time | this release | 6,789 | +60.8/+574.1 | +49.1/+41.6 | 0 | 14 min, 2.8 GB | met |
+| nk_time | this release | 6,678 | +54.5/+570.6 | +39.2/+41.8 | 0 | 16 min, 4.5 GB | met |
 | nk_sync | this release, pins one track apart | 41,067 | +77.6/+351.0 | +51.8/+9.6 | 2 | 108 min, 13.4 GB | missed |
 | nk_hostport | not laid out on the current constraints | | | | | | not run |
 | nk_csr | this release | 81,376 | | | | stopped by hand at global routing | not run |
