@@ -625,36 +625,45 @@ every test             10, 11, 13, 16 (and 24,   The run stops at the first core
                        26, 28, 40, 52, 54, 59    the core in reset, on the read-address assertion
                        of seeds 1 to 60)         of the host port queue's table RAM. Known issue
                                                  22 of the README, kept as ``test-top-smoke-s11``
-test-top-step_load     17                        A host step of -1 ns moves local time by
+test-top-step_load     17, 22                    A host step of -1 ns moves local time by
                                                  -65,537 ns. ``test-top-step_sizes`` shows that
                                                  every step whose low 16 ns bits are all ones is
                                                  applied 65,536 ns short. Known issue 23, kept as
                                                  ``test-top-step_load-s17``
-test-top-step_load     15                        The chip sends a TT frame committed after a
-                                                 forward step passed the window's staging instant,
-                                                 146 ns before the window start. Section 6.2 of
-                                                 the Interface Specification allows it, but the
-                                                 reference model stages such a window in the core
-                                                 cycle of the step and accepts no later frame in
-                                                 it. A fault of the model, not yet fixed
-test-top-guard_margin  12, 18, 19                GMII port 7 sends a 9,216-byte BE frame across
+test-top-step_load     15, 20                    The chip sends a TT frame committed after the
+                                                 window's staging instant (passed by a forward
+                                                 step on seed 15) and less than L_TT before the
+                                                 window start. Section 6.2 of the Interface
+                                                 Specification allows it, but the reference model
+                                                 accepts in a window only frames queued at its
+                                                 staging. A fault of the model, not yet fixed.
+                                                 Seed 20 also ends with the counter sums of ports
+                                                 0 to 5 short by 1 to 4, not yet analyzed
+test-top-guard_margin  12, 14, 18, 19            GMII port 7 sends a 9,216-byte BE frame across
                                                  a TT window. Seed 1 passes, but fails from an
                                                  all-zero initial state. Known
                                                  issue 24, kept as ``test-top-guard_margin-s12``
+test-top-guard_step-   15                        XGMII port 1 sends a 9,216-byte BE frame across
+min                                              a TT window, with no step in that cycle. Known
+                                                 issue 24, kept as
+                                                 ``test-top-guard_step-min-s15``
 test-top-rc_long_gap   14, 15                    XGMII port 1 sends an RC frame that runs 62 ns
-                                                 into the second TT window of the first cycle.
-                                                 Known issue 25, kept as
+                                                 into the second TT window of the first cycle,
+                                                 on the min build as well. Known issue 25, kept as
                                                  ``test-top-rc_long_gap-s14``
 ====================== ========================= ==================================================
 
 The reduced build (section 9.1) was run on the same seeds for the load and order
-tests. ``test-top-random_mix`` and ``test-top-step_load`` fail there on every
+tests, with ``TOP_FULL_BUILD=reduced`` on the command line (``step_load``, which
+has no such switch, was run from the reduced binary with the flags of its
+target). ``test-top-random_mix`` and ``test-top-step_load`` fail there on every
 seed, because the tests are sized for the shipped buffer and the model
 predicts no quota drop unless the quota is zero. In the random mix the frames
 missing from the scoreboard equal the chip's CNT_DROP_QUOTA exactly, and a copy
 of the step load test that read USED_TT every 500 ns found it at QUOTA_TT (512
 cells) while TT frames went missing. The buffer empties at the end of every
-run.
+run. The build without the five features was run on seeds 12, 14 and 15 for
+eight of its ``-min`` tests.
 
 3 Mutants
 =========

@@ -181,3 +181,7 @@ $(eval $(call top_target,guard_margin,default,-s12,12))
 # Seed 14 sends a short RC frame 62 ns into a TT window in the first cycle
 # of the schedule (known issue)
 $(eval $(call top_target,rc_long_gap,default,-s14,14))
+
+# Seed 15 of the build without the five features sends a 9,216-byte BE frame
+# across a TT window of XGMII port 1 (known issue)
+$(eval $(call top_target,guard_step,min,-min-s15,15))

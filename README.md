@@ -83,7 +83,8 @@ which no CI target reads.
 |---|---|---|
 | Lint, default build and build with all five features left out | `make lint` | clean in the CI run (Verilator `-Wall`, slang `-Wextra -Werror`) |
 | Elaboration | `make elab` | no latch, combinational loop, undriven or multiply driven net, both builds, in the CI run |
-| Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run. `test-nk_sched` passes its nine runs |
+| Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run. `test-nk_sched` passes its nine runs. The targets added after that run for known issues 22 to 25 fail |
+| Seeded top-level tests on seeds 10 to 23, outside CI | `make test-top-<name> TOP_SEED=<n>` | 236 runs (129 on the default build, 23 on the min build and 84 on the reduced build), 22,341 CPU-s of simulation. No run on the shipped builds hung, and none sent a frame with a bad FCS, an unexpected frame or a duplicate. Faults were found on several seeds (known issues 22 to 25, section 2.1 of the Verification Plan), and the reduced build fails the random mix and step load tests on every seed for quota drops that the model does not predict |
 | Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under RC and BE load over its line rate | `make test-dispatch` | met in the CI run: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; no TT or RC loss; 75,030 checks, 0 failed. RC and BE were offered at 103.6 to 107.9% of line rate on every XGMII port (RC 2.0 to 2.3 Gb/s, BE 8.3 to 8.5 Gb/s) and 304.6 and 306.9% on the GMII ports, from two or more network ports and the host port each |
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
 | Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips and five masters (limit 100 ns) | `make test-precision` | met on this release's RTL, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed, in 3,130 s on the shared machine after a network build of 18 minutes. Every figure equals that of the run on the previous release's RTL |
@@ -198,13 +199,13 @@ release for tape-out.
 | 13 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
 | 14 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
 | 15 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
-| 16 | Top-level tests run on seed 1. The random mix, full load and drop tests also run on seed 2, and the smoke, step load, guard margin and long-gap tests also run on seeds 11, 17, 12 and 14, which find known issues 22 to 25 | |
+| 16 | Top-level tests run on seed 1. The random mix, full load and drop tests also run on seed 2, and the smoke, step load, guard margin and long-gap tests also run on seeds 11, 17, 12 and 14, and the guard step test without the five features on seed 15, which find known issues 22 to 25 | |
 | 17 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
 | 18 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
 | 19 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
 | 20 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
 | 21 | While an RC head that the guard band has skipped through a whole schedule cycle waits for a gap long enough for it, every other RC and BE head of its port is held back (section 6.1 of the Interface Specification), so the port can send no untimed frame for up to a schedule cycle, and in `test-top-rc_long_gap` a long RC frame leaves in every second long gap | found in the analysis of the long-gap test on the reduced builds, after the fix that restarts the skip count of a held head. The hold keeps the long frame's gap free; a rule that lets shorter heads pass meanwhile has not been made |
 | 22 | On 11 of seeds 1 to 60 (10, 11, 13, 16, 24, 26, 28, 40, 52, 54 and 59), every top-level test stops at the first core clock edge, while the core is still in reset, on the assertion `a_raddr_range` of the table RAM of the host port's queue (`g_port[8].u_queue.u_table_ram`, read address 1 out of range). `test-top-smoke-s11` fails for it, and the min and reduced builds stop in the same way | the initial state that the seed draws leaves the RAM's read address out of range in reset, and either the address is not held in range or the assertion is not disabled in reset. No frame is held in reset, but no test can run on those seeds |
-| 23 | A host step whose low 16 ns bits are all ones moves local time by 65,536 ns less than requested: in `test-top-step_sizes`, steps of 65,535, 0xFFFF_FFFF, -1, -65,537 and -0x1_0000_0001 ns moved it by -5, 0xFFFF_FFFF - 65,537, -65,539, -131,076 and -0x1_0000_0001 - 65,537 ns (the test reads within a few ns), while its other 11 steps were exact. `test-top-step_load-s17` fails at its step of -1 ns (local time moved by -65,537 ns), and the reduced build fails the same way on seed 2 | a fault of the time base step path, not yet located. It corrupts local time, and every schedule, window and timestamp with it, so it keeps this from being release 1.0 |
-| 24 | In `test-top-guard_margin-s12`, GMII port 7 starts a 9,216-byte BE frame (73,960 ns of wire time) 9,804 ns before a TT window and sends it through that window, and the window's TT frame leaves 64,084 ns late. The same happens on seeds 18 and 19, and on seed 1 from an all-zero initial state, while seeds 1 (from its random initial state), 15, 17 and 20 to 23 pass | a fault of the guard band or of the window stream that it reads, not yet located. It breaks the rule that no frame is on the wire during another class's TT window, so it keeps this from being release 1.0 |
-| 25 | In `test-top-rc_long_gap-s14`, XGMII port 1 sends a 236-byte RC frame that runs 62 ns into the second TT window of the schedule's first cycle. Seed 15 fails in the same window (3 ns into it), and seeds 1, 12 and 17 to 21 pass | a fault of the guard band or of the window stream that it reads, not yet located, possibly the same as that of issue 24. It breaks the rule that no frame is on the wire during another class's TT window, so it keeps this from being release 1.0 |
+| 23 | A host step whose low 16 ns bits are all ones moves local time by 65,536 ns less than requested: in `test-top-step_sizes`, steps of 65,535, 0xFFFF_FFFF, -1, -65,537 and -0x1_0000_0001 ns moved it by -5, 0xFFFF_FFFF - 65,537, -65,539, -131,076 and -0x1_0000_0001 - 65,537 ns (the test reads within a few ns), while its other 11 steps were exact. `test-top-step_load-s17` fails at its step of -1 ns (local time moved by -65,537 ns), as do seed 22 and, on the reduced build, seed 2 | a fault of the time base step path, not yet located. It corrupts local time, and every schedule, window and timestamp with it, so it keeps this from being release 1.0 |
+| 24 | In `test-top-guard_margin-s12`, GMII port 7 starts a 9,216-byte BE frame (73,960 ns of wire time) 9,804 ns before a TT window and sends it through that window, and the window's TT frame leaves 64,084 ns late. The same happens on seeds 14, 18 and 19, and on seed 1 from an all-zero initial state, while seeds 1 (from its random initial state), 15, 17 and 20 to 23 pass. `test-top-guard_step-min-s15` shows the same fault on XGMII port 1 of the build without the five features, a 9,216-byte BE frame started 4,877 ns before a TT window that it needs 7,399 ns to clear | a fault of the guard band or of the window stream that it reads, not yet located. It breaks the rule that no frame is on the wire during another class's TT window, so it keeps this from being release 1.0 |
+| 25 | In `test-top-rc_long_gap-s14`, XGMII port 1 sends a 236-byte RC frame that runs 62 ns into the second TT window of the schedule's first cycle. Seed 15 fails in the same window (3 ns into it), the min build fails in the same way on both seeds, and seeds 1, 12 and 17 to 21 pass | a fault of the guard band or of the window stream that it reads, not yet located, possibly the same as that of issue 24. It breaks the rule that no frame is on the wire during another class's TT window, so it keeps this from being release 1.0 |
