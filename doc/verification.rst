@@ -693,7 +693,7 @@ test-top-step_load     17                        Port 1 sends no TT frame of VL 
                                                  -65,537 ns, because every step whose low 16 ns
                                                  bits are all ones lost its carry out of bit 15
                                                  of the ns field. The step is now exact, and the
-                                                 missed window is known issue 23, kept as
+                                                 missed window is known issue 22, kept as
                                                  ``test-top-step_load-s17``
 test-top-step_load     15                        The chip sends a TT frame committed after a
                                                  forward step passed the window's staging instant,
@@ -702,10 +702,11 @@ test-top-step_load     15                        The chip sends a TT frame commi
                                                  reference model stages such a window in the core
                                                  cycle of the step and accepts no later frame in
                                                  it. A fault of the model, not yet fixed
-test-top-rc_long_gap   14, 15                    XGMII port 1 sends an RC frame that runs 62 ns
+test-top-rc_long_gap   14, 15                    XGMII port 1 sent an RC frame that ran 62 ns
                                                  into the second TT window of the first cycle.
-                                                 Known issue 25, kept as
-                                                 ``test-top-rc_long_gap-s14``
+                                                 Both seeds pass since the fix of the head age
+                                                 of a frame in an empty queue, and seed 14 runs
+                                                 in CI as ``test-top-rc_long_gap-s14``
 ====================== ========================= ==================================================
 
 ``test-top-guard_margin`` passes on seeds 12, 18 and 19 and from an all-zero

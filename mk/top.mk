@@ -178,8 +178,8 @@ $(eval $(call top_target,step_load,default,-s17,17))
 # reaches an empty queue whose head register already holds that frame's cell
 $(eval $(call top_target,guard_margin,default,-s12,12))
 
-# Seed 14 sends a short RC frame 62 ns into a TT window in the first cycle
-# of the schedule (known issue)
+# Seed 14 once sent a short RC frame 62 ns into a TT window in the first
+# cycle of the schedule, from a stale head length in the guard band
 $(eval $(call top_target,rc_long_gap,default,-s14,14))
 
 # Seed 15 of the build without the five features sends a 9,216-byte BE frame

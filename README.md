@@ -1,7 +1,7 @@
 # Nickeline-TTE
 
-Nickeline-TTE release 1.0 is a time-triggered Ethernet switch and end-system
-chip in SystemVerilog, for ASAP7 with the core at 600 MHz, XGMII at 156.25 MHz
+Nickeline-TTE is a time-triggered Ethernet switch and end-system chip in
+SystemVerilog, for ASAP7 with the core at 600 MHz, XGMII at 156.25 MHz
 and GMII at 125 MHz. It has eight network ports at 10 Gb/s (64-bit SDR XGMII)
 or 1 Gb/s (GMII), a host port, a 1 MiB shared cell buffer with SECDED and 4,096
 virtual links carrying time-triggered (TT), rate-constrained (RC) and 802.1Q
@@ -45,18 +45,27 @@ The units and their main paths are shown below.
  AXI4 master <-> nk_hostport, port 8                  AXI4-Lite <-> nk_csr -> every unit, o_irq
 ```
 
-## 2 Release 1.0
+## 2 Status
 
-Release 1.0 has every unit and build option of section 2.1, and none of the
-known issues of section 4 is a data corruption or a hang. It is signed off
-once every layout unit meets its targets and the gate-level test has passed on
-its RTL, and known issues 1 and 2 give what is still open.
+This block is not yet release 1.0. It has every unit and build option of
+section 2.1, and the CI run of section 2.2 passes. The top-level tests run on
+further seeds found four faults of the design, and three of them were fixed in
+the RTL: a clock step whose low 16 ns bits are all ones was applied 65,536 ns
+short, a frame that arrived in an empty queue in the cell of the queue's stale
+head could be chosen on the guard band margin of the stale length and sent
+across a TT window, and the host port queue read its table RAM out of range
+in reset. The faults still open, the layouts not yet made and the runs not yet
+repeated on this RTL are the known issues of section 4 that keep it from
+release.
 
-This release's RTL is the RTL of release 1.0, and every figure of the CI run
-was measured on it. The previous release's RTL differs from it in nk_mac,
-nk_time, nk_sync, nk_egress and nk_hostport, and in the two port connections
-of nk_top that carry clock steps to the MACs. A figure measured on the previous
-release's RTL says so.
+This release's RTL is the RTL with those fixes, and every figure of the CI run
+was measured on it. The fixes changed nk_time, nk_egress (its guard band),
+nk_queue and the RAM wrappers after the full-size synthesis, the precision and
+network runs, the gate-level test and the layouts of nk_mac, nk_queue and
+nk_sync were made, so these figures are on the RTL before the fixes, and
+they say so. The previous release's RTL differs from the RTL before the fixes
+in nk_mac, nk_time, nk_sync, nk_egress and nk_hostport, and in the two port
+connections of nk_top that carry clock steps to the MACs.
 
 ### 2.1 Features
 
@@ -258,19 +267,18 @@ test shows, keep release 1.0 from sign-off.
 | 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
 | 7 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
 | 8 | The lead check of a generated sync frame compares 32 bits of launch minus local time, which is exact only while COMP_DELAY plus one cycle stays below 2^31 ns | |
-| 9 | Built with a 1,024-cell buffer (`NUM_CELLS` 1,024, not a shipped size, and not run in CI), `test-top-rc_long_gap` reports 116 frames of port 1 as sent before earlier frames of their stream (2,733 checks passed, 145 failed). None of those earlier frames left port 1, and the 580 frames that it sent keep the order of every stream. They were dropped at the ingress for the RC quota (NUM_CELLS/4, 256 cells), which the backlog of port 1 exceeds (CNT_DROP_QUOTA 32, 29, 31 and 26 at ports 2 to 5) | the reference model drops a frame for its quota only when the quota is zero, and the test is sized for the shipped buffer. No frame is sent out of order |
+| 9 | Built with a 1,024-cell buffer (`NUM_CELLS` 1,024, not a shipped size, and not run in CI), `test-top-rc_long_gap` reports 116 frames of port 1 as sent before earlier frames of their stream (2,733 checks passed, 145 failed). None of those earlier frames left port 1, and the 580 frames that it sent keep the order of every stream. They were dropped at the ingress for the RC quota (NUM_CELLS/4, 256 cells), which the backlog of port 1 exceeds (CNT_DROP_QUOTA 32, 29, 31 and 26 at ports 2 to 5) | the reference model drops a frame for its quota only when the quota is zero, and the test is sized for the shipped buffer. No frame is sent out of order. In the same way `test-top-random_mix` and `test-top-step_load` fail on every seed of the reduced build (`NUM_CELLS` 4,096), where the frames missing from the scoreboard equal the chip's CNT_DROP_QUOTA |
 | 10 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set | completions after the error are discarded so that CONS stays in order; software posts them again before it restarts the ring |
 | 11 | The proofs of `make formal` on nk_queue, nk_buffer and the sync midpoint are bounded at depths of 13 to 24 cycles with at most 4 frames or 8 cells, and the guard band has no proof | the deeper runs did not finish |
 | 12 | nk_reset_sync and the asynchronous FIFO pointers use asynchronous reset assertion | either side's reset must clear both sides even when the other clock is slow or stopped |
 | 13 | The register ports of nk_time and nk_sync are ready while their logic is in reset | the AXI4-Lite slave holds its ready signals low during a core reset, so no access reaches them then |
 | 14 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank; no test walks a bank with thousands of skipped entries | |
 | 15 | The register time-out is tested only in the unit testbench of nk_csr | no unit of the chip can be made to hang |
-| 16 | Top-level tests run on seed 1. The random mix, full load and drop tests also run on seed 2, and the smoke, step load, guard margin and long-gap tests also run on seeds 11, 17, 12 and 14, which find known issues 22 to 25 | |
+| 16 | Top-level tests run on seed 1. The random mix, full load and drop tests also run on seed 2, and the smoke, step load, guard margin and long-gap tests also run on seeds 11, 17, 12 and 14, and the guard step test of the build without the five features on seed 15, the seeds on which the runs of section 2.1 of the Verification Plan found faults. The `+SEED` plusarg of the testbench has no effect, so every draw follows `+verilator+seed`, which the targets set to the same value | |
 | 17 | The network testbench's end-system masters correct their rate without the 73 ppm per-cycle limit of the chips | a testbench simplification |
 | 18 | `test-top-rx_overflow` drives every receive clock at three times its rate to fill the receive crossings, outside the operating range, and turns every assertion of the design and testbench off for about 5 us meanwhile | the crossings do not fill at line rate, holding the core clock instead trips the pulse synchronizer's spacing assertion, and Verilator's `$assertoff` cannot be limited to one block |
 | 19 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
 | 20 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
 | 21 | While an RC head that the guard band has skipped through a whole schedule cycle waits for a gap long enough for it, every other RC and BE head of its port is held back (section 6.1 of the Interface Specification), so the port can send no untimed frame for up to a schedule cycle, and in `test-top-rc_long_gap` a long RC frame leaves in every second long gap | found in the analysis of the long-gap test on the reduced builds, after the fix that restarts the skip count of a held head. The hold keeps the long frame's gap free; a rule that lets shorter heads pass meanwhile has not been made |
-| 22 | Fixed: no initial state puts a RAM read address out of range in reset. The host port's queue reads its one-entry table RAM at address 0 on every path, and the RAM wrappers use entry 0 while an unreset early address flop holds a value past DEPTH (`test-common-ram-s11`) | |
-| 23 | In `test-top-step_load-s17` port 1 sends no TT frame of VL 22b at its window at 407,882 ns of local time, and later sends frame 113456 of that stream (port 0, DA 0a4e4b00022b) before frame 108064 (89,025 checks passed, 2 failed). The window comes 5.2 us after a step of -4 ns and 4.7 us before a step of -1 ns. Steps whose low 16 ns bits are all ones carry out of the ns field of the time base increment, and that carry is now added with the upper part of the step, so `test-nk_time` and `test-top-step_sizes` pass. The reduced build on seed 2 has not been run again | not yet located. Every step of the run moves local time by the size requested, so the failures do not come from the step size. A missing TT frame breaks the schedule, so it keeps this from being release 1.0 |
-| 25 | In `test-top-rc_long_gap-s14`, XGMII port 1 sends a 236-byte RC frame that runs 62 ns into the second TT window of the schedule's first cycle. Seed 15 fails in the same window (3 ns into it), and seeds 1, 12 and 17 to 21 pass | a fault of the guard band or of the window stream that it reads, not yet located, possibly the same as that of issue 24. It breaks the rule that no frame is on the wire during another class's TT window, so it keeps this from being release 1.0 |
+| 22 | In `test-top-step_load-s17` port 1 sends no TT frame of VL 22b at its window at 407,882 ns of local time, and later sends frame 113456 of that stream (port 0, DA 0a4e4b00022b) before frame 108064 (89,025 checks passed, 2 failed). The window comes 5.2 us after a step of -4 ns and 4.7 us before a step of -1 ns. | not yet located. Every step of the run moves local time by the size requested, so the failures do not come from the step size. A missing TT frame breaks the schedule, so it keeps this from being release 1.0 |
+| 23 | On seeds 15 and 20 `test-top-step_load` fails because the chip sends a TT frame committed after a forward step passed its window's staging instant, less than L_TT before the window start, which section 6.2 of the Interface Specification allows. On seed 20 the counter sums of ports 0 to 5 are also short by 1 to 4, which was not analysed | a fault of the reference model, which stages such a window in the core cycle of the step and accepts no frame committed after it. The specification does not say when a window whose staging instant a step has passed is taken. Not run in CI |
