@@ -115,15 +115,15 @@ configuration, which only `make pnr` uses.
 | Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run. `test-nk_sched` passes its nine runs |
 | Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under RC and BE load over its line rate | `make test-dispatch` | met in the CI run: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; no TT or RC loss; 75,030 checks, 0 failed. RC and BE were offered at 103.6 to 107.9% of line rate on every XGMII port (RC 2.0 to 2.3 Gb/s, BE 8.3 to 8.5 Gb/s) and 304.6 and 306.9% on the GMII ports, from two or more network ports and the host port each |
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
-| Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips in a line and five end-system masters, cables of 5 to 500 ns, oscillators from -97 to +99 ppm drifting by 2 to 3 ppm, 20 us integration cycle (limit 100 ns) | `make test-precision` | met on this release's RTL, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed, in 3,130 s on the shared machine after a network build of 18 minutes. Every figure equals that of the run on the previous release's RTL |
-| Precision with every CABLE_DELAY register 20 ns short | `make test-precision-short_cable` | passes on this release's RTL, 24.13 ns worst over 200 rounds, mean rate of the nodes +14.1 to +77.2 ppm (limit +/-100 ppm), SYNC_BIAS of the CM up to 51.2 ns, 7,639 checks, 0 failed (3,115 s) |
-| Synchronization tests of the test network | `make test-net-<name>` | all nine pass on this release's RTL: `k_short` (1,154 checks, 1,325 s, the CM with two masters and k = 1 stays out of SYNCED), `faulty_alone` (708, 1,120 s), `cliques` (1,284, 552 s), `master_loss` (698, 422 s), `sync_frames` (682, 200 s), `residence_step` (394, 174 s), `ca_instant` (555, 161 s), `listen_phase` (421, 121 s) and `sync_regs` (203, 7 s), none failed |
-| Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes, FIFOs from 64 bits in register-file macros) | `make gate-synth` | 1,529,407 cells (225,107 flops, 205,895 um2 without macros) and 818 macros, in 22 minutes (1,543 CPU-s), at most 6.3 GB for Yosys and 6.2 GB for ABC |
-| Netlist from unknown state in Icarus: out of reset with every control output known for 1,000 core cycles | `make gate-x` | PASS, 2 min 32 s (150 CPU-s) and 3.3 GB, after a compile of 7 min 23 s (436 CPU-s) and 9.2 GB. On the previous release's netlist, a copy whose o_axil_bvalid flop is never reset failed with 999 errors |
-| Netlist from unknown state in Icarus: traffic of every class, the host port included, with the control outputs checked throughout | `make gate-traffic` | PASS, 9,846 core cycles (16.4 us), TT first word 5.1 ns after the earliest allowed instant, 16 min 33 s (980 CPU-s) and 3.3 GB |
+| Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips in a line and five end-system masters, cables of 5 to 500 ns, oscillators from -97 to +99 ppm drifting by 2 to 3 ppm, 20 us integration cycle (limit 100 ns) | `make test-precision` | met on the RTL before the fixes, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed, in 3,130 s on the shared machine after a network build of 18 minutes. Every figure equals that of the run on the previous release's RTL |
+| Precision with every CABLE_DELAY register 20 ns short | `make test-precision-short_cable` | passes on the RTL before the fixes, 24.13 ns worst over 200 rounds, mean rate of the nodes +14.1 to +77.2 ppm (limit +/-100 ppm), SYNC_BIAS of the CM up to 51.2 ns, 7,639 checks, 0 failed (3,115 s) |
+| Synchronization tests of the test network | `make test-net-<name>` | all nine pass on the RTL before the fixes: `k_short` (1,154 checks, 1,325 s, the CM with two masters and k = 1 stays out of SYNCED), `faulty_alone` (708, 1,120 s), `cliques` (1,284, 552 s), `master_loss` (698, 422 s), `sync_frames` (682, 200 s), `residence_step` (394, 174 s), `ca_instant` (555, 161 s), `listen_phase` (421, 121 s) and `sync_regs` (203, 7 s), none failed |
+| Gate-level netlist of the top at the test network's sizes (flat, ASAP7 slow-corner cells, macros as black boxes, FIFOs from 64 bits in register-file macros) | `make gate-synth` | on the RTL before the fixes: 1,529,407 cells (225,107 flops, 205,895 um2 without macros) and 818 macros, in 22 minutes (1,543 CPU-s), at most 6.3 GB for Yosys and 6.2 GB for ABC |
+| Netlist from unknown state in Icarus: out of reset with every control output known for 1,000 core cycles | `make gate-x` | PASS on the RTL before the fixes, 2 min 32 s (150 CPU-s) and 3.3 GB, after a compile of 7 min 23 s (436 CPU-s) and 9.2 GB. On the previous release's netlist, a copy whose o_axil_bvalid flop is never reset failed with 999 errors |
+| Netlist from unknown state in Icarus: traffic of every class, the host port included, with the control outputs checked throughout | `make gate-traffic` | PASS on the RTL before the fixes, 9,846 core cycles (16.4 us), TT first word 5.1 ns after the earliest allowed instant, 16 min 33 s (980 CPU-s) and 3.3 GB |
 | Combinational cells of a mapped FIFO netlist inlined as for the Icarus runs, against the netlist | `make gate-sim-check` | equivalence proven (2,297 points) |
-| The same test on the RTL at the same sizes | `make gate-rtl` | PASS, 9,846 core cycles (16.4 us), 1.1 CPU-s of simulation |
-| The same test on the RTL with the RAM wrappers tiled and the FIFOs of the netlist in macros | `make gate-rtl-macros` | PASS, 9,846 core cycles, 1.5 CPU-s of simulation |
+| The same test on the RTL at the same sizes | `make gate-rtl` | PASS on the RTL before the fixes, 9,846 core cycles (16.4 us), 1.1 CPU-s of simulation |
+| The same test on the RTL with the RAM wrappers tiled and the FIFOs of the netlist in macros | `make gate-rtl-macros` | PASS on the RTL before the fixes, 9,846 core cycles, 1.5 CPU-s of simulation |
 | The traffic test of the netlist in Verilator | `make gate-vl` | not built: Verilator failed at its 9 GB address-space cap after 78 s (known issue 2) |
 | Host port, 1,518-byte frames both ways with 500 ns memory reads (target 10 Gb/s each way), and the register answer time under that load (bound 8 core cycles, section 3.3 of the Interface Specification) | `make test-top-host_throughput` | passes in the CI run: 19.9 Gb/s host to network and 20.4 Gb/s network to host, the whole load offered; worst register answer 7 core cycles over 3,420 timed accesses, 3,095 of them with DMA reads open. The same monitor runs in every test that starts the host port |
 | Critical traffic under BE overload (no TT or RC loss, no window violation) | `make test-top-be_overload` | passes in the CI run, 4,113 checks, 0 failed |
@@ -139,8 +139,8 @@ configuration, which only `make pnr` uses.
 | Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 33.8 CPU-minutes and 5.9 minutes of wall time, and no row compiled the whole chip model |
 | Sync startup model with one faulty master | `make model` | passes with rumur 2025.02.02, run on the model of this release: no error in 264 states (1,098 rules fired), and the three variants that break a limit (cold-start threshold 1, integration threshold 1, short cold-start window) fail as expected, 4 passed, 0 failed, 9 s (8.7 CPU-s) |
 | Synthesis of each unit alone, slow corner, before placement, at the layout sizes of `syn/units.mk` (full size where it gives none) | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +138.50 ps (71,027 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +121.16 ps with the time base adder at +671.38 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous release's RTL |
-| Full-size synthesis, slow corner, before placement | `make synth` | met on this release's RTL: the core clock with +209.90 ps (worst path from a schedule register request to the gap scan index of port 7), no failing endpoint, the time base adder +539.7 ps, the host descriptor ring paths +674.04 ps from the FIFO read pointers and +455.89 ps into the counts, every port clock +3,742 ps or more. 1,494,218 cells, 246,948 flops and 5,184 macros. The worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 62 minutes and 7.4 GB. nk_time, nk_egress and nk_queue have changed since this run, and only nk_time and nk_egress were synthesized again, alone. The previous release's RTL missed by 87.60 ps in the host port's descriptor ring FIFO counts |
-| Layout at reduced sizes, unit by unit | `make pnr` | four of twelve units run: nk_time and nk_queue met every target on this release's RTL and nk_mac (XGMII) on the previous release's, and nk_sync left 2 DRC violations (section 2.3, known issue 1) |
+| Full-size synthesis, slow corner, before placement | `make synth` | met on the RTL before the fixes: the core clock with +209.90 ps (worst path from a schedule register request to the gap scan index of port 7), no failing endpoint, the time base adder +539.7 ps, the host descriptor ring paths +674.04 ps from the FIFO read pointers and +455.89 ps into the counts, every port clock +3,742 ps or more. 1,494,218 cells, 246,948 flops and 5,184 macros. The worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 62 minutes and 7.4 GB. nk_time, nk_egress and nk_queue have changed since this run, and only nk_time and nk_egress were synthesized again, alone. The previous release's RTL missed by 87.60 ps in the host port's descriptor ring FIFO counts |
+| Layout at reduced sizes, unit by unit | `make pnr` | nk_mac (XGMII and GMII), nk_queue and nk_time met every target; nk_sync left 2 DRC violations on the pin spacing before this release's, nk_lookup was stopped in detailed routing, and six units are over the layout size (section 2.3, known issue 1) |
 
 ### 2.3 Layout
 
@@ -155,28 +155,37 @@ latest layout of each unit is listed in the table below.
 
 | Unit | RTL and constraints | Cells | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Run | Result |
 |---|---|---|---|---|---|---|---|
-| nk_mac_xgmii | this release | 25,191 and 24 macros | +56.4/+275.9 | +53.2/+21.2 | 0 | 57 min, 9.7 GB | met |
-| nk_mac_gmii | this release | 22,129 and 24 macros | +10.6/+217.9 | +47.4/+16.3 | 0 | 89 min, of which 30 held after global routing for memory, 8.9 GB | met |
+| nk_mac_xgmii | RTL before the fixes | 25,191 and 24 macros | +56.4/+275.9 | +53.2/+21.2 | 0 | 57 min, 9.7 GB | met |
+| nk_mac_gmii | RTL before the fixes | 22,129 and 24 macros | +10.6/+217.9 | +47.4/+16.3 | 0 | 89 min, of which 30 held after global routing for memory, 8.9 GB | met |
 | nk_ingress | this release, `NUM_VLS` 64 | 138,929 after synthesis | | | | not started | over the layout size |
-| nk_lookup | not laid out on the current constraints | | | | | | not run |
+| nk_lookup | RTL before the fixes, `NUM_VLS` 64, `BE_TABLE_SETS` 16 | 28,236 after synthesis | | | 7,084 after the first pass | stopped by hand in detailed routing after 83 min, 16.0 GB | not finished |
 | nk_buffer | this release, `NUM_CELLS` 256 | 55,271 after synthesis | | | | not started | over the layout size |
 | nk_queue | this release | 20,522 | +126.9/+248.3 | +53.6/+1.7 | 0 | 43 min, 7.2 GB | met |
 | nk_egress | this release, `NUM_VLS` 64 | 70,593 after synthesis | | | | stopped in the floorplan (PDN-0179) | over the layout size |
 | nk_sched | this release, `SCHED_DEPTH` 16 | 254,557 after synthesis | | | | stopped by hand at clock tree synthesis | over the layout size |
 | nk_time | this release | 6,678 | +54.5/+570.6 | +39.2/+41.8 | 0 | 16 min, 4.5 GB | met |
-| nk_sync | this release, pins one track apart | 41,067 | +77.6/+351.0 | +51.8/+9.6 | 2 | 108 min, 13.4 GB | missed |
+| nk_sync | RTL before the fixes, pins one track apart | 41,067 | +77.6/+351.0 | +51.8/+9.6 | 2 | 108 min, 13.4 GB | missed |
 | nk_hostport | this release | 63,040 after synthesis | | | | not started on the current constraints | over the layout size |
 | nk_csr | this release | 81,376 after synthesis | | | | stopped by hand at global routing | over the layout size |
 
 Both DRC violations of nk_sync are metal spacing on M5 at the die edge,
 between the `i_clk` pin and the pins `i_cfg[924]` and `i_cfg[925]`, which the
 one-track pin spacing of the pin-heavy units placed next to it. The
-configuration now keeps the pins of those units two tracks apart on M4 to M7,
-and nk_sync has not been laid out again since. The first nk_queue layout of
-this release was stopped by the kernel for want of memory in detailed routing.
-nk_sched and nk_csr are over the 40,000-cell layout size at the sizes of
-`syn/units.mk`, and their layouts were stopped to free memory for the other
-runs.
+configuration now keeps the pins of those units two tracks apart on M4 to M7.
+nk_sync was started again with that spacing and stopped by hand in global
+routing, to leave memory to the fixes and the CI run, so it has not been laid
+out with it. nk_lookup was stopped in the same way, in the second pass of
+detailed routing. The nk_mac_gmii run includes 30 minutes for which its flow
+was held after global routing, to leave memory to the gate-level compile.
+
+Six units are over the 40,000-cell layout size at the sizes of
+`syn/units.mk`, by their cell counts after synthesis (`make synth-unit
+UNIT=<unit>`). They have not been laid out. They need smaller layout sizes
+than their parameters give, or a layout of their sub-units, which the
+configuration does not set up, and detailed routing of nk_lookup already
+needed 16 GB at 28,236 cells. The floorplan of nk_egress also stopped in the
+power grid step, which could not connect a 1.1 um channel between a macro and
+the top edge of the core (PDN-0179).
 
 The pins of a unit alone that meet a neighbour's core logic are timed from the
 clock pin of one flop of the unit's own clock tree, because the neighbour
