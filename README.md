@@ -268,8 +268,8 @@ test shows, keep release 1.0 from sign-off.
 
 | # | Issue | Reason or figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the twelve layout units, nk_time and nk_queue met every target on this release's RTL and constraints and nk_mac (XGMII) on the previous release's, nk_sync left 2 DRC violations, the layouts of nk_sched and nk_csr were stopped, and nk_mac (GMII), nk_ingress, nk_lookup, nk_buffer, nk_egress and nk_hostport have not been laid out on the current constraints (section 2.3) | a layout takes up to 2 h 40 min and up to 13.4 GB on two threads on the shared machine, so at most two or three run at once beside the other work, and detailed routing of nk_queue and nk_sync needed 7 to 13 GB. nk_sched and nk_csr need smaller sizes (a schedule depth and a counter set for layout) before they can be laid out, and nk_sync must be laid out again with its pins two tracks apart |
-| 2 | The gate-level test passes on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB |
+| 1 | `make pnr` has not passed. Of the twelve layout units, nk_mac (XGMII and GMII), nk_queue and nk_time met every target, nk_sync left 2 DRC violations with its pins one track apart and was not finished with two tracks, nk_lookup was stopped in detailed routing, and nk_ingress, nk_buffer, nk_egress, nk_sched, nk_hostport and nk_csr are over the 40,000-cell layout size at the sizes of `syn/units.mk` and have not been laid out (section 2.3). The layouts of nk_mac and nk_sync were made on the RTL before the fixes. These are the best figures after layout runs in three sessions | detailed routing needed 8.9 to 9.7 GB for nk_mac, 7.2 GB for nk_queue, 13.4 GB for nk_sync and over 16 GB for nk_lookup, so at most two layouts run at once on the 23 GB machine beside other work, and nk_lookup's second routing pass had not ended after 55 minutes. The six large units need smaller layout sizes or a layout of their sub-units |
+| 2 | The gate-level test passed on the RTL before the fixes and has not been run on this release's RTL. It passes on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB |
 | 3 | Held to two cores, CI took 113 minutes (207 CPU-minutes) on the previous release's RTL, against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes) with nothing else running, inside the aim of 30. On this release's RTL it took 29 minutes and 157 CPU-minutes on 8 cores, with a layout on two threads for the first 17 minutes, and the two-core run has not been repeated. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
 | 4 | The mutant rows took 33.8 CPU-minutes in the CI run, and 40.3 in the two-core run on the previous release's RTL, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
 | 5 | By count, D_START (100 ns) does not bound the delay from a choice to the first word on the pins when all eight other ports are ahead of the frame in the buffer read arbiter for both of its first two cells. From the local time that the guard band reads, the count gives up to 132 ns on XGMII and 141 ns on GMII, against the 109 ns that S allows for. With no other reads, `make test-top-guard_drr` measured the first word of a weighted BE head 79.6 ns (XGMII) and 88.1 ns (GMII) after the end of the window on the pins | the excess (at most 23 ns and 32 ns) is less than the earliest first word of a TT frame after its window start (32.4 ns and 38.8 ns), so no frame reaches a TT window, but no test loads the read arbiter this way. The MAC part of the count is taken as one port cycle more than the 4 to 5 of the timed path. The deficit round robin, which compares the deficit with the head length a cycle ahead, was checked against the choice allowance of 32 ns. A weighted head is taken only in a cycle in which its own fit bit passes, so S is never older than the 5 cycles that the guard band allows for, and a head at the edge of the longest gap passes for at least 19 core cycles. When one quantum brings its deficit up to its length, the round takes it within 5 of them, or within 13 while the 8-cycle hold after a choice runs |
