@@ -268,7 +268,7 @@ test shows, keep release 1.0 from sign-off.
 
 | # | Issue | Reason or figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the twelve layout units, nk_mac (XGMII and GMII), nk_queue and nk_time met every target, nk_sync left 2 DRC violations with its pins one track apart and was not finished with two tracks, nk_lookup was stopped in detailed routing, and nk_ingress, nk_buffer, nk_egress, nk_sched, nk_hostport and nk_csr are over the 40,000-cell layout size at the sizes of `syn/units.mk` and have not been laid out (section 2.3). The layouts of nk_mac and nk_sync were made on the RTL before the fixes. These are the best figures after layout runs in three sessions | detailed routing needed 8.9 to 9.7 GB for nk_mac, 7.2 GB for nk_queue, 13.4 GB for nk_sync and over 16 GB for nk_lookup, so at most two layouts run at once on the 23 GB machine beside other work, and nk_lookup's second routing pass had not ended after 55 minutes. The six large units need smaller layout sizes or a layout of their sub-units |
+| 1 | `make pnr` has not passed. Of the twelve layout units, nk_mac (XGMII and GMII), nk_queue and nk_time met every target, nk_sync left 2 DRC violations with its pins one track apart and was not finished with two tracks, nk_lookup was stopped in detailed routing, and nk_ingress, nk_buffer, nk_egress, nk_sched, nk_hostport and nk_csr are over the 40,000-cell layout size at the sizes of `syn/units.mk` and have not been laid out (section 2.3). The layouts of nk_mac and nk_sync were made on the RTL before the fixes. These are the best figures after layout runs in three sessions | detailed routing needed 8.9 to 9.7 GB for nk_mac, 7.2 GB for nk_queue, 13.4 GB for nk_sync and over 16 GB for nk_lookup, so at most two layouts run at once on the 23 GB machine beside other work, and the first repair pass of nk_lookup's detailed routing was half done after 36 minutes. The six large units need smaller layout sizes or a layout of their sub-units |
 | 2 | The gate-level test passed on the RTL before the fixes and has not been run on this release's RTL. It passes on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB |
 | 3 | Held to two cores, CI took 113 minutes (207 CPU-minutes) on the previous release's RTL, against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes) with nothing else running, inside the aim of 30. On this release's RTL it took 29 minutes and 157 CPU-minutes on 8 cores, with a layout on two threads for the first 17 minutes, and the two-core run has not been repeated. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
 | 4 | The mutant rows took 33.8 CPU-minutes in the CI run, and 40.3 in the two-core run on the previous release's RTL, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
