@@ -1184,15 +1184,17 @@ nk_ingress      +265.27     -1.56       input i_sched_cyc to the window stage
 nk_buffer       +205.27     -2.28       input i_cell_valid to o_cell_ready
 nk_queue        +199.51     -2.28       input i_deq_valid to o_tt_req_ready;
                                         -2,291 ps before
-nk_egress       +166.88     -2.28       input i_rq_nonempty through the class
+nk_egress       +138.50     -2.28       input i_rq_nonempty through the class
                                         order to the picked head register
-                                        (o_pick); -9.63 ps and 24 failing
-                                        endpoints before, from the step strobe
-                                        i_step_valid to o_pick; 70,593 cells
+                                        (o_pick); 71,027 cells. +166.88 ps and
+                                        70,593 cells before the head age fix of
+                                        the guard band
 nk_mac (XGMII)  +140.18     +12.94      cap_lane4_r to mono1_r; port clocks
                                         +3,797 (RX) and +3,742 (TX)
-nk_time         +138.77     +47.78      input i_cmd to slew_left_r; time base
-                                        adder +828.44 ps
+nk_time         +121.16     +47.78      input i_cmd to slew_left_r; time base
+                                        adder +671.38 ps. +138.77 ps and +828.44
+                                        ps before the step carry fix, on paths
+                                        that it does not change
 nk_sched        +71.67      +37.05      request register req_r to the output
                                         o_win_known
 =============== =========== =========== ==========================================
