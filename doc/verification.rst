@@ -1449,24 +1449,30 @@ nk_queue     the previous          21,148  0   +22.8/+193.9  +48.3/-1.3    158 m
              release, with the                                             8.9 GB
              pins timed from the
              ideal edge
-nk_queue     this release          20,874                                  57 min,   killed
+nk_queue     before the fixes      20,874                                  57 min,   killed
                                                                            6.7 GB
-nk_queue     this release          20,522  0   +126.9/+248.3 +53.6/+1.7    43 min,   met
+nk_queue     before the fixes      20,522  0   +126.9/+248.3 +53.6/+1.7    43 min,   met
                                                                            7.2 GB
 nk_time      this release          6,678   0   +54.5/+570.6  +39.2/+41.8   16 min,   met
                                                                            4.5 GB
-nk_mac_xgmii this release          25,191  0   +56.4/+275.9  +53.2/+21.2   57 min,   met
+nk_mac_xgmii before the fixes      25,191  0   +56.4/+275.9  +53.2/+21.2   57 min,   met
                                                                            9.7 GB
-nk_mac_gmii  this release          22,129  0   +10.6/+217.9  +47.4/+16.3   89 min,   met
+nk_mac_gmii  before the fixes      22,129  0   +10.6/+217.9  +47.4/+16.3   89 min,   met
                                                                            8.9 GB
-nk_egress    this release,         70,593                                  stopped   not run
+nk_egress    before the fixes,     70,593                                  stopped   not run
              ``NUM_VLS`` 64                                                in the
                                                                            floorplan
-nk_sync      this release          41,067  2   +77.6/+351.0  +51.8/+9.6    108 min,  missed
-                                                                           13.4 GB
-nk_sched     this release          254,557                                 stopped   not run
+nk_lookup    before the fixes      28,236      7,084 left after the first  stopped   not
+                                               repair pass was half done   in DRT,   finished
+                                                                           83 min,
+                                                                           16.0 GB
+nk_sync      before the fixes,     41,067  2   +77.6/+351.0  +51.8/+9.6    108 min,  missed
+             pins one track apart                                          13.4 GB
+nk_sync      before the fixes,     41,067                                  stopped   not
+             pins two tracks apart                                         in GRT    finished
+nk_sched     before the fixes      254,557                                 stopped   not run
                                                                            at CTS
-nk_csr       this release          81,376                                  stopped   not run
+nk_csr       before the fixes      81,376                                  stopped   not run
                                                                            at GRT
 ============ ===================== ======= === ============= ============= ========= =======
 
@@ -1477,10 +1483,13 @@ channel between a macro and the top edge of the core (PDN-0179). Six units
 are over the 40,000-cell layout size at the sizes of ``syn/units.mk``, by their
 cell counts after synthesis (``make synth-unit UNIT=<unit>``): nk_ingress
 138,929, nk_buffer 55,271, nk_egress 70,593, nk_sched 254,557, nk_hostport
-63,040 and nk_csr 81,376. They were not laid out, because a layout of that size
-takes more memory than the machine had beside the other runs, and they need
-smaller layout sizes or a layout of their sub-units, which the configuration
-does not set up.
+63,040 and nk_csr 81,376. They were not laid out. They need smaller layout
+sizes than their parameters give, or a layout of their sub-units, which the
+configuration does not set up, and detailed routing of nk_lookup already needed
+16 GB at 28,236 cells. The layouts of nk_lookup and of nk_sync with two-track
+pin spacing were stopped by hand to leave memory to the fixes of the design
+and the CI run. "Before the fixes" is the RTL before the fixes of the step
+carry, the head age and the reset read address (section 2.1).
 
 Both DRC violations of nk_sync are metal spacing on M5 at the die edge,
 between the ``i_clk`` pin and the pins ``i_cfg[924]`` and ``i_cfg[925]``,
