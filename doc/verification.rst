@@ -1462,8 +1462,8 @@ nk_mac_gmii  before the fixes      22,129  0   +10.6/+217.9  +47.4/+16.3   89 mi
 nk_egress    before the fixes,     70,593                                  stopped   not run
              ``NUM_VLS`` 64                                                in the
                                                                            floorplan
-nk_lookup    before the fixes      28,236      7,084 left after the first  stopped   not
-                                               repair pass was half done   in DRT,   finished
+nk_lookup    before the fixes      28,236                                  stopped   not
+                                                                           in DRT,   finished
                                                                            83 min,
                                                                            16.0 GB
 nk_sync      before the fixes,     41,067  2   +77.6/+351.0  +51.8/+9.6    108 min,  missed
@@ -1486,7 +1486,8 @@ cell counts after synthesis (``make synth-unit UNIT=<unit>``): nk_ingress
 63,040 and nk_csr 81,376. They were not laid out. They need smaller layout
 sizes than their parameters give, or a layout of their sub-units, which the
 configuration does not set up, and detailed routing of nk_lookup already needed
-16 GB at 28,236 cells. The layouts of nk_lookup and of nk_sync with two-track
+16 GB at 28,236 cells, with 7,084 violations left when its first repair
+pass was half done. The layouts of nk_lookup and of nk_sync with two-track
 pin spacing were stopped by hand to leave memory to the fixes of the design
 and the CI run. "Before the fixes" is the RTL before the fixes of the step
 carry, the head age and the reset read address (section 2.1).
