@@ -709,7 +709,11 @@ test-top-rc_long_gap   14, 15                    XGMII port 1 sent an RC frame t
                                                  in CI as ``test-top-rc_long_gap-s14``
 ====================== ========================= ==================================================
 
-``test-top-guard_margin`` passes on seeds 12, 18 and 19 and from an all-zero
+``test-top-guard_step`` of the build without the five features sent a
+9,216-byte BE frame across a TT window of XGMII port 1 on seed 15, from the
+same stale head length. It passes since that fix, and runs in CI as
+``test-top-guard_step-min-s15``. ``test-top-guard_margin`` passes on seeds 12,
+18 and 19 and from an all-zero
 initial state (``+verilator+rand+reset+0``) on the current RTL. Seed 12 runs in
 CI as ``test-top-guard_margin-s12``, because its initial state places the first
 BE frame of GMII port 7 in the cell that the empty queue's head register

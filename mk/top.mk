@@ -182,6 +182,6 @@ $(eval $(call top_target,guard_margin,default,-s12,12))
 # cycle of the schedule, from a stale head length in the guard band
 $(eval $(call top_target,rc_long_gap,default,-s14,14))
 
-# Seed 15 of the build without the five features sends a 9,216-byte BE frame
-# across a TT window of XGMII port 1 (known issue)
+# Seed 15 of the build without the five features once sent a 9,216-byte BE
+# frame across a TT window of XGMII port 1, from a stale head length
 $(eval $(call top_target,guard_step,min,-min-s15,15))
