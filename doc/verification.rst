@@ -367,14 +367,14 @@ test-top-tt_sync_loss, -min         FREE_RUN cleared and SCHED_CTRL cleared with
                                     drain, pruning while inactive, BE passing a staged frame
 test-top-slew_dispatch              slews of +30 and -30 ns across many windows, steps of
                                     +1,500 and -1,500 ns requested while a frame is staged
-test-top-guard_step, -min           forward steps of about 3.5 us and backward steps of 3 us,
+test-top-guard_step, -min, -min-s15 forward steps of about 3.5 us and backward steps of 3 us,
                                     written to STEP_LO and STEP_HI while a BE frame is on the
                                     wire of XGMII port 1 and GMII port 7: the BE frame behind
                                     it waits for the next window after the forward step, which
                                     passes over an empty window, and leaves before that window
                                     after the backward step; without a step it waits for the
                                     empty window and leaves before the next
-test-top-guard_margin               9,216-byte BE frames that fit 32 ns ahead of a TT window and
+test-top-guard_margin, -s12         9,216-byte BE frames that fit 32 ns ahead of a TT window and
                                     miss the next by 1 ns, on XGMII and GMII, with the port
                                     clocks at -100 ppm and RATE and the slew at their positive
                                     limits, then at +100 ppm with both at their negative limits;
@@ -390,7 +390,7 @@ test-top-guard_drr                  every BE queue of XGMII port 1 and GMII port
                                     again after rounds of a 400-byte quantum beside a second
                                     weighted queue. The 1,501-byte head ahead of it is dropped
                                     and counted CNT_DROP_GUARD, and the frames behind it leave
-test-top-step_load                  the schedules and full load of the dispatch target, fed
+test-top-step_load, -s17            the schedules and full load of the dispatch target, fed
                                     one window ahead in the local time of the moment, with 16
                                     steps at random instants (1 to 9 ns and 12 to 45 us, each
                                     forward and back) and a forward step replaced by another
@@ -442,7 +442,7 @@ test-top-tt_link_mc                 link down in the middle of a multicast RC fr
                                     runs on three ports
 test-top-be_overload                BE at three times line rate into one port with TT and RC,
                                     BE at half line rate into another with no loss
-test-top-rc_long_gap, -min          one gap of port 1 fits a 1,500-byte RC frame from its start
+test-top-rc_long_gap, -min, -s14    one gap of port 1 fits a 1,500-byte RC frame from its start
                                     but not behind any other frame, while short RC heads in
                                     seven queues and BE wait for every gap: four long frames
                                     each leave in that gap within a cycle of reaching the head
