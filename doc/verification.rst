@@ -1457,6 +1457,8 @@ nk_queue     before the fixes      20,874                                  57 mi
                                                                            6.7 GB
 nk_queue     before the fixes      20,522  0   +126.9/+248.3 +53.6/+1.7    43 min,   met
                                                                            7.2 GB
+nk_queue     this release          20,522  0   +126.9/+248.3 +53.6/+1.7    34 min,   met
+                                                                           7.5 GB
 nk_time      this release          6,678   0   +54.5/+570.6  +39.2/+41.8   16 min,   met
                                                                            4.5 GB
 nk_mac_xgmii before the fixes      25,191  0   +56.4/+275.9  +53.2/+21.2   57 min,   met

@@ -160,7 +160,7 @@ latest layout of each unit is listed in the table below.
 | nk_ingress | this release, `NUM_VLS` 64 | 138,929 after synthesis | | | | not started | over the layout size |
 | nk_lookup | RTL before the fixes, `NUM_VLS` 64, `BE_TABLE_SETS` 16 | 28,236 after synthesis | | | 7,084 after the first pass | stopped by hand in detailed routing after 83 min, 16.0 GB | not finished |
 | nk_buffer | this release, `NUM_CELLS` 256 | 55,271 after synthesis | | | | not started | over the layout size |
-| nk_queue | this release | 20,522 | +126.9/+248.3 | +53.6/+1.7 | 0 | 43 min, 7.2 GB | met |
+| nk_queue | this release | 20,522 and 2 macros | +126.9/+248.3 | +53.6/+1.7 | 0 | 34 min, 7.5 GB | met |
 | nk_egress | this release, `NUM_VLS` 64 | 70,593 after synthesis | | | | stopped in the floorplan (PDN-0179) | over the layout size |
 | nk_sched | this release, `SCHED_DEPTH` 16 | 254,557 after synthesis | | | | stopped by hand at clock tree synthesis | over the layout size |
 | nk_time | this release | 6,678 | +54.5/+570.6 | +39.2/+41.8 | 0 | 16 min, 4.5 GB | met |
