@@ -57,7 +57,10 @@ test-common-ram: $(COMMON_BUILD)/ram/Vtb_nk_ram
 	$(call common_run,$<,$(COMMON_BUILD)/ram/test.log,common-ram)
 
 # Seed 11 starts the early address flops of the 1-, 3,000- and 4,500-entry
-# RAMs past their last entry
+# RAMs past their last entry. Both seeds run the same binary, so make
+# prebuild builds it once, before CI starts the two runs side by side.
+TEST_BINARIES += $(COMMON_BUILD)/ram/Vtb_nk_ram
+
 test-common-ram-s11: COMMON_SEED := 11
 test-common-ram-s11: $(COMMON_BUILD)/ram/Vtb_nk_ram
 	$(call common_run,$<,$(COMMON_BUILD)/ram/test-s11.log,common-ram-s11)
