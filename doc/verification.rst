@@ -692,9 +692,13 @@ test-top-step_load     17                        Port 1 sends no TT frame of VL 
                                                  host step of -1 ns also moved local time by
                                                  -65,537 ns, because every step whose low 16 ns
                                                  bits are all ones lost its carry out of bit 15
-                                                 of the ns field. The step is now exact, and the
-                                                 missed window is known issue 23, kept as
-                                                 ``test-top-step_load-s17``
+                                                 of the ns field. The step is now exact. The
+                                                 frame for the window had its SFD 5.1 ns after
+                                                 a step of -28,094 ns and was dropped as stale,
+                                                 as specified. The reference model had taken
+                                                 its SFD instant as before the step, and it now
+                                                 converts that instant at the next core edge.
+                                                 Kept as ``test-top-step_load-s17``
 test-top-step_load     15                        The chip sends a TT frame committed after a
                                                  forward step passed the window's staging instant,
                                                  146 ns before the window start. Section 6.2 of

@@ -282,6 +282,7 @@ package nk_sched_model_pkg;
     // SFD instants seen on the receive pins, in local time
     realtime      sfd_sim[NUM_NET_PORTS][$];
     real          sfd_local[NUM_NET_PORTS][$];
+    bit           sfd_ahead[NUM_NET_PORTS][$];
 
     // Dispatch measurement per port type (0 XGMII, 1 GMII)
     int unsigned  launches[2];
@@ -354,13 +355,33 @@ package nk_sched_model_pkg;
       return edge_now + (local_time - local_now) * 1ns;
     endfunction
 
-    // Receive SFD instant of one port
+    // Receive SFD instant of one port. The monitor reports an XGMII SFD from
+    // the column that holds it, up to 5.6 ns ahead, so an instant after the
+    // last core edge is converted at the edge that follows it. A step on that
+    // edge is then left out only when the SFD came before the edge.
     function void sfd_seen(int port, realtime t);
       sfd_sim[port].push_back(t);
       sfd_local[port].push_back(local_at(t));
+      sfd_ahead[port].push_back(t > edge_now);
       if (sfd_sim[port].size() > 64) begin
         void'(sfd_sim[port].pop_front());
         void'(sfd_local[port].pop_front());
+        void'(sfd_ahead[port].pop_front());
+      end
+    endfunction
+
+    function void sfd_settle(bit jumped);
+      for (int p = 0; p < NUM_NET_PORTS; p++) begin
+        for (int i = sfd_sim[p].size() - 1; i >= 0; i--) begin
+          if (!sfd_ahead[p][i]) break;
+          if (sfd_sim[p][i] > edge_now) continue;
+          sfd_ahead[p][i] = 0;
+          if (jumped && sfd_sim[p][i] < edge_now) begin
+            sfd_local[p][i] = local_prev + (sfd_sim[p][i] - edge_prev) / 1ns;
+          end else begin
+            sfd_local[p][i] = local_now - (edge_now - sfd_sim[p][i]) / 1ns;
+          end
+        end
       end
     endfunction
 
@@ -685,6 +706,7 @@ package nk_sched_model_pkg;
                        last_step_ns));
       end
       tracking   = 1;
+      sfd_settle(jumped);
 
       for (int p = 0; p < NUM_NET_PORTS; p++) begin
         nk_sched_port sched = ports[p];

@@ -272,5 +272,5 @@ test shows, keep release 1.0 from sign-off.
 | 20 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
 | 21 | While an RC head that the guard band has skipped through a whole schedule cycle waits for a gap long enough for it, every other RC and BE head of its port is held back (section 6.1 of the Interface Specification), so the port can send no untimed frame for up to a schedule cycle, and in `test-top-rc_long_gap` a long RC frame leaves in every second long gap | found in the analysis of the long-gap test on the reduced builds, after the fix that restarts the skip count of a held head. The hold keeps the long frame's gap free; a rule that lets shorter heads pass meanwhile has not been made |
 | 22 | Fixed: no initial state puts a RAM read address out of range in reset. The host port's queue reads its one-entry table RAM at address 0 on every path, and the RAM wrappers use entry 0 while an unreset early address flop holds a value past DEPTH (`test-common-ram-s11`) | |
-| 23 | In `test-top-step_load-s17` port 1 sends no TT frame of VL 22b at its window at 407,882 ns of local time, and later sends frame 113456 of that stream (port 0, DA 0a4e4b00022b) before frame 108064 (89,025 checks passed, 2 failed). The window comes 5.2 us after a step of -4 ns and 4.7 us before a step of -1 ns. Steps whose low 16 ns bits are all ones carry out of the ns field of the time base increment, and that carry is now added with the upper part of the step, so `test-nk_time` and `test-top-step_sizes` pass. The reduced build on seed 2 has not been run again | not yet located. Every step of the run moves local time by the size requested, so the failures do not come from the step size. A missing TT frame breaks the schedule, so it keeps this from being release 1.0 |
+| 23 | The reference model converts a receive SFD instant into local time at the first core edge at or after it, so a step on that edge is in the model's timestamp only when the SFD came after the edge. The chip may include or leave out a step applied within 0.84 ns of the SFD (section 6.5 of the Interface Specification), and the model checks such a frame against one outcome only | no test places an SFD that close to a step on purpose, so a random run can still fail there |
 | 25 | In `test-top-rc_long_gap-s14`, XGMII port 1 sends a 236-byte RC frame that runs 62 ns into the second TT window of the schedule's first cycle. Seed 15 fails in the same window (3 ns into it), and seeds 1, 12 and 17 to 21 pass | a fault of the guard band or of the window stream that it reads, not yet located, possibly the same as that of issue 24. It breaks the rule that no frame is on the wire during another class's TT window, so it keeps this from being release 1.0 |
