@@ -289,5 +289,5 @@ test shows, keep release 1.0 from sign-off.
 | 19 | After link down a port stays down to the core for at least 192 core cycles while its MAC reports the frames it held; a GMII frame's end is reported about 110 core cycles after the link falls, a margin worked out by hand and guarded by an assertion, not measured | |
 | 20 | At the reduced sizes of the test network INIT_DONE comes after the 4,096-entry VLAN sweep; section 12.1 of the Interface Specification now gives the bound as max(2 x NUM_CELLS, 4,096) + 1,024 core cycles | |
 | 21 | While an RC head that the guard band has skipped through a whole schedule cycle waits for a gap long enough for it, every other RC and BE head of its port is held back (section 6.1 of the Interface Specification), so the port can send no untimed frame for up to a schedule cycle, and in `test-top-rc_long_gap` a long RC frame leaves in every second long gap | found in the analysis of the long-gap test on the reduced builds, after the fix that restarts the skip count of a held head. The hold keeps the long frame's gap free; a rule that lets shorter heads pass meanwhile has not been made |
-| 22 | In `test-top-step_load-s17` port 1 sends no TT frame of VL 22b at its window at 407,882 ns of local time, and later sends frame 113456 of that stream (port 0, DA 0a4e4b00022b) before frame 108064 (89,025 checks passed, 2 failed). The window comes 5.2 us after a step of -4 ns and 4.7 us before a step of -1 ns. | not yet located. Every step of the run moves local time by the size requested, so the failures do not come from the step size. A missing TT frame breaks the schedule, so it keeps this from being release 1.0 |
+| 22 | The reference model converts a receive SFD instant into local time at the first core edge at or after it, so a step on that edge is in the model's timestamp only when the SFD came after the edge. The chip may include or leave out a step applied within 0.84 ns of the SFD (section 6.5 of the Interface Specification), and the model checks such a frame against one outcome only | no test places an SFD that close to a step on purpose, so a random run can still fail there |
 | 23 | On seeds 15 and 20 `test-top-step_load` fails because the chip sends a TT frame committed after a forward step passed its window's staging instant, less than L_TT before the window start, which section 6.2 of the Interface Specification allows. On seed 20 the counter sums of ports 0 to 5 are also short by 1 to 4, which was not analysed | a fault of the reference model, which stages such a window in the core cycle of the step and accepts no frame committed after it. The specification does not say when a window whose staging instant a step has passed is taken. Not run in CI |
