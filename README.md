@@ -48,15 +48,15 @@ The units and their main paths are shown below.
 ## 2 Status
 
 This block is not yet release 1.0. It has every unit and build option of
-section 2.1, and the CI run of section 2.2 passes. The top-level tests run on
-further seeds found four faults of the design, and three of them were fixed in
-the RTL: a clock step whose low 16 ns bits are all ones was applied 65,536 ns
-short, a frame that arrived in an empty queue in the cell of the queue's stale
-head could be chosen on the guard band margin of the stale length and sent
-across a TT window, and the host port queue read its table RAM out of range
-in reset. The faults still open, the layouts not yet made and the runs not yet
-repeated on this RTL are the known issues of section 4 that keep it from
-release.
+section 2.1, and every test of `make test` passes. The top-level tests run on
+further seeds found three faults of the design, which are fixed in the RTL: a
+clock step whose low 16 ns bits are all ones was applied 65,536 ns short, a
+frame that arrived in an empty queue in the cell of the queue's stale head
+could be chosen on the guard band margin of the stale length and sent across
+a TT window, and the host port queue read its table RAM out of range in
+reset. They also found two faults of the reference model, one of which is
+fixed. The layouts not yet made and the runs not yet repeated on this RTL are
+the known issues of section 4 that keep the block from release.
 
 This release's RTL is the RTL with those fixes, and every figure of the CI run
 was measured on it. The fixes changed nk_time, nk_egress (its guard band),
