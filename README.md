@@ -98,15 +98,18 @@ elaboration run on the default build and on the build with all five left out.
 The results below were measured on the default build unless stated, with the
 make target named beside each. "The CI run" is one `.ci/run` on a fresh clone
 of this release's RTL, started on 2026-12-22 on all 8 cores of the machine,
-while a layout ran on two threads for its first 17 minutes. It took 29
-minutes of wall time and 157 CPU-minutes, and it counted 105 passed and 0
-failed, with no listed known issue. Its verdicts are its own output lines.
-On the previous release's RTL, a run held to two cores (`taskset -c 0,1`)
-while other work ran on the other six took 113 minutes and 207 CPU-minutes,
-and a run on all 8 cores with nothing else running took 21 minutes and 140
-CPU-minutes. The clone was taken before the last changes of the documents,
-which no CI target reads, and before the pin spacing change of the layout
-configuration, which only `make pnr` uses.
+while a layout ran on three threads for its first 11 minutes and other builds
+ran beside it. It took 36 minutes of wall time and 170 CPU-minutes, and it
+counted 112 passed and 1 failed, with `test-top-step_load-s17` failing as a
+listed known issue. The failed target, `test-common-ram-s11`, did not build:
+it and `test-common-ram` built the same binary at the same time, and
+`make prebuild` now builds it first. The clone was taken before that change,
+before the fix of the reference model that `test-top-step_load-s17` found,
+and before the last changes of the documents. Every test of `make test` was
+run again on the final tree after them (`make test`, below). On the previous
+release's RTL, a run held to two cores (`taskset -c 0,1`) while other work ran
+on the other six took 113 minutes and 207 CPU-minutes, and a run on all 8
+cores with nothing else running took 21 minutes and 140 CPU-minutes.
 
 | Result | Target | Value |
 |---|---|---|
@@ -135,8 +138,8 @@ configuration, which only `make pnr` uses.
 | Host steps of 16 sizes on an idle chip, among them every size whose low 16 ns bits are all ones, against the monotonic count | `make test-top-step_sizes` | passes on this release's RTL, 847 checks, 0 failed |
 | Receive stamps with a step applied from 40 ns before to 40 ns after the SFD, in every 2 ns bin, on XGMII port 0 and GMII port 6, for steps of +/-24 ns and +/-20 us (stamp seen by the host within 0.84 ns of local time at the SFD, either reading allowed for a step within 0.84 ns of the SFD), and across steps of +/-20 us the egress sending or dropping each frame as its stamp decides | `make test-top-step_stamp` | passes in the CI run, 9,085 checks, 0 failed, 177 CPU-s: of 692 stamps none is outside 0.84 ns of the rule, and 17 had the step within 0.84 ns of the SFD. On the previous release's RTL it failed with 141 stamps carrying a step applied 2.0 to 19.0 ns after the SFD |
 | Formal proofs | `make formal` | 13 of 13 pass in the CI run: FIFO and pulse synchronizer unbounded, nk_queue, nk_buffer (8 cells, and 4 cells for the empty free list) and the midpoint bounded at 13 to 24 cycles, and unbounded proofs that mutant rows M25 and M29 change nothing at their units' outputs |
-| Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.5% of lines (6,159 of 6,316) and 95.9% of branches (2,556 of 2,665) from 137 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 89.0% |
-| Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 33.8 CPU-minutes and 5.9 minutes of wall time, and no row compiled the whole chip model |
+| Coverage of the RTL from every test run | `make coverage` | passes in the CI run: 97.6% of lines (6,177 of 6,327) and 96.1% of branches (2,563 of 2,668) from 144 runs, with every cover point hit and no exclusion; the lowest unit is nk_time's branches at 89.0% |
+| Mutants (deliberate test bugs), each on its own copy and build | `make mutants` | 30 live rows, all judged in the CI run: 28 killed, and M09 and M21 survived as waived, so the target passed. The rows took 34.0 CPU-minutes and 6.0 minutes of wall time, and no row compiled the whole chip model |
 | Sync startup model with one faulty master | `make model` | passes with rumur 2025.02.02, run on the model of this release: no error in 264 states (1,098 rules fired), and the three variants that break a limit (cold-start threshold 1, integration threshold 1, short cold-start window) fail as expected, 4 passed, 0 failed, 9 s (8.7 CPU-s) |
 | Synthesis of each unit alone, slow corner, before placement, at the layout sizes of `syn/units.mk` (full size where it gives none) | `make synth-unit UNIT=<module>` | every unit meets every clock: nk_csr +474.70 ps, nk_lookup +451.48 ps, nk_hostport +295.30 ps (with +650.10 ps from the descriptor ring FIFO read pointers and +499.66 ps into the ring and in-flight counts, after its receive pop was registered), nk_sync +272.58 ps, nk_ingress +265.27 ps, nk_buffer +205.27 ps, nk_queue +199.51 ps, nk_egress +138.50 ps (71,027 cells, worst path from the queue state input through the class order to the picked head register), nk_mac +140.18 ps with its port clocks at +3,742 ps or more, nk_time +121.16 ps with the time base adder at +671.38 ps, and nk_sched +71.67 ps. Worst hold before placement -2.28 ps. nk_mac, nk_time, nk_egress, nk_sync and nk_hostport were run on this release's RTL, the others on the previous release's RTL |
 | Full-size synthesis, slow corner, before placement | `make synth` | met on the RTL before the fixes: the core clock with +209.90 ps (worst path from a schedule register request to the gap scan index of port 7), no failing endpoint, the time base adder +539.7 ps, the host descriptor ring paths +674.04 ps from the FIFO read pointers and +455.89 ps into the counts, every port clock +3,742 ps or more. 1,494,218 cells, 246,948 flops and 5,184 macros. The worst core hold slack is -2.28 ps, left to the hold repair after clock tree synthesis. The run took 62 minutes and 7.4 GB. nk_time, nk_egress and nk_queue have changed since this run, and only nk_time and nk_egress were synthesized again, alone. The previous release's RTL missed by 87.60 ps in the host port's descriptor ring FIFO counts |
@@ -270,8 +273,8 @@ test shows, keep release 1.0 from sign-off.
 |---|---|---|
 | 1 | `make pnr` has not passed. Of the twelve layout units, nk_mac (XGMII and GMII), nk_queue and nk_time met every target, nk_sync left 2 DRC violations with its pins one track apart and was not finished with two tracks, nk_lookup was stopped in detailed routing, and nk_ingress, nk_buffer, nk_egress, nk_sched, nk_hostport and nk_csr are over the 40,000-cell layout size at the sizes of `syn/units.mk` and have not been laid out (section 2.3). The layouts of nk_mac and nk_sync were made on the RTL before the fixes. These are the best figures after layout runs in three sessions | detailed routing needed 8.9 to 9.7 GB for nk_mac, 7.2 GB for nk_queue, 13.4 GB for nk_sync and over 16 GB for nk_lookup, so at most two layouts run at once on the 23 GB machine beside other work, and the first repair pass of nk_lookup's detailed routing was half done after 36 minutes. The six large units need smaller layout sizes or a layout of their sub-units |
 | 2 | The gate-level test passed on the RTL before the fixes and has not been run on this release's RTL. It passes on a netlist that differs from the product's own in three ways. Its FIFOs of 64 bits or more keep their words in register-file macros (`NK_GATE_FIFO_RAM`), where the product keeps FIFOs under 1,024 bits in flops. It is mapped flat with one ABC pass instead of the flow's synth step. It is simulated at zero delay with each combinational cell replaced by its liberty function instead of the PDK's models. `make gate-vl` does not build, because Verilator failed at its 9 GB address-space cap after 78 s, so the traffic runs in Icarus only | the earlier netlist, with FIFOs under 1,024 bits in flops, had 1,626,680 cells, and neither simulator could read it in the memory of the shared machine. The macro FIFOs have the same port behaviour by construction and pass `make gate-rtl-macros`, and the inlining is proved on a small netlist (`make gate-sim-check`), not on the whole top. The flow's synth step started ABC once for each of the 1,839 instances, and its area script needed 9.8 GB on the flat top. The Icarus compile needs about 9 GB |
-| 3 | Held to two cores, CI took 113 minutes (207 CPU-minutes) on the previous release's RTL, against an aim of 100 minutes and a limit of 120; on 8 cores it took 21 minutes (140 CPU-minutes) with nothing else running, inside the aim of 30. On this release's RTL it took 29 minutes and 157 CPU-minutes on 8 cores, with a layout on two threads for the first 17 minutes, and the two-core run has not been repeated. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
-| 4 | The mutant rows took 33.8 CPU-minutes in the CI run, and 40.3 in the two-core run on the previous release's RTL, against a budget of about 30 | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
+| 3 | Held to two cores, CI took 113 minutes (207 CPU-minutes) on the previous release's RTL, inside the 120-minute limit but not well inside it. On this release's RTL it took 36 minutes and 170 CPU-minutes on 8 cores with a layout and other builds beside it for part of the run, over the half-hour aim, and the two-core run has not been repeated. These are the best figures after two attempts | a top-level run costs about the same at any table size, because every core and port clock edge evaluates the whole chip model, copies the sampled values of its assertions and counts coverage. At 4,096 cells and 2,048 VLs `test-top-smoke` took 19 CPU-s against 27 and `test-top-lookahead` 568 against 597, while a top-level build takes about 700 CPU-s on the shared machine, so no test moved to a reduced build. nk_queue's packed count of every TT queue (61,440 bits per port) takes about 5% of every full-size run. Gcc at `-O2` ran no faster than at `-O1`. The two-core run shared the machine's caches with other work, which raised its CPU time against the quiet 8-core run |
+| 4 | The mutant rows took 34.0 CPU-minutes in the CI run (6.0 minutes on 8 cores), a fifth of the run's CPU time, and 40.3 in the two-core run on the previous release's RTL | every top-level row verilates the whole chip model on one thread (about 35 CPU-s, 18 rows), rows whose test fails only at a wait limit run that far (M24, M36, M43 and M45), and the waived rows run their tests whole. M09 changes an order the specification leaves free, and M21's reasoning (the receive crossing never fills) is not proved |
 | 5 | By count, D_START (100 ns) does not bound the delay from a choice to the first word on the pins when all eight other ports are ahead of the frame in the buffer read arbiter for both of its first two cells. From the local time that the guard band reads, the count gives up to 132 ns on XGMII and 141 ns on GMII, against the 109 ns that S allows for. With no other reads, `make test-top-guard_drr` measured the first word of a weighted BE head 79.6 ns (XGMII) and 88.1 ns (GMII) after the end of the window on the pins | the excess (at most 23 ns and 32 ns) is less than the earliest first word of a TT frame after its window start (32.4 ns and 38.8 ns), so no frame reaches a TT window, but no test loads the read arbiter this way. The MAC part of the count is taken as one port cycle more than the 4 to 5 of the timed path. The deficit round robin, which compares the deficit with the head length a cycle ahead, was checked against the choice allowance of 32 ns. A weighted head is taken only in a cycle in which its own fit bit passes, so S is never older than the 5 cycles that the guard band allows for, and a head at the edge of the longest gap passes for at least 19 core cycles. When one quantum brings its deficit up to its length, the round takes it within 5 of them, or within 13 while the 8-cycle hold after a choice runs |
 | 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD in section 6.1 of the Interface Specification), because the MAC's transmit FIFOs hold that much wire time ahead of any choice | a bound from the FIFO depths, not measured |
 | 7 | A constant error on the CP path of a node leaves that node at a fixed offset from the compression master, which makes no correction: about 20 ns for each CABLE_DELAY register 20 ns short, and about 0.4 ns for each relay from the mean launch latency (36.02 ns against T_FIX 36.4 ns on XGMII, 43.81 ns against 43.5 ns on GMII in `test-dispatch`). The common rate of the network is that of the compression master's oscillator | by the rule of section 9.3 of the Interface Specification; the oscillators are specified within +/-100 ppm |
