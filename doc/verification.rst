@@ -1575,13 +1575,17 @@ without counters, with the flags of their own fragments.
 ------------------
 
 On this release's RTL, one run of ``.ci/run`` (``make ci``) on a fresh
-clone, on all eight cores while a layout ran on two threads for its first 17
-minutes, took 29 minutes of wall time and 157 CPU-minutes, with the prebuild
-at 254 s (981 CPU-s), the formal proofs at 480 CPU-s and the mutant rows at
-5.9 minutes (33.8 CPU-minutes). It passed 105 targets with none failed:
-``lint``, ``elab`` and ``formal``, the 11 unit targets, the 89 top-level
-targets, ``coverage`` and ``mutants``. A run held to two cores (``taskset -c 0,1``) has not been made
-on this release's RTL.
+clone, on all eight cores while a layout ran on three threads for its first 11
+minutes and other builds ran beside it, took 36 minutes of wall time and 170
+CPU-minutes, with the prebuild at 446 s (1,036 CPU-s), the formal proofs at
+486 CPU-s and the mutant rows at 6.0 minutes (34.0 CPU-minutes). It counted
+113 targets: ``lint``, ``elab`` and ``formal``, 13 unit targets, 96 top-level
+targets, ``coverage`` and ``mutants``. 112 passed, and ``test-common-ram-s11``
+failed because it and ``test-common-ram`` built the same binary at once, which
+``make prebuild`` now does first. ``test-top-step_load-s17`` failed as a
+listed known issue, which the later fix of the reference model settled. A run
+held to two cores (``taskset -c 0,1``) has not been made on this release's
+RTL.
 
 A top-level run costs about the same at any table size, because every core
 and port clock edge evaluates the whole chip model, copies the sampled values
