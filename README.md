@@ -16,16 +16,17 @@ egress with TT dispatch and guard band, the schedules, the time base, the
 synchronization unit, the host DMA port and the registers. The dispatch target
 is met over 10,184 TT frames in `make test-dispatch`, with RC and BE offered
 over every port's line rate, and again with BE at over twice the line rate.
-The precision target is met with a worst difference of 7.66 ns over 200
-rounds, with the network's mean rate held within the oscillators' range. Clock
+The precision target was met with a worst difference of 7.66 ns over 200
+rounds, with the network's mean rate held within the oscillators' range, on
+the RTL before the fixes of section 2. Clock
 steps at random instants under full load leave no frame in another class's TT
-window, and a step applied after an SFD is left out of its receive stamp. The
-full-size synthesis meets the core clock at 600 MHz before placement. The
-netlist of the top at the test network's sizes passes the gate-level test in
-Icarus from unknown state, with traffic of every class. Four of the twelve layout units have been laid out, and nk_time
-and nk_queue met every target on this release's RTL and constraints, so
-release 1.0 has not yet passed `make pnr`. The known issues list the checks
-not yet met or run and the weaknesses found. The documents in `doc/` are the
+window, and a step applied after an SFD is left out of its receive stamp. On that
+RTL, the full-size synthesis met the core clock at 600 MHz before placement,
+and the netlist of the top at the test network's sizes passed the gate-level
+test in Icarus from unknown state, with traffic of every class. Four of the
+twelve layout units met every target, six are over the layout size, and
+`make pnr` has not passed. The known issues list the checks not yet met or
+run and the weaknesses found. The documents in `doc/` are the
 Interface Specification, which specifies the behaviour at the pins and
 registers, the Architecture description of the units, the Plan Review with the
 test that covers each finding, and the Verification Plan.
@@ -266,8 +267,9 @@ testbench writes with tshark. The folders of the repository are listed below.
 
 Each line below is a target not met, a test that fails, a check not run or a
 weakness found, with its reason. A test that fails is listed with its issue
-in `dv/known_issues.tsv`. Items 1 and 2, and every design fault that a listed
-test shows, keep release 1.0 from sign-off.
+in `dv/known_issues.tsv`, which is empty because no test fails. Items 1 and 2,
+and the runs that section 2 names as made on the RTL before the fixes, keep
+the block from release 1.0.
 
 | # | Issue | Reason or figure |
 |---|---|---|
