@@ -161,16 +161,16 @@ latest layout of each unit is listed in the table below.
 |---|---|---|---|---|---|---|---|
 | nk_mac_xgmii | RTL before the fixes | 25,191 and 24 macros | +56.4/+275.9 | +53.2/+21.2 | 0 | 57 min, 9.7 GB | met |
 | nk_mac_gmii | RTL before the fixes | 22,129 and 24 macros | +10.6/+217.9 | +47.4/+16.3 | 0 | 89 min, of which 30 held after global routing for memory, 8.9 GB | met |
-| nk_ingress | this release, `NUM_VLS` 64 | 138,929 after synthesis | | | | not started | over the layout size |
-| nk_lookup | RTL before the fixes, `NUM_VLS` 64, `BE_TABLE_SETS` 16 | 28,236 after synthesis | | | 7,084 after the first pass | stopped by hand in detailed routing after 83 min, 16.0 GB | not finished |
-| nk_buffer | this release, `NUM_CELLS` 256 | 55,271 after synthesis | | | | not started | over the layout size |
+| nk_ingress | RTL before the fixes, `NUM_VLS` 64 | 138,929 after synthesis | | | | not started | over the layout size |
+| nk_lookup | RTL before the fixes, `NUM_VLS` 64, `BE_TABLE_SETS` 16 | 28,236 after synthesis | | | 7,084 halfway through the first repair pass | stopped by hand in detailed routing after 83 min, 16.0 GB | not finished |
+| nk_buffer | RTL before the fixes, `NUM_CELLS` 256 | 55,271 after synthesis | | | | not started | over the layout size |
 | nk_queue | this release | 20,522 and 2 macros | +126.9/+248.3 | +53.6/+1.7 | 0 | 34 min, 7.5 GB | met |
-| nk_egress | this release, `NUM_VLS` 64 | 70,593 after synthesis | | | | stopped in the floorplan (PDN-0179) | over the layout size |
-| nk_sched | this release, `SCHED_DEPTH` 16 | 254,557 after synthesis | | | | stopped by hand at clock tree synthesis | over the layout size |
+| nk_egress | RTL before the fixes, `NUM_VLS` 64 | 70,593 after synthesis (71,027 on this release's RTL) | | | | stopped in the floorplan (PDN-0179) | over the layout size |
+| nk_sched | RTL before the fixes, `SCHED_DEPTH` 16 | 254,557 after synthesis | | | | stopped by hand at clock tree synthesis | over the layout size |
 | nk_time | this release | 6,678 | +54.5/+570.6 | +39.2/+41.8 | 0 | 16 min, 4.5 GB | met |
 | nk_sync | RTL before the fixes, pins one track apart | 41,067 | +77.6/+351.0 | +51.8/+9.6 | 2 | 108 min, 13.4 GB | missed |
-| nk_hostport | this release | 63,040 after synthesis | | | | not started on the current constraints | over the layout size |
-| nk_csr | this release | 81,376 after synthesis | | | | stopped by hand at global routing | over the layout size |
+| nk_hostport | RTL before the fixes | 63,040 after synthesis | | | | not started on the current constraints | over the layout size |
+| nk_csr | RTL before the fixes | 81,376 after synthesis | | | | stopped by hand at global routing | over the layout size |
 
 Both DRC violations of nk_sync are metal spacing on M5 at the die edge,
 between the `i_clk` pin and the pins `i_cfg[924]` and `i_cfg[925]`, which the
@@ -178,8 +178,8 @@ one-track pin spacing of the pin-heavy units placed next to it. The
 configuration now keeps the pins of those units two tracks apart on M4 to M7.
 nk_sync was started again with that spacing and stopped by hand in global
 routing, to leave memory to the fixes and the CI run, so it has not been laid
-out with it. nk_lookup was stopped in the same way, in the second pass of
-detailed routing. The nk_mac_gmii run includes 30 minutes for which its flow
+out with it. nk_lookup was stopped in the same way, in the first repair pass
+of detailed routing. The nk_mac_gmii run includes 30 minutes for which its flow
 was held after global routing, to leave memory to the gate-level compile.
 
 Six units are over the 40,000-cell layout size at the sizes of
