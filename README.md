@@ -107,7 +107,7 @@ it and `test-common-ram` built the same binary at the same time, and
 `make prebuild` now builds it first. The clone was taken before that change,
 before the fix of the reference model that `test-top-step_load-s17` found,
 and before the last changes of the documents. Every test of `make test` was
-run again on the final tree after them (`make test`, below). On the previous
+run again on the final tree after them (`make test`, below), and none failed. On the previous
 release's RTL, a run held to two cores (`taskset -c 0,1`) while other work ran
 on the other six took 113 minutes and 207 CPU-minutes, and a run on all 8
 cores with nothing else running took 21 minutes and 140 CPU-minutes.
@@ -116,7 +116,7 @@ cores with nothing else running took 21 minutes and 140 CPU-minutes.
 |---|---|---|
 | Lint, default build and build with all five features left out | `make lint` | clean in the CI run (Verilator `-Wall`, slang `-Wextra -Werror`) |
 | Elaboration | `make elab` | no latch, combinational loop, undriven or multiply driven net, both builds, in the CI run |
-| Unit and top-level tests | `make test` | every unit and top-level target passed in the CI run. `test-nk_sched` passes its nine runs |
+| Unit and top-level tests | `make test` | 109 passed, 0 failed, on a fresh clone of the final tree (after the reference model and prebuild fixes), in 20 minutes and 133 CPU-minutes on 8 cores. In the CI run every unit and top-level target passed except the two named above. `test-nk_sched` passes its nine runs |
 | Dispatch target: first word within one port clock of window start plus T_FIX (36.4 ns XGMII, 43.5 ns GMII), every port under RC and BE load over its line rate | `make test-dispatch` | met in the CI run: 10,184 TT frames (9,648 XGMII, 536 GMII); worst error 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns); no frame on the wire in another class's TT window; no TT or RC loss; 75,030 checks, 0 failed. RC and BE were offered at 103.6 to 107.9% of line rate on every XGMII port (RC 2.0 to 2.3 Gb/s, BE 8.3 to 8.5 Gb/s) and 304.6 and 306.9% on the GMII ports, from two or more network ports and the host port each |
 | Dispatch with BE offered at 150% or more of every egress port's line rate | `make test-dispatch-overload` | met in the CI run: the same 10,184 TT frames and worst errors (4.130 ns XGMII, 4.384 ns GMII), no window violation, no TT or RC loss, 89,922 checks, 0 failed. BE was offered at 216.8 to 221.3% of line rate on the XGMII ports and 442.5 and 444.7% on the GMII ports |
 | Precision target: worst pairwise difference of local time over 200 rounds after integration, three chips in a line and five end-system masters, cables of 5 to 500 ns, oscillators from -97 to +99 ppm drifting by 2 to 3 ppm, 20 us integration cycle (limit 100 ns) | `make test-precision` | met on the RTL before the fixes, 7.66 ns worst (round 66 of 200), synchronized after 7 integration cycles (149.4 us), mean rate of the nodes against true time +14.1 to +77.0 ppm (limit +/-100 ppm), drift of the mean local time +28.0 to +49.0 ppm, no rate value at its limit, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks, 0 failed, in 3,130 s on the shared machine after a network build of 18 minutes. Every figure equals that of the run on the previous release's RTL |
