@@ -636,11 +636,35 @@ XGMII      400 ns    450 ns
 GMII       3,700 ns  3,750 ns
 ========== ========= =========
 
-An RC head that has been skipped by the guard band through a whole schedule
-cycle is chosen ahead of every other RC and BE head at the start of the first
-gap long enough for it. A head that passes the guard band while such a head
-waits is held back, not skipped, and its cycle is counted again from its next
-skip.
+An RC head that fits only the longer gaps of a schedule could lose every one
+of them to shorter heads, so the egress holds it for the next gap that fits
+it. The guard band passes a head over in every core cycle in which the head is
+at the front of its queue with its margin settled and fails the check of
+section 6.4, which includes every cycle in which a window or timed frame holds
+the wire. An RC head becomes held once a whole schedule cycle (the cycle
+length of the running bank) has passed since the guard band first passed it
+over. Its count restarts when it passes the guard band while another head of
+the port is held. A held head stays held until it is chosen. No head is held
+or counted while the port runs no schedule.
+
+In every core cycle in which a held head passes the guard band, a held head
+is chosen ahead of every other RC and BE head. Every head of the port is
+judged in the same core cycle against the same S and T_next, so no other RC or
+BE head is chosen in a gap before the held head has been judged against that
+gap. In a gap in which the held head does not pass, the other heads that pass
+are chosen in the order above. Each of them ends before T_next and so never
+delays the held head, because the next gap opens at the end of the window
+that follows, whatever was sent before it. When several heads are held, the
+RC round robin chooses among the held heads that pass.
+
+A held head therefore leaves in the first gap that fits it (section 6.4) and
+that opens after it became held, unless another held head is chosen first in
+that gap. It may also leave in the gap in which it became held, if it passes
+there. A head becomes held up to 20 ns after its count reaches the cycle
+length, and its count starts up to 20 ns after the first core cycle in which
+the guard band reads a local time at which the head fails. For a choice made
+within 20 ns of either instant, the head may be taken as held or not, and
+either order is correct.
 
 6.2 TT dispatch
 ---------------
@@ -740,8 +764,8 @@ and (8 + L + G) x 8 on GMII, with G the largest gap of section 1.2. The margin
 W >> 10 is taken from that value. For a 64-byte frame W is 70 ns on XGMII and
 672 ns on GMII. Heads are compared with their own W only, and the choice of
 the next head waits 8 core cycles after each choice while a schedule runs. A
-head that passes is not held back otherwise, except by the late choice and the
-first RC head of section 6.1, the end of a window or timed frame above and the
+head that passes is not held back otherwise, except by the late choice and a
+held RC head of section 6.1, the end of a window or timed frame above and the
 holds after a step below. Unless another frame is chosen first, it is chosen
 within 16 core cycles of the first core cycle in which it passes and section
 6.1 allows a choice, so a head that waits for the end of a window is taken
@@ -756,6 +780,15 @@ gap could never be sent. It is dropped, counted CNT_DROP_GUARD at the egress
 port, and released. No other head is dropped by the guard band. On XGMII with
 a longest gap of 1,400 ns, for example, a head is dropped when W + (W >> 10)
 exceeds 1,222 ns.
+
+A gap opens when local time reaches the F that a window or a launched timed
+frame sets at its end (T + D + T_FIX for a window), and closes at the next
+window start T_next. It fits a head when the head passes the guard band in the
+core cycles in which the gap opens. This holds surely when W + (W >> 10) is no
+more than the usable part of the gap, counted as for the longest gap above,
+and never when W + (W >> 10) exceeds the gap less T_FIX and D_START. Between
+the two, the head may pass or fail at the opening, and either outcome is
+correct.
 
 When the clock is stepped by D ns, D is added to F to keep the wire-free
 instant in its place in the new time. No RC, BE or sync frame is chosen from
