@@ -105,6 +105,7 @@ module nk_egress
   logic [NUM_CLASS_QUEUES-1:0] be_known;
   logic [  NUM_REG_QUEUES-1:0] rq_drop;
   logic [NUM_CLASS_QUEUES-1:0] rc_first;
+  logic                        first_pass;
   logic                        fit_block;
   logic                        hold;
   logic                        tt_win_valid;
@@ -124,6 +125,7 @@ module nk_egress
     assign be_known     = '1;
     assign rq_drop      = '0;
     assign rc_first     = '0;
+    assign first_pass   = 1'b0;
     assign fit_block    = 1'b0;
     assign hold         = 1'b0;
     assign tt_win_valid = 1'b0;
@@ -168,6 +170,7 @@ module nk_egress
         .o_be_known      (be_known),
         .o_rq_drop       (rq_drop),
         .o_rc_first      (rc_first),
+        .o_first_pass    (first_pass),
         .o_fit_block     (fit_block),
         .o_hold          (hold),
         .i_deq_valid     (o_deq_valid),
@@ -222,6 +225,7 @@ module nk_egress
       .i_be_known   (be_known),
       .i_rq_drop    (rq_drop),
       .i_rc_first   (rc_first),
+      .i_first_pass (first_pass),
       .i_fit_block  (fit_block),
       .i_hold       (hold),
       .i_untimed_ok (fetch_idle),

@@ -44,6 +44,7 @@ module nk_egress_guard
     output logic      [NUM_CLASS_QUEUES-1:0] o_be_known,
     output logic      [  NUM_REG_QUEUES-1:0] o_rq_drop,
     output logic      [NUM_CLASS_QUEUES-1:0] o_rc_first,
+    output logic                             o_first_pass,
     output logic                             o_fit_block,
     output logic                             o_hold,
 
@@ -652,6 +653,7 @@ module nk_egress_guard
   // Fit and drop
   // ==========================================================================
 
+  logic [NUM_REG_QUEUES-1:0] fit_nxt;
   logic [NUM_REG_QUEUES-1:0] fit_r;
   logic [NUM_REG_QUEUES-1:0] drop_r;
   logic                      sync_fit;
@@ -697,24 +699,30 @@ module nk_egress_guard
     sync_fit = sync_fit && sync_settled_r && current[QID_SYNC];
   end
 
+  // While a forward step waits, a head must also leave room for it
+  always_comb begin
+    for (int q = 0; q < NUM_REG_QUEUES; q++) begin
+      if (pend_block) begin
+        fit_nxt[q] = 1'b0;
+      end else if (pend_wait) begin
+        fit_nxt[q] = !reserved_r && constrained_r && settled[q] && covers(slack_step, wm_r[q]);
+      end else begin
+        fit_nxt[q] = !reserved_r && (!constrained_r || (settled[q] && covers(slack_r, wm_r[q])));
+      end
+    end
+    fit_nxt[QID_SYNC] = sync_fit;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fit_r  <= '1;
       drop_r <= '0;
     end else begin
+      fit_r <= fit_nxt;
       for (int q = 0; q < NUM_REG_QUEUES; q++) begin
-        // While a forward step waits, a head must also leave room for it
-        if (pend_block) begin
-          fit_r[q] <= 1'b0;
-        end else if (pend_wait) begin
-          fit_r[q] <= !reserved_r && constrained_r && settled[q] && covers(slack_step, wm_r[q]);
-        end else begin
-          fit_r[q] <= !reserved_r && (!constrained_r || (settled[q] && covers(slack_r, wm_r[q])));
-        end
         drop_r[q] <= i_sched_running && settled[q] && i_rq_nonempty[q] && gap_short_r
                    && (wm_r[q] > usable_gap_r[WM_W-1:0]);
       end
-      fit_r[QID_SYNC]  <= sync_fit;
       drop_r[QID_SYNC] <= 1'b0;
     end
   end
@@ -795,11 +803,11 @@ module nk_egress_guard
   logic [NUM_CLASS_QUEUES-1:0][31:0] skip_start_r;
   logic [NUM_CLASS_QUEUES-1:0][31:0] skip_age_r;
   logic [NUM_CLASS_QUEUES-1:0]       first_r;
+  logic                              first_pass_r;
 
   // A head that passes the guard band while another head holds first place
-  // is held back by that head, not skipped, so its cycle is counted again.
-  // Otherwise every short head starved during that wait would also come
-  // first at the long gap and win it by round robin.
+  // has its cycle counted again from its next skip. Otherwise a short head
+  // that lost the long gap to the held head would also come first there.
   logic [NUM_CLASS_QUEUES-1:0] held;
 
   for (genvar q = 0; q < NUM_CLASS_QUEUES; q++) begin : g_rc_skip
@@ -837,6 +845,19 @@ module nk_egress_guard
 
   assign o_rc_first = first_r;
 
+  // Whether a held head passes, formed beside its fit bit so that the class
+  // order reads it from a flop. Every head is judged from the same slack in
+  // the same cycle, so the other heads never see a gap before the held one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_sched_running) begin
+      first_pass_r <= 1'b0;
+    end else begin
+      first_pass_r <= (first_r & fit_nxt[QID_RC0+:NUM_CLASS_QUEUES]) != '0;
+    end
+  end
+
+  assign o_first_pass = first_pass_r;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -853,6 +874,12 @@ module nk_egress_guard
   a_tt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !tt_push || tt_room)
   else $error("nk_egress_guard: TT window FIFO overflow");
+
+  a_first_pass_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_sched_running && $past(i_sched_running) |->
+                   first_pass_r == (($past(first_r) & fit_r[QID_RC0+:NUM_CLASS_QUEUES]) != '0))
+  else $error("nk_egress_guard: held head pass flag out of step with its fit bit");
 
   a_hold_after_choice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

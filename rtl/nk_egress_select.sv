@@ -19,6 +19,7 @@ module nk_egress_select
     input logic [NUM_CLASS_QUEUES-1:0] i_be_known,
     input logic [  NUM_REG_QUEUES-1:0] i_rq_drop,
     input logic [NUM_CLASS_QUEUES-1:0] i_rc_first,
+    input logic                        i_first_pass,
     input logic                        i_fit_block,
     input logic                        i_hold,
     input logic                        i_untimed_ok,
@@ -116,6 +117,7 @@ module nk_egress_select
   qmask_t rc_fit;
   qmask_t be_fit;
   qmask_t rc_first;
+  logic   first_claim;
   logic   sync_nonempty;
   logic   slot_free;
   logic   ahead_ok;
@@ -130,6 +132,7 @@ module nk_egress_select
   assign rc_fit            = i_rq_fit[QID_RC0+:NQ];
   assign be_fit            = i_rq_fit[QID_BE0+:NQ];
   assign rc_first          = i_rc_first & rc_nonempty;
+  assign first_claim       = i_first_pass && (rc_first != '0);
 
   // An untimed head is chosen only once the frame before it has left the
   // fetch, so that heads arriving meanwhile still compete
@@ -273,9 +276,8 @@ module nk_egress_select
   nk_qhead_t                pick_head;
   nk_qhead_t                blocked_head;
 
-  // An RC head passed over for a whole cycle holds back every other RC and
-  // BE head until a gap fits it
-  assign rc_cand       = ((rc_first != '0) ? rc_first : rc_nonempty) & rc_fit;
+  // A held RC head that passes goes ahead of every other RC and BE head
+  assign rc_cand       = (first_claim ? rc_first : rc_nonempty) & rc_fit;
   assign strict_cand   = strict_nonempty & be_fit;
   assign rc_winner     = rr_next(rc_cand, rc_last_r);
   assign strict_winner = highest(strict_cand);
@@ -312,7 +314,7 @@ module nk_egress_select
       pick_head = rc_head;
       pick      = (rc_onehot & i_rq_ready[QID_RC0+:NQ]) != '0;
       pick_rc   = pick;
-    end else if (rc_first != '0) begin
+    end else if (first_claim) begin
       pick = 1'b0;
     end else if (strict_cand != '0) begin
       pick_qid  = QID_BE0 + REG_QUEUE_W'(strict_winner);
@@ -350,8 +352,8 @@ module nk_egress_select
 
   // The queue that the order above names when no head fits. It picks
   // nothing, but its head is still loaded into the pick register.
-  assign blocked_qid  = (rc_first != '0) ? QID_SYNC : QID_BE0 + REG_QUEUE_W'(dwrr_ptr_r);
-  assign blocked_head = (rc_first != '0) ? sync_head : weighted_head;
+  assign blocked_qid  = first_claim ? QID_SYNC : QID_BE0 + REG_QUEUE_W'(dwrr_ptr_r);
+  assign blocked_head = first_claim ? sync_head : weighted_head;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -435,6 +437,11 @@ module nk_egress_select
   a_deq_with_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_deq_valid || o_pick_valid)
   else $error("nk_egress_select: dequeue without a pick");
+
+  a_held_rc_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   first_claim && (rc_cand != '0) |-> (rc_onehot & rc_first) != '0)
+  else $error("nk_egress_select: another RC head chosen over a held head that passes");
 
   a_deficit_covers_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
