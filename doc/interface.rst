@@ -732,9 +732,9 @@ stream and sends sync frames untimed, in the order of section 6.1.
 The guard band keeps untimed traffic out of the TT and sync windows. The
 egress keeps the instant F at which its wire becomes free, in local time of
 the first word on the pins. A head frame with wire time W is taken to start at
-S = max(F, now + D_START), where D_START = 100 ns is the worst delay from
-choice to the first word on the wire and now is the local time of the core
-cycle in which the frame is chosen. It may be chosen only if
+S = max(F, now + D_START), where D_START is the worst delay from the choice to
+the first word on the pins (190 ns on XGMII, 200 ns on GMII, counted below) and
+now is the local time of the core cycle in which the frame is chosen. It may be chosen only if
 
     S + W + (W >> 10) <= T_next
 
@@ -769,17 +769,17 @@ held RC head of section 6.1, the end of a window or timed frame above and the
 holds after a step below. Unless another frame is chosen first, it is chosen
 within 16 core cycles of the first core cycle in which it passes and section
 6.1 allows a choice, so a head that waits for the end of a window is taken
-with S no later than T + D + T_FIX + 138 ns. The egress rounds now up to whole
+with S no later than T + D + T_FIX + D_START + 38 ns. The egress rounds now up to whole
 ns, so a head that would pass by less than 2 ns may be passed over.
 
 Every gap between consecutive windows of the active bank (the gap across the
 cycle boundary included) opens at a window end, so a head can use at most the
-longest gap less T_FIX rounded up to whole ns and less 141 ns (D_START, the
-choice delay and its rounding). A head whose W + (W >> 10) exceeds that usable
+longest gap less T_FIX rounded up to whole ns, less D_START and less a further
+41 ns (the choice delay and its rounding). A head whose W + (W >> 10) exceeds that usable
 gap could never be sent. It is dropped, counted CNT_DROP_GUARD at the egress
 port, and released. No other head is dropped by the guard band. On XGMII with
 a longest gap of 1,400 ns, for example, a head is dropped when W + (W >> 10)
-exceeds 1,222 ns.
+exceeds 1,132 ns.
 
 A gap opens when local time reaches the F that a window or a launched timed
 frame sets at its end (T + D + T_FIX for a window), and closes at the next
@@ -789,6 +789,31 @@ more than the usable part of the gap, counted as for the longest gap above,
 and never when W + (W >> 10) exceeds the gap less T_FIX and D_START. Between
 the two, the head may pass or fail at the opening, and either outcome is
 correct.
+
+D_START is the worst count from the core cycle of the choice to the first word
+on the pins. In the worst case each of the frame's first two cells waits in
+the buffer read arbiter behind the port's own timed fetch (a staged TT or
+forwarded sync frame) and twice behind each of the eight other ports, host
+port included. The arbiter grants one cell read every second core cycle, in
+round robin over the nine ports, and the port's timed fetch holds at most one
+request ahead of each untimed one. The MAC starts an untimed frame once four
+words (two cells) or the whole frame have crossed into its port clock. The
+table below gives each term of the count.
+
+===================================================== =========== =========
+Term                                                  XGMII       GMII
+===================================================== =========== =========
+Local time of the choice cycle                        1 cycle     1 cycle
+Choice to the first read request                      3 cycles    3 cycles
+First cell, 17 grants ahead and the slot phase        35 cycles   35 cycles
+First cell, grant to the second read request          7 cycles    7 cycles
+Second cell, 17 grants ahead and the slot phase       35 cycles   35 cycles
+Second cell, grant to its last word in the crossing   8 cycles    8 cycles
+Core part, 89 core cycles                             148.3 ns    148.3 ns
+MAC crossing, prefetch and start, 6 port cycles       38.4 ns     48.0 ns
+Worst delay                                           186.7 ns    196.3 ns
+D_START                                               190 ns      200 ns
+===================================================== =========== =========
 
 When the clock is stepped by D ns, D is added to F to keep the wire-free
 instant in its place in the new time. No RC, BE or sync frame is chosen from

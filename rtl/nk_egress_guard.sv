@@ -115,6 +115,8 @@ module nk_egress_guard
     end
   end
 
+  localparam int D_START_NS = GMII ? D_START_GMII_NS : D_START_XGMII_NS;
+
   // The fit bits reach the choice five cycles after the local time they
   // use, so the earliest start is counted from that much later, rounded up
   localparam int CHOICE_LAG_NS = 9;

@@ -480,10 +480,15 @@ package nk_pkg;
   // Schedules
   // ==========================================================================
 
-  // TT lead time, swap look-ahead and worst delay from choice to first word
+  // TT lead time and swap look-ahead
   localparam int L_TT_NS = 1000;
   localparam int T_LOOKAHEAD_NS = 1000;
-  localparam int D_START_NS = 100;
+
+  // Worst delay from an untimed choice to its first word on the pins. The
+  // first two cells can each wait behind the eight other ports and the
+  // port's own timed fetch in the buffer read arbiter.
+  localparam int D_START_XGMII_NS = 190;
+  localparam int D_START_GMII_NS = 200;
 
   // One schedule window in absolute local time
   typedef struct packed {
