@@ -734,7 +734,8 @@ egress keeps the instant F at which its wire becomes free, in local time of
 the first word on the pins. A head frame with wire time W is taken to start at
 S = max(F, now + D_START), where D_START is the worst delay from the choice to
 the first word on the pins (190 ns on XGMII, 200 ns on GMII, counted below) and
-now is the local time of the core cycle in which the frame is chosen. It may be chosen only if
+now is the local time of the core cycle in which the frame is chosen. It may be
+chosen only if
 
     S + W + (W >> 10) <= T_next
 
@@ -769,17 +770,17 @@ held RC head of section 6.1, the end of a window or timed frame above and the
 holds after a step below. Unless another frame is chosen first, it is chosen
 within 16 core cycles of the first core cycle in which it passes and section
 6.1 allows a choice, so a head that waits for the end of a window is taken
-with S no later than T + D + T_FIX + D_START + 38 ns. The egress rounds now up to whole
-ns, so a head that would pass by less than 2 ns may be passed over.
+with S no later than T + D + T_FIX + D_START + 38 ns. The egress rounds now up
+to whole ns, so a head that would pass by less than 2 ns may be passed over.
 
 Every gap between consecutive windows of the active bank (the gap across the
 cycle boundary included) opens at a window end, so a head can use at most the
 longest gap less T_FIX rounded up to whole ns, less D_START and less a further
-41 ns (the choice delay and its rounding). A head whose W + (W >> 10) exceeds that usable
-gap could never be sent. It is dropped, counted CNT_DROP_GUARD at the egress
-port, and released. No other head is dropped by the guard band. On XGMII with
-a longest gap of 1,400 ns, for example, a head is dropped when W + (W >> 10)
-exceeds 1,132 ns.
+41 ns (the choice delay and its rounding). A head whose W + (W >> 10) exceeds
+that usable gap could never be sent. It is dropped, counted CNT_DROP_GUARD at
+the egress port, and released. No other head is dropped by the guard band. On
+XGMII with a longest gap of 1,400 ns, for example, a head is dropped when
+W + (W >> 10) exceeds 1,132 ns.
 
 A gap opens when local time reaches the F that a window or a launched timed
 frame sets at its end (T + D + T_FIX for a window), and closes at the next
