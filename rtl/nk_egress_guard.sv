@@ -854,7 +854,8 @@ module nk_egress_guard
     if (!i_rst_n || !i_sched_running) begin
       first_pass_r <= 1'b0;
     end else begin
-      first_pass_r <= (first_r & fit_nxt[QID_RC0+:NUM_CLASS_QUEUES]) != '0;
+      first_pass_r <= (first_r & i_rq_nonempty[QID_RC0+:NUM_CLASS_QUEUES]
+                       & fit_nxt[QID_RC0+:NUM_CLASS_QUEUES]) != '0;
     end
   end
 
@@ -880,7 +881,9 @@ module nk_egress_guard
   a_first_pass_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_sched_running && $past(i_sched_running) |->
-                   first_pass_r == (($past(first_r) & fit_r[QID_RC0+:NUM_CLASS_QUEUES]) != '0))
+                   first_pass_r == (($past(
+                       first_r & i_rq_nonempty[QID_RC0+:NUM_CLASS_QUEUES]
+                   ) & fit_r[QID_RC0+:NUM_CLASS_QUEUES]) != '0))
   else $error("nk_egress_guard: held head pass flag out of step with its fit bit");
 
   a_hold_after_choice :

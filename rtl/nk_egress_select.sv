@@ -132,7 +132,7 @@ module nk_egress_select
   assign rc_fit            = i_rq_fit[QID_RC0+:NQ];
   assign be_fit            = i_rq_fit[QID_BE0+:NQ];
   assign rc_first          = i_rc_first & rc_nonempty;
-  assign first_claim       = i_first_pass && (rc_first != '0);
+  assign first_claim       = i_first_pass;
 
   // An untimed head is chosen only once the frame before it has left the
   // fetch, so that heads arriving meanwhile still compete
