@@ -503,16 +503,97 @@ zeros. For 2,048 sets, the key {VID 1, MAC 00:11:22:33:44:55} falls in set
 ----------
 
 Each frame belongs to one quota class: TT (which includes sync frames), RC or
-BE. A frame of c bytes stored occupies ceil(c / 64) cells. A cell is allocated
-only while the cells held by its quota class are below that class's quota
-(QUOTA_TT, QUOTA_RC, QUOTA_BE), and BE therefore cannot take a TT or RC cell.
-A quota may be lowered below the cells in use, and no cell of that class is
-then allocated until the use falls below the quota.
+BE. A frame of c bytes stored occupies ceil(c / 64) cells, and cell k holds
+the stored bytes 64k to 64k + 63. A cell is allocated only while the cells
+held by its quota class are below that class's quota (QUOTA_TT, QUOTA_RC,
+QUOTA_BE), and BE therefore cannot take a TT or RC cell. A quota may be
+lowered below the cells in use, and no cell of that class is then allocated
+until the use falls below the quota.
 
 If the quota runs out in the middle of a frame, the rest of the frame is
 still accepted from the ingress and discarded, the cells already written are
 freed, and CNT_DROP_QUOTA is counted at the ingress port. FAULT_QUOTA_TT is
 logged for a TT or sync frame and FAULT_QUOTA_RC for an RC frame.
+
+The ingress writes a frame into the buffer only after its classification
+verdict has forwarded it. A frame dropped at the ingress (CNT_DROP_NOT_READY,
+CNT_DROP_VL, CNT_DROP_VLAN, CNT_DROP_WINDOW, CNT_DROP_POLICE, or
+CNT_DROP_NO_DEST counted by the ingress) never holds a cell. A frame that the
+MAC ends with an error holds the cells written before its end, which are
+freed as section 5.4 gives.
+
+Each cell is checked against its quota once, when the cell writer takes it.
+On a network port the check of cell k is made no earlier than the instant at
+which the last byte of the cell is on the receive pins, and no later than
+D_ALLOC after it. For the last cell of a frame that byte is the last FCS
+byte. A byte is on the pins at the rising receive clock edge that samples it.
+On port 8 the check is made no earlier than the read beat that carries the
+last byte of the cell, and no later than D_ALLOC after the last beat of that
+read burst and of every earlier frame read of port 8. The cells of one port
+are checked in their order of arrival, and the order between ports is free
+within these bounds. D_ALLOC is given in the table below.
+
+========== ========
+Port       D_ALLOC
+========== ========
+XGMII      240 ns
+GMII       160 ns
+Port 8     5.5 us
+========== ========
+
+D_ALLOC is a count with every other port ahead of the cell at each arbiter on
+its path. The classification request waits behind one request and one replay
+of each of the eight other ports (17 lookup slots of two core cycles) and
+behind its own port's learning hold and replay (50 cycles), and its verdict
+then takes 16 cycles, which makes 100 core cycles from the first word at the
+ingress to the verdict. On XGMII the last word of the first cell reaches the
+ingress at least 12 cycles after the first word. On GMII it comes at least
+115 cycles after it, so the verdict is always back there. The cell writer
+grants one cell in every second core cycle, in round robin over the nine
+ports. The MAC passes a word to the receive crossing only once the next 8
+bytes have arrived, because it holds back one 8-byte chunk to strip the FCS,
+which on GMII costs 8 port cycles. The table below gives each term of the
+count.
+
+=================================================== ============ ============
+Term                                                XGMII        GMII
+=================================================== ============ ============
+MAC, last byte sampled to the crossing write        6 port       13 port
+                                                    cycles       cycles
+Crossing and ingress FIFO                           6 cycles     6 cycles
+Verdict after the last word of the cell             88 cycles    0 cycles
+Cell assembly                                       1 cycle      1 cycle
+Cell writer, 8 grants ahead and the slot phase      17 cycles    17 cycles
+Grant to allocation and quota check                 2 cycles     2 cycles
+Core part                                           114 cycles   26 cycles
+                                                    (190.0 ns)   (43.3 ns)
+MAC part                                            38.4 ns      104.0 ns
+Worst delay                                         228.4 ns     147.3 ns
+D_ALLOC                                             240 ns       160 ns
+=================================================== ============ ============
+
+The count takes the port's previous frame as retired (its verdict back and
+its end received) when the first word of the frame reaches the ingress. On
+GMII, and on XGMII after a frame of 224 bytes or more, this always holds.
+Frames of fewer than 224 bytes received back to back on XGMII can leave the
+previous frame's verdict outstanding, and its wait is then added to the
+count. The cells of later frames are written at least as fast as they
+arrive, so a cell that waits behind the cells of an earlier frame is still
+within D_ALLOC.
+
+Port 8 passes read data to the ingress once its read burst and every earlier
+burst have completed, and the ingress then takes it at the rate of the cell
+writer. The port 8 figure allows for 4 KiB in the read reorder slots, 256
+bytes in the output FIFO and 1 KiB in the ingress FIFO ahead of the cell (85
+cells at 18 core cycles each), and for a verdict of 100 core cycles for each
+of up to 17 frames among them.
+
+While no cell is free, a cell of a class below its quota waits at the
+ingress until a release frees one. Because the quotas sum to at most
+NUM_CELLS (section 11.3), this happens only after a quota has been lowered
+below the cells in use. A cell of a class at its quota does not wait for a
+free cell. It is refused as soon as the cell writer reaches it, so a full
+buffer never holds back the ingress.
 
 5.2 Commit and pruning
 ----------------------
@@ -568,15 +649,88 @@ Every queue is first in, first out in commit order.
 --------------------------------
 
 The reference count of a committed frame is the number of ports in its final
-mask. Each of those ports releases the frame exactly once, after it has sent
-it, dropped it or drained it. A release returns the port's held cells for the
-frame's class. The frame's cells return to the free list, and its quota class
-cells are returned, when the last release arrives. Cells are conserved, and
-FREE_CELLS plus USED_TT, USED_RC and USED_BE equals NUM_CELLS in every cycle.
-A freed frame's cells are back in FREE_CELLS, and out of the USED register of
-its class, within 64 core cycles of the event that freed it (the last
-release, the end of a frame with an error, the cell that ran out of quota, or
-a commit with no taker).
+mask. Each of those ports releases the frame exactly once, when it has read
+the frame's last cell for sending, or when it drops or drains the frame. A
+release returns the port's held cells for the frame's class. The frame's
+cells return to the free list, and its quota class cells are returned, when
+the last release arrives. Cells are conserved, and FREE_CELLS plus USED_TT,
+USED_RC and USED_BE equals NUM_CELLS in every cycle. A freed frame's cells
+are back in FREE_CELLS, and out of the USED register of its class, within 64
+core cycles of the event that freed it (the core cycle in which the buffer
+takes the last release, the end of a frame with an error, the cell that ran
+out of quota, or a commit with no taker). A commit follows the quota check of
+the frame's last cell by 3 core cycles.
+
+A port passes its releases to the buffer one at a time, and the buffer takes
+one after at most eight releases of other ports. The release path, from the
+port's release to the return of its held cells and, for the last release, of
+the class cells, takes at most 80 core cycles (133.3 ns) when no earlier
+release of the same port is waiting. Each release that waits ahead of it at
+the port adds at most 40 core cycles. The path is counted with every release
+ahead of it freeing a frame, so that the buffer admits one release in every
+fourth core cycle as its queue of freed frames drains (3 cycles to the
+port's release register, 36 in the release arbiter and 40 until the cells
+are back, 79 in all).
+
+The table below gives the instants at which a port releases a frame that it
+sends, measured at the pins of that port. The earliest instant is that of
+the release itself. The latest is the instant by which the port's held cells
+and, after the last release, the class cells have been returned, and it
+includes the release path.
+
+================== =============================== ==========================
+Frame              Released no earlier than        Cells returned no later
+                                                   than
+================== =============================== ==========================
+Untimed, XGMII     605 ns before its last byte     140 ns after its last
+                   leaves the pins                 byte leaves the pins
+Untimed, GMII      5,750 ns before its last byte   140 ns after its last
+                   leaves the pins                 byte leaves the pins
+Timed, XGMII or    L_TT before its launch instant  140 ns after its last
+GMII                                               byte leaves the pins
+Port 8             No bound                        140 ns after the last
+                                                   write data beat of the
+                                                   frame
+================== =============================== ==========================
+
+A port reads the last cell of a frame before the frame's last word is passed
+to the MAC (or to the host port), so every latest instant follows from the
+release path. An untimed frame is read only while the port's fetch FIFO of 8
+words has room, and its rest is then held in the MAC's transmit FIFOs. Its
+release therefore comes no earlier than D_AHEAD (section 6.1) plus 8 word
+times (204.8 ns on XGMII, 2,048 ns on GMII) before its last byte leaves. A
+timed frame (TT, or a forwarded sync frame) is read from its staging, which
+is no earlier than L_TT before its launch instant T, and T is the instant of
+its first word on the pins less T_FIX (section 6.5). Port 8 writes a frame to
+host memory at the pace of the AXI4 slave, so its release has no lower bound
+against the writes.
+
+A copy that a port drops without sending it is released no earlier than its
+commit, and no later than the table below gives. The release path follows
+each instant given.
+
+============================== ================================================
+Drop at the egress port        Release
+============================== ================================================
+TT limit (CNT_DROP_TT_LIMIT)   Within 12 core cycles of its commit.
+Guard band (CNT_DROP_GUARD)    Within 32 core cycles of the later of its commit
+                               and the choice or drop of the copy ahead of it
+                               in its queue.
+Stale or long TT head          Within 8 core cycles of the staging instant of
+(CNT_DROP_TT_LATE)             its window (section 6.2), plus 16 core cycles
+                               for each head examined at that window up to it
+                               and 18 core cycles for each cell of the stale
+                               heads among them, which are read before they
+                               are dropped.
+Host ring                      When port 8 takes it in the order of section
+(CNT_DROP_HOST_RING)           6.1, within 32 core cycles of the later of its
+                               commit and the last write data beat of the frame
+                               that port 8 took before it (or the release of
+                               that frame, if it was dropped too). A frame that
+                               reaches the host port after its ring has
+                               stopped is released as a sent frame.
+Drain (CNT_DROP_DRAIN)         As section 6.6 gives.
+============================== ================================================
 
 5.5 Frame order
 ---------------
