@@ -55,18 +55,43 @@ module nk_buf_write
   // Arbitration, odd cycles
   // ==========================================================================
 
-  logic [NUM_PORTS-1:0] grant_r;
-  logic [   PORT_W-1:0] grant_port_r;
-  logic [   PORT_W-1:0] last_port_r;
-  logic [   PORT_W-1:0] pick;
-  logic                 alloc_room;
-  logic                 arbitrate;
-  logic                 w1_valid_r;
+  logic       [NUM_PORTS-1:0] grant_r;
+  logic       [   PORT_W-1:0] grant_port_r;
+  logic                       grant_no_room_r;
+  logic       [   PORT_W-1:0] last_port_r;
+  logic       [   PORT_W-1:0] pick;
+  logic                       alloc_room;
+  nk_qclass_e [NUM_PORTS-1:0] cell_qclass;
+  logic       [NUM_PORTS-1:0] needs_no_cell;
+  logic       [NUM_PORTS-1:0] no_cell_r;
+  logic       [NUM_PORTS-1:0] request;
+  logic                       arbitrate;
+  logic                       w1_valid_r;
 
   assign alloc_room = (i_alloc_count >= PF_CNT_W'(2))
                     || ((i_alloc_count == PF_CNT_W'(1)) && !w1_valid_r);
-  assign arbitrate = i_phase && i_init_done && alloc_room && i_end_room && (i_cell_valid != '0);
-  assign pick = rr_pick(i_cell_valid, last_port_r);
+
+  // Cells over quota and error ends are taken without a free cell, so that a
+  // buffer with every class at its quota refuses them instead of stalling
+  // every port until a release. The test is registered to keep the class
+  // lookup off the arbiter, and it holds only for a cell that was already
+  // waiting in the cycle before, because a port keeps its cell until taken.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_no_cell
+    assign cell_qclass[p]   = qclass_of(i_cell_info[p].cls);
+    assign needs_no_cell[p] = !i_under_quota[cell_qclass[p]] || (i_cell[p].eof && i_cell[p].err);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      no_cell_r <= '0;
+    end else begin
+      no_cell_r <= i_cell_valid & ~grant_r & needs_no_cell;
+    end
+  end
+
+  assign request   = alloc_room ? i_cell_valid : (i_cell_valid & no_cell_r);
+  assign arbitrate = i_phase && i_init_done && i_end_room && (request != '0);
+  assign pick      = rr_pick(request, last_port_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -83,6 +108,12 @@ module nk_buf_write
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (arbitrate) begin
+      grant_no_room_r <= !alloc_room;
+    end
+  end
+
   assign o_cell_ready = grant_r;
 
   // ==========================================================================
@@ -94,6 +125,7 @@ module nk_buf_write
   logic                                            w1_sof_r;
   logic                                            w1_eof_r;
   logic                                            w1_err_r;
+  logic                                            w1_no_room_r;
   nk_frame_info_t                                  w1_info_r;
 
   always_ff @(posedge i_clk) begin
@@ -108,9 +140,10 @@ module nk_buf_write
     if (grant_r != '0) begin
       w1_port_r <= grant_port_r;
       w1_data_r <= i_cell[grant_port_r].data;
-      w1_sof_r  <= i_cell[grant_port_r].sof;
-      w1_eof_r  <= i_cell[grant_port_r].eof;
-      w1_err_r  <= i_cell[grant_port_r].err;
+      w1_sof_r <= i_cell[grant_port_r].sof;
+      w1_eof_r <= i_cell[grant_port_r].eof;
+      w1_err_r <= i_cell[grant_port_r].err;
+      w1_no_room_r <= grant_no_room_r;
       w1_info_r <= i_cell_info[grant_port_r];
     end
   end
@@ -144,8 +177,10 @@ module nk_buf_write
   assign alive          = first || alive_r[w1_port_r];
   assign err_end        = w1_eof_r && w1_err_r;
   assign need_alloc     = w1_valid_r && alive && !err_end;
-  assign alloc          = need_alloc && i_under_quota[qclass];
-  assign quota_fail     = need_alloc && !i_under_quota[qclass];
+  // A cell taken with no free cell held for it is refused even if a release
+  // has brought its class below the quota since the grant
+  assign alloc          = need_alloc && i_under_quota[qclass] && !w1_no_room_r;
+  assign quota_fail     = need_alloc && (!i_under_quota[qclass] || w1_no_room_r);
   assign written        = first ? '0 : cells_r[w1_port_r];
   assign frame_head     = first ? i_alloc_cell : head_r[w1_port_r];
   assign commit         = alloc && w1_eof_r;
@@ -301,6 +336,10 @@ module nk_buf_write
 
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_r & (grant_r - 1'b1)) == '0);
+
+  a_no_room_no_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(alloc && w1_no_room_r))
+  else $error("nk_buf_write: cell allocated without a free cell held for it");
 
   a_grant_even :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_r == '0) || !i_phase);

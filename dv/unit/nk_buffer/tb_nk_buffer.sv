@@ -180,6 +180,7 @@ module tb_nk_buffer;
   int                            seen_close_release;
   int                            seen_big;
   int                            seen_starved;
+  int                            seen_full_taken;
   int                            seen_empty_append;
   int                            seen_alloc_margin;
   longint                        last_release       [int];
@@ -859,6 +860,108 @@ module tb_nk_buffer;
   endtask
 
   // ==========================================================================
+  // Buffer full at every quota
+  // ==========================================================================
+
+  // TT and BE fill the buffer to their quotas, which sum to NUM_CELLS with RC
+  // at 0, while reads are held. Every class is then at its quota with no cell
+  // free, and the writers must go on taking cells and refusing them for quota
+  // rather than wait for a free cell.
+  task automatic full_phase();
+    localparam int HALF = NUM_CELLS / 2;
+    int     saved_quota  [NUM_QCLASSES];
+    int     saved_limit  [   NUM_PORTS] [NUM_QCLASSES];
+    int     drops_before;
+    int     refused;
+    longint start;
+    for (int q = 0; q < NUM_QCLASSES; q++) saved_quota[q] = model.quota[q];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < NUM_QCLASSES; q++) begin
+        saved_limit[p][q]      = model.limit[p][q];
+        model.limit[p][q]      = NUM_CELLS;
+        cfg.port[p].backlog[q] = CELL_CNT_W'(NUM_CELLS);
+      end
+    end
+    set_quotas(CELL_CNT_W'(HALF), '0, CELL_CNT_W'(HALF));
+    steady       = 1'b1;
+    hold_reads   = 1'b1;
+    frames_total = 1 << 30;
+    frames_sent  = 0;
+    start        = edge_count;
+    while ((link_up != '1 || tt_active != '1) && edge_count - start < WATCHDOG) cycle();
+    repeat (4) cycle();
+
+    // Fill
+    phase_class = int'(CLASS_TT);
+    phase_cells = 1;
+    generating  = 1'b1;
+    while (model.used_lo[QCLASS_TT] < HALF && edge_count - start < WATCHDOG) cycle();
+    generating = 1'b0;
+    while (!writers_idle() && edge_count - start < WATCHDOG) cycle();
+    phase_class = int'(CLASS_BE);
+    phase_cells = 4;
+    generating  = 1'b1;
+    while (model.used_lo[QCLASS_BE] < HALF && edge_count - start < WATCHDOG) cycle();
+    model.check(model.used_lo[QCLASS_TT] == HALF && model.used_lo[QCLASS_BE] == HALF, $sformatf(
+                "buffer not filled to the quotas: TT %0d, BE %0d of %0d each",
+                model.used_lo[QCLASS_TT],
+                model.used_lo[QCLASS_BE],
+                HALF
+                ));
+
+    // Every class at its quota
+    phase_class  = -1;
+    phase_cells  = 4;
+    drops_before = seen_quota;
+    for (int k = 0; k < 400; k++) begin
+      cycle();
+      seen_full_taken += int'(free_cells == '0 && (cell_valid & cell_ready) != '0);
+    end
+    model.check(
+        free_cells == '0 && used_cells[QCLASS_TT] == CELL_CNT_W'(HALF)
+                && used_cells[QCLASS_RC] == '0 && used_cells[QCLASS_BE] == CELL_CNT_W'(HALF),
+        $sformatf(
+        "full buffer: free %0d, TT %0d, RC %0d, BE %0d",
+        free_cells,
+        used_cells[QCLASS_TT],
+        used_cells[QCLASS_RC],
+        used_cells[QCLASS_BE]
+        ));
+    refused = seen_quota - drops_before;
+    model.check(seen_full_taken >= 20 && refused >= 20, $sformatf(
+                "full buffer: %0d cells taken and %0d refused for quota in 400 cycles",
+                seen_full_taken,
+                refused
+                ));
+
+    // Reads resume and the buffer empties
+    hold_reads = 1'b0;
+    while (frames_sent < 400 && edge_count - start < WATCHDOG) cycle();
+    generating = 1'b0;
+    draining   = 1'b1;
+    while (!quiet() && edge_count - start < WATCHDOG) cycle();
+    model.check(quiet(), "frames still held after the full buffer");
+    repeat (int'(SETTLE_CYCLES) + 8) cycle();
+    model.check(free_cells == CELL_CNT_W'(NUM_CELLS), $sformatf(
+                "%0d of %0d cells free after the full buffer", free_cells, NUM_CELLS));
+    $display("nk_buffer: full buffer, %0d cells taken and %0d refused for quota in 400 cycles",
+             seen_full_taken, refused);
+
+    draining    = 1'b0;
+    steady      = 1'b0;
+    phase_cells = 0;
+    set_quotas(CELL_CNT_W'(saved_quota[QCLASS_TT]), CELL_CNT_W'(saved_quota[QCLASS_RC]),
+               CELL_CNT_W'(saved_quota[QCLASS_BE]));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < NUM_QCLASSES; q++) begin
+        model.limit[p][q]      = saved_limit[p][q];
+        cfg.port[p].backlog[q] = CELL_CNT_W'(saved_limit[p][q]);
+      end
+    end
+    repeat (4) cycle();
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -957,6 +1060,7 @@ module tb_nk_buffer;
     seen_close_release = 0;
     seen_big           = 0;
     seen_starved       = 0;
+    seen_full_taken    = 0;
     seen_empty_append  = 0;
     seen_alloc_margin  = 0;
     link_up            = '1;
@@ -1007,6 +1111,7 @@ module tb_nk_buffer;
     draining = 1'b0;
     if (NUM_CELLS <= 1024) begin
       starve_phase();
+      full_phase();
     end
     frames_total = frames_total_run;
     frames_sent  = 0;
