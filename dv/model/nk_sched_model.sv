@@ -13,7 +13,6 @@ package nk_sched_model_pkg;
 
   localparam real L_TT_NS        = 1000.0;
   localparam real T_LOOKAHEAD_NS = 1000.0;
-  localparam real D_START_NS     = 100.0;
   localparam real XGMII_NS_BYTE  = 0.8;
   localparam real GMII_NS_BYTE   = 8.0;
   localparam int  XGMII_GAP      = 15;
@@ -27,7 +26,24 @@ package nk_sched_model_pkg;
   localparam bit  T_FIX_SPECIFIED   = 1'b1;
   localparam real T_FIX_XGMII_NS    = 36.4;
   localparam real T_FIX_GMII_NS     = 43.5;
-  localparam real GAP_START_LOSS_NS = 141.0;
+
+  // Worst delay from an untimed choice to the first word on the pins, per
+  // port type. A head that waits for a window end is taken with S up to
+  // CHOICE_LATE_NS past the earliest, and a gap loses CHOICE_LOSS_NS beyond
+  // D_START to the choice delay and its rounding.
+  localparam real D_START_XGMII_NS  = 190.0;
+  localparam real D_START_GMII_NS   = 200.0;
+  localparam real CHOICE_LATE_NS    = 38.0;
+  localparam real CHOICE_LOSS_NS    = 41.0;
+
+  function automatic real d_start_ns(bit gmii);
+    return gmii ? D_START_GMII_NS : D_START_XGMII_NS;
+  endfunction
+
+  // Part of a gap after T_FIX rounded up that no head can use
+  function automatic real gap_start_loss_ns(bit gmii);
+    return d_start_ns(gmii) + CHOICE_LOSS_NS;
+  endfunction
 
   // Frames whose commit or age falls this close to a decision instant may go
   // either way, so the model accepts both outcomes
@@ -512,7 +528,7 @@ package nk_sched_model_pkg;
       nk_sched_port sched = ports[port];
       real          usable;
       if (frame.cls == CLASS_TT || !sched.running) return 0;
-      usable = sched.longest_gap(sched.active) - $ceil(t_fix(port)) - GAP_START_LOSS_NS;
+      usable = sched.longest_gap(sched.active) - $ceil(t_fix(port)) - gap_start_loss_ns(sched.gmii);
       return sched.guard_needed(frame.len()) > usable;
     endfunction
 

@@ -42,6 +42,10 @@
       return nk_guard_model::needed_ns(gmii(port), len);
     endfunction
 
+    static function real d_start(int port);
+      return d_start_ns(gmii(port));
+    endfunction
+
     // ========================================================================
     // Steps through the registers, as software requests them
     // ========================================================================
@@ -184,7 +188,7 @@
     // the pins plus D_START, and N follows E by 3.8 us
     static task configure_port(int port);
       longint len = win_len(port);
-      e_start[port] = P_NS + len + longint'($ceil(sm.t_fix(port))) + 100 +
+      e_start[port] = P_NS + len + longint'($ceil(sm.t_fix(port))) + longint'(d_start(port)) +
                       needed(port, long_len(port)) + 400;
       n_start[port] = e_start[port] + E_TO_N_NS;
       for (int k = 0; k < 3; k++) begin
@@ -236,7 +240,8 @@
       check(e_window != null && n_window != null,
             $sformatf("port %0d: windows E and N fired without a step", port));
       if (e_window == null || n_window == null || short_first < 0.0) return;
-      latest = e_local + real'(win_len(port)) + sm.t_fix(port) + 100.0 + CHOICE_CYCLES * CORE_NS;
+      latest = e_local + real'(win_len(port)) + sm.t_fix(port) + d_start(port) +
+               CHOICE_CYCLES * CORE_NS;
       check(guard.local_of(first) + real'(needed(port, long_len(port)) + needed(port, short_len(port))) >
             e_local && latest + real'(needed(port, short_len(port))) <= n_local,
             $sformatf("port %0d: model holds the short frame for E and sends it before N", port));
@@ -364,11 +369,12 @@
       check(n_window != null, $sformatf("port %0d: window N fired after the backward step", port));
       if (n_window != null && short_first >= 0.0) begin
         real shift = guard.offset_at(n_window.t_start) - guard.offset_at(first);
-        real start_new = first_local + 100.0 + real'(needed(port, first_len)) + shift;
+        real start_new = first_local + d_start(port) + real'(needed(port, first_len)) + shift;
         real latest = start_new;
         bit  must_go;
-        if (e_local + real'(len) + sm.t_fix(port) + 100.0 + CHOICE_CYCLES * CORE_NS > latest) begin
-          latest = e_local + real'(len) + sm.t_fix(port) + 100.0 + CHOICE_CYCLES * CORE_NS;
+        if (e_local + real'(len) + sm.t_fix(port) + d_start(port) + CHOICE_CYCLES * CORE_NS >
+            latest) begin
+          latest = e_local + real'(len) + sm.t_fix(port) + d_start(port) + CHOICE_CYCLES * CORE_NS;
         end
         must_go = latest + real'(needed(port, short_len(port))) <= n_local;
         check(must_go, $sformatf("port %0d: model sends the short frame before N after the step",
@@ -457,9 +463,10 @@
       longint len = win_len(port);
       longint full = needed(port, MAX_FRAME_BYTES);
       longint tail;
-      b_start[port]   = len + longint'($ceil(sm.t_fix(port))) + 100 + full + FITS_BY;
-      c_start[port]   = b_start[port] + len + longint'($floor(sm.t_fix(port))) + 100 + full -
-                        MISSES_BY;
+      b_start[port]   = len + longint'($ceil(sm.t_fix(port))) + longint'(d_start(port)) + full +
+                        FITS_BY;
+      c_start[port]   = b_start[port] + len + longint'($floor(sm.t_fix(port))) +
+                        longint'(d_start(port)) + full - MISSES_BY;
       tail            = c_start[port] + len + 200 + full + 200;
       cycle_len[port] = (tail + 999) / 1000 * 1000;
       for (int k = 0; k < 3; k++) begin
@@ -931,11 +938,7 @@
     localparam int     OTHER_QUEUE  = 3;
     localparam int     LOW_QUANTUM  = 400;
     localparam longint MIN_CYCLE_NS = 10000;
-    localparam real    CHOICE_BOUND = 138.0;
     localparam real    ROUNDING_NS  = 1.0;
-
-    // Part of the longest gap after T_FIX that no head can use
-    localparam longint GAP_LOSS_NS  = 141;
 
     static longint cycle_len[NUM_NET_PORTS];
     static longint long_gap[NUM_NET_PORTS];
@@ -995,8 +998,9 @@
       longint len = win_len(port);
       longint edge_ns = needed(port, EDGE_LEN);
       longint cycle;
-      long_gap[port]  = longint'($ceil(sm.t_fix(port))) + GAP_LOSS_NS + edge_ns;
-      short_gap[port] = longint'($floor(sm.t_fix(port))) + 100 + edge_ns - 1;
+      long_gap[port]  = longint'($ceil(sm.t_fix(port))) + longint'(gap_start_loss_ns(gmii(port))) +
+                        edge_ns;
+      short_gap[port] = longint'($floor(sm.t_fix(port))) + longint'(d_start(port)) + edge_ns - 1;
       b_start[port]   = len + long_gap[port];
       windows[port]   = 2;
       cycle           = b_start[port] + len + short_gap[port];
@@ -1092,9 +1096,9 @@
       a_end = guard.window_cont(a_window) + real'(win_len(port)) + sm.t_fix(port);
       note($sformatf("port %0d: edge frame alone starts %.1f ns after the end of A on the pins",
                      port, first - a_end));
-      check(first >= a_end && first <= a_end + CHOICE_BOUND + ROUNDING_NS,
+      check(first >= a_end && first <= a_end + d_start(port) + CHOICE_LATE_NS + ROUNDING_NS,
             $sformatf("port %0d: edge frame alone starts %.1f ns after the end of A on the pins, bound %.0f",
-                      port, first - a_end, CHOICE_BOUND));
+                      port, first - a_end, d_start(port) + CHOICE_LATE_NS));
       check_long_gap(port, frame, start_ns, "alone");
     endtask
 

@@ -12,9 +12,9 @@
   // gap after window 5 fits a 1,500-byte RC frame. RC queues 0 to 6 hold
   // short frames beyond what the port can send, so at every long gap some
   // short head is ready to take it, and BE waits behind them. Four long RC
-  // frames in queue 7 must each leave in the long gap no later than the one
-  // a cycle after they reached the head, and first in it when they waited
-  // for it. An RC and a BE head longer than the longest gap are dropped.
+  // frames in queue 7 must each leave no later than the first long gap that
+  // opens once they are held, and first in that gap. An RC and a BE head
+  // longer than the longest gap are dropped.
   class rc_long_gap_test extends sched_bench;
 
     localparam int     EGRESS      = 1;
@@ -23,7 +23,7 @@
     localparam longint WINDOW_NS   = 200;
     localparam longint FIRST_NS    = 300;
     localparam longint SHORT_GAP   = 640;
-    localparam longint LONG_GAP    = 1400;
+    localparam longint LONG_GAP    = 1500;
     localparam int     LONG_AFTER  = 5;
     localparam int     LONG_LEN    = 1500;
     localparam int     LONG_FRAMES = 4;
@@ -37,11 +37,9 @@
     localparam real    LOAD_NS     = 130000.0;
     localparam real    LOAD_SHARE  = 0.22;
     localparam real    HEAD_NS     = 400.0;
-    localparam real    MARGIN_NS   = 1000.0;
     localparam int     GAP_CYCLES  = 24;
-    localparam real    CHOICE_NS   = 138.0;
 
-    static nk_long_gap_rule rule;
+    static nk_held_rule rule;
 
     static function longint offset(int window);
       return FIRST_NS + longint'(window) * (WINDOW_NS + SHORT_GAP) +
@@ -72,8 +70,8 @@
         wait_local(later + 20.0);
         foreach (egress.past[i]) if (egress.past[i].start == later) close = egress.past[i].t_start;
         check(open >= 0 && close >= 0, $sformatf("windows around long gap %0d fired", k));
-        rule.add_gap(prior + real'(WINDOW_NS), open + (T_FIX_XGMII_NS + real'(WINDOW_NS)) * 1ns,
-                     close + T_FIX_XGMII_NS * 1ns);
+        rule.add_gap(prior + real'(WINDOW_NS), later,
+                     open + (T_FIX_XGMII_NS + real'(WINDOW_NS)) * 1ns, close + T_FIX_XGMII_NS * 1ns);
       end
     endtask
 
@@ -100,9 +98,10 @@
       nk_frame     long_heads[$];
       int          tt_frames = 0;
       int          used;
+      real         start_late;
 
       start_sched();
-      rule = new(scoreboard, EGRESS, real'(CYCLE_NS), MARGIN_NS);
+      rule = new(scoreboard, EGRESS, 1'b0, T_FIX_XGMII_NS, real'(CYCLE_NS));
 
       // Schedule and links
       for (int i = 0; i < WINDOWS; i++) begin
@@ -118,21 +117,22 @@
       set_free_run(1'b1);
 
       // The stimulus is sized from the guard band rule. A head waiting for a
-      // window end is taken with S from T_FIX + D_START to T_FIX + CHOICE_NS
-      // after it, so the long frame fits the long gap from its start but not
-      // behind the shortest frame.
+      // window end is taken with S from T_FIX + D_START to T_FIX + D_START +
+      // CHOICE_LATE_NS after it, so the long frame fits the long gap from its
+      // start but not behind the shortest frame.
+      start_late = T_FIX_XGMII_NS + D_START_XGMII_NS + CHOICE_LATE_NS;
       check(sm.ports[EGRESS].longest_gap(1) == real'(LONG_GAP),
             $sformatf("longest gap of the bank %.0f ns", sm.ports[EGRESS].longest_gap(1)));
       check(guard_ns(LONG_LEN) > SHORT_GAP &&
-            real'(guard_ns(LONG_LEN)) + T_FIX_XGMII_NS + CHOICE_NS <= real'(LONG_GAP) &&
-            real'(guard_ns(LONG_LEN) + guard_ns(64)) + T_FIX_XGMII_NS + D_START_NS >
+            real'(guard_ns(LONG_LEN)) + start_late <= real'(LONG_GAP) &&
+            real'(guard_ns(LONG_LEN) + guard_ns(64)) + T_FIX_XGMII_NS + D_START_XGMII_NS >
             real'(LONG_GAP),
             $sformatf("long frame needs %0d ns of a %0d ns gap", guard_ns(LONG_LEN), LONG_GAP));
       check(guard_ns(CONTROL_LEN) > LONG_GAP &&
-            real'(guard_ns(400)) + T_FIX_XGMII_NS + CHOICE_NS <= real'(SHORT_GAP),
+            real'(guard_ns(400)) + start_late <= real'(SHORT_GAP),
             "control heads exceed the longest gap and short heads fit every gap");
       check(guard_ns(BAND_LEN) <= LONG_GAP &&
-            real'(guard_ns(BAND_LEN)) + T_FIX_XGMII_NS + D_START_NS > real'(LONG_GAP),
+            real'(guard_ns(BAND_LEN)) + T_FIX_XGMII_NS + D_START_XGMII_NS > real'(LONG_GAP),
             $sformatf("band head needs %0d ns, within the longest gap but never after a window end",
                       guard_ns(BAND_LEN)));
 
@@ -180,7 +180,7 @@
         if (used < 0) break;
         head = rule.gaps[used].start + HEAD_NS;
       end
-      rule.report(real'(start_ns) + 48000.0, head);
+      rule.report(LONG_LEN, real'(start_ns) + 48000.0, head);
       check(ref_model.cnt[EGRESS][CNT_DROP_GUARD] == 3,
             "model drops the two control heads and the band head, and no long RC frame");
       expect_reg(counter_reg(EGRESS, CNT_DROP_GUARD),
