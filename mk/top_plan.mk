@@ -2,7 +2,7 @@
 # top_plan.mk : long-gap RC service and window swap tests
 # ============================================================================
 
-PLAN_FULL_NAMES        := rc_long_gap window_swap
+PLAN_FULL_NAMES        := rc_long_gap window_swap rc_held
 PLAN_REDUCED_NAMES     :=
 PLAN_MIN_NAMES         := rc_long_gap window_swap
 PLAN_REDUCED_MIN_NAMES :=

@@ -1227,6 +1227,7 @@ module nk_tb_test
 `include "dv/tests/nk_tb_mutant_tests.svh"
 `include "dv/tests/nk_tb_step_tests.svh"
 `include "dv/tests/nk_tb_stamp_tests.svh"
+`include "dv/tests/nk_tb_egress_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1271,6 +1272,7 @@ module nk_tb_test
         if (!found) run_guard_test(test_name, found);
         if (!found) run_step_test(test_name, found);
         if (!found) run_stamp_test(test_name, found);
+        if (!found) run_egress_test(test_name, found);
         if (!found) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase
