@@ -301,6 +301,18 @@ than the start of the next window that opened on the port, because the guard
 band counts S no earlier than the first word. The expected outcome of each
 frame that a case places near a window comes from the same rule.
 
+The long-gap and held-head tests record every gap between the fired windows
+of a port from the schedule model (``dv/model/nk_model_plan.svh``). A gap fits
+a head surely when W + (W >> 10) is within its usable part, never when it
+exceeds the gap less T_FIX and D_START, and either way in between, as section
+6.4 of the Interface Specification gives it. A head that fails is taken as
+surely held a cycle and twice 20 ns after the latest instant at which it can
+have reached the front of its queue, a bound each test states from the
+receive pins or from the first word of the frame ahead of it. It must then
+leave no later than the first gap that surely fits it and opens more than
+20 ns later, and first in that gap. It may leave earlier in any gap that can
+fit it, because the round robin may choose it before it is held.
+
 The stamp test takes local time from the time base at every core edge, so
 that its expected stamps need no common offset. STEP_HI is written with no
 random delay, at the falling core edge that places the step where the case
@@ -381,15 +393,27 @@ test-top-guard_margin, -s12         9,216-byte BE frames that fit 32 ns ahead of
                                     the rate of local time per core cycle in each phase;
                                     SLEW_LIMIT and RATE saturation
 test-top-guard_drr                  every BE queue of XGMII port 1 and GMII port 7 weighted,
-                                    with a longest gap of T_FIX rounded up, 141 ns and the
-                                    reservation of a 1,500-byte frame after window A, and
+                                    with a longest gap of T_FIX rounded up, D_START, 41 ns and
+                                    the reservation of a 1,500-byte frame after window A, and
                                     every other gap 1 ns short of that reservation from the
                                     earliest start. A 1,500-byte head that waits through A
-                                    leaves in the long gap, no later than 138 ns after the end
-                                    of A on the pins, alone with a quantum that covers it and
+                                    leaves in the long gap, no later than D_START and 38 ns
+                                    after the end of A on the pins, alone with a quantum that
+                                    covers it and
                                     again after rounds of a 400-byte quantum beside a second
                                     weighted queue. The 1,501-byte head ahead of it is dropped
                                     and counted CNT_DROP_GUARD, and the frames behind it leave
+test-top-dstart_load                every network port chooses a 1,500-byte BE frame (a flood
+                                    from port 0, a unicast to port 0) as its window A ends, in
+                                    a 20 us cycle, XGMII port 1 and GMII port 7 50 ns after the
+                                    six others, so that they ask for their first cells while
+                                    the others fetch. The gap after A fits the frame from its
+                                    opening only. Over 8 cycles the first word of every port
+                                    lies no later than D_START and 38 ns after the end of A on
+                                    the pins, that is within D_START of the latest choice that
+                                    the choice bound allows, because no pin or specified
+                                    signal shows the choice. Every untimed frame ends before
+                                    its next window. The host port is not loaded
 test-top-step_load, -s17            the schedules and full load of the dispatch target, fed
                                     one window ahead in the local time of the moment, with 16
                                     steps at random instants (1 to 9 ns and 12 to 45 us, each
@@ -445,11 +469,24 @@ test-top-be_overload                BE at three times line rate into one port wi
 test-top-rc_long_gap, -min, -s14    one gap of port 1 fits a 1,500-byte RC frame from its start
                                     but not behind any other frame, while short RC heads in
                                     seven queues and BE wait for every gap: four long frames
-                                    each leave in that gap within a cycle of reaching the head
-                                    of their queue, and first in it when they waited a whole
-                                    cycle; RC and BE heads longer than the longest gap, and a
-                                    BE head that fits it only on paper (more than its usable
-                                    part), dropped and counted, the long frames not
+                                    each leave no later than the first long gap that opens
+                                    once they are held, and first in that gap; RC and BE heads
+                                    longer than the longest gap, and a BE head that fits it
+                                    only on paper (more than its usable part), dropped and
+                                    counted, the long frames not
+test-top-rc_held                    XGMII port 1 and GMII port 7 each have one gap per cycle
+                                    that fits a long RC frame (1,500 and 600 bytes) from its
+                                    opening only, and short gaps that fit every short frame
+                                    and never the long one. Short RC and BE frames are offered
+                                    at 80% of the line rate, above what the short gaps carry,
+                                    beside six and four long RC frames in queue 7. Each long
+                                    frame leaves no later than the first long gap that opens
+                                    more than 20 ns after it is surely held, and first there.
+                                    Every short gap that opens while long frames wait, and in
+                                    which a short head waits, carries a short frame (100%
+                                    expected, and a head must wait in at least 90% of those
+                                    gaps), no TT or RC frame is lost, and every untimed frame
+                                    ends before its next window
 test-top-window_swap, -min          four ingress ports swap between 10 us and 12 us banks and
                                     back, with each frame's VL written before the request:
                                     frames in the last old cycle judged by the old bank's
