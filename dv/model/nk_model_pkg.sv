@@ -79,6 +79,32 @@ package nk_model_pkg;
     logic [NUM_PORTS-1:0] mask;
     logic [NUM_PORTS-1:0] may_mask;
 
+    // Buffer hold, kept by the model from both sets of pins
+    bit                   hold_added;
+    nk_qclass_e           hold_class;
+    int                   hold_cells;
+    int                   hold_quota;
+    realtime              hold_start;
+    realtime              hold_end;
+    bit                   hold_known;
+    bit                   hold_gone;
+    realtime              hold_until;
+    realtime              hold_from;
+    logic [NUM_PORTS-1:0] hold_open;
+    logic [NUM_PORTS-1:0] hold_must;
+    logic [NUM_PORTS-1:0] hold_drained;
+    realtime              hold_port_end[NUM_PORTS];
+    logic [NUM_PORTS-1:0] backlog_may;
+
+    // Quota verdict left open at the end of reception
+    bit                   quota_pending;
+    bit                   quota_may;
+    bit                   quota_passed;
+    bit                   other_may;
+    int                   ledger_port[$];
+    nk_cnt_e              ledger_cnt[$];
+    nk_fault_t            ledger_fault[$];
+
     function int len();
       return data.size() + FCS_BYTES;
     endfunction
@@ -201,6 +227,24 @@ package nk_model_pkg;
     real                  link_settle_ns = 3000.0;
     real                  police_margin_ns = 100.0;
 
+    // Buffer occupancy of each quota class, as bounds from the frames seen
+    // at the receive and transmit pins
+    real                  alloc_lag_ns     = 300.0;
+    real                  release_ahead_ns[2] = '{400.0, 3700.0};
+    real                  release_guard_ns = 100.0;
+    real                  free_lag_ns      = 110.0;
+    real                  settle_ns        = 4200.0;
+    real                  start_slack_cells = 8.0;
+    nk_frame              held[NUM_QCLASSES][$];
+    nk_frame              receiving[NUM_PORTS];
+    nk_frame              settling[$];
+    int unsigned          quota_sure_drops[NUM_PORTS];
+    int unsigned          quota_open_drops[NUM_PORTS];
+    int unsigned          quota_late_admits;
+
+    // Counts made at commit for a frame whose quota verdict is still open
+    nk_frame              ledger_frame;
+
     function new(bit en_learning, bit en_hostport, bit en_policing, bit en_residence,
                  bit en_statistics, logic [NUM_NET_PORTS-1:0] port_gmii, int num_cells,
                  int be_sets);
@@ -242,6 +286,7 @@ package nk_model_pkg;
       police_next.delete();
       learning  = 0;
       init_done = 0;
+      hold_reset();
       clear_counters();
       faults.delete();
       faults_may = 0;
@@ -255,6 +300,8 @@ package nk_model_pkg;
         vl_accepted.delete();
         vl_window_drops.delete();
         vl_police_drops.delete();
+        quota_sure_drops[p] = 0;
+        quota_open_drops[p] = 0;
         for (int g = 0; g < 2; g++) begin
           group_cnt[p][g] = '0;
           group_min[p][g] = 0;
@@ -325,6 +372,10 @@ package nk_model_pkg;
 
     function void count(int port, nk_cnt_e counter);
       cnt[port][counter]++;
+      if (ledger_frame != null) begin
+        ledger_frame.ledger_port.push_back(port);
+        ledger_frame.ledger_cnt.push_back(counter);
+      end
     endfunction
 
     function void add_fault(nk_fault_e code, int port, logic [VL_W-1:0] vl);
@@ -333,6 +384,28 @@ package nk_model_pkg;
       fault.port = PORT_W'(port);
       fault.vl   = vl;
       faults.push_back(fault);
+      if (ledger_frame != null) ledger_frame.ledger_fault.push_back(fault);
+    endfunction
+
+    // Takes back the commit counts of a frame that the quota dropped, or
+    // leaves each to timing when the frame may have been dropped
+    function void ledger_undo(nk_frame frame, bit may);
+      foreach (frame.ledger_cnt[i]) begin
+        cnt[frame.ledger_port[i]][frame.ledger_cnt[i]]--;
+        if (may) add_uncertain(frame.ledger_port[i], 1, NUM_CNT'(1) << frame.ledger_cnt[i], 0, 1);
+      end
+      foreach (frame.ledger_fault[i]) begin
+        foreach (faults[j]) begin
+          if (faults[j] == frame.ledger_fault[i]) begin
+            faults.delete(j);
+            break;
+          end
+        end
+        if (may) faults_may++;
+      end
+      frame.ledger_port.delete();
+      frame.ledger_cnt.delete();
+      frame.ledger_fault.delete();
     endfunction
 
     // A copy or frame that may be lost to timing adds to the sum of a group
@@ -354,6 +427,309 @@ package nk_model_pkg;
         CLASS_BE: return QCLASS_BE;
         default:  return QCLASS_TT;
       endcase
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Buffer occupancy
+    // ------------------------------------------------------------------------
+
+    // The chip allocates a frame's cells while it is received and frees them
+    // after the last port released it, so a quota or backlog verdict depends
+    // on every frame on either set of pins at the time. Each frame keeps the
+    // bounds of its own hold, and a verdict is sure only when the bounds of
+    // every other frame settle it.
+
+    function void hold_reset();
+      for (int c = 0; c < NUM_QCLASSES; c++) held[c].delete();
+      for (int p = 0; p < NUM_PORTS; p++) receiving[p] = null;
+      foreach (settling[i]) settling[i].quota_pending = 0;
+      settling.delete();
+      quota_late_admits = 0;
+    endfunction
+
+    function real byte_ns(int port);
+      if (port >= NUM_NET_PORTS) return 0.0;
+      return port_gmii[port] ? 8.0 : 0.8;
+    endfunction
+
+    function int cells_stored(nk_frame frame);
+      int stored = frame.data.size();
+      if (stored > MAX_STORED_BYTES - 4) stored = MAX_STORED_BYTES - 4;
+      return (stored + CELL_BYTES - 1) / CELL_BYTES;
+    endfunction
+
+    // Class before the verdict, for the cells of a frame still on the pins
+    function nk_qclass_e class_guess(nk_frame frame);
+      nk_vl_entry_t entry;
+      logic [47:0]  da;
+      if (frame.data.size() < 6) return QCLASS_BE;
+      da = frame.da();
+      if (da[47:16] != ct_marker || !vl_table.exists(int'(da[11:0]))) return QCLASS_BE;
+      entry = vl_table[int'(da[11:0])];
+      if (!entry.valid || entry.cls == CLASS_BE) return QCLASS_BE;
+      return qclass_of(entry.cls);
+    endfunction
+
+    function void hold_begin(nk_frame frame, realtime start);
+      frame.hold_added    = 0;
+      frame.hold_class    = class_guess(frame);
+      frame.hold_cells    = cells_stored(frame);
+      frame.hold_quota    = 0;
+      frame.hold_start    = start;
+      frame.hold_end      = 0;
+      frame.hold_known    = 0;
+      frame.hold_gone     = 0;
+      frame.hold_until    = 0;
+      frame.hold_from     = 0;
+      frame.hold_open     = '0;
+      frame.hold_must     = '0;
+      frame.hold_drained  = '0;
+      frame.backlog_may   = '0;
+      frame.quota_pending = 0;
+      frame.quota_may     = 0;
+      frame.quota_passed  = 0;
+      frame.other_may     = 0;
+      foreach (frame.hold_port_end[p]) frame.hold_port_end[p] = 0;
+    endfunction
+
+    // Called by a PHY model when the start of a frame is on the receive pins
+    function void rx_started(nk_frame frame);
+      hold_begin(frame, $realtime);
+      receiving[frame.in_port] = frame;
+    endfunction
+
+    // The end of reception, or the entry of a host port frame
+    function void hold_arrived(nk_frame frame);
+      if (receiving[frame.in_port] == frame) receiving[frame.in_port] = null;
+      else hold_begin(frame, $realtime);
+      frame.hold_end = $realtime;
+    endfunction
+
+    // Registers a predicted frame with its final mask
+    function void hold_add(nk_frame frame);
+      if (ledger_frame == frame) ledger_frame = null;
+      if (frame.hold_added) return;
+      if (frame.hold_end == 0) hold_arrived(frame);
+      frame.hold_added = 1;
+      if (frame.dropped || frame.mask == '0) begin
+        frame.hold_gone  = 1;
+        frame.hold_until = frame.hold_end + (alloc_lag_ns + free_lag_ns) * 1ns;
+      end else begin
+        frame.hold_open  = frame.mask;
+        frame.hold_must  = frame.mask & ~frame.may_mask;
+        frame.hold_known = !frame.may_drop;
+        frame.hold_until = frame.hold_end + (alloc_lag_ns + free_lag_ns) * 1ns;
+      end
+      held[frame.hold_class].push_back(frame);
+    endfunction
+
+    // Latest instant at which the frame may still hold a cell
+    function realtime hold_last(nk_frame frame);
+      if (frame.hold_gone) return frame.hold_until;
+      if (frame.hold_end == 0 || frame.hold_open != '0) return 1.0e30 * 1ns;
+      return frame.hold_until;
+    endfunction
+
+    // Cells whose first byte may have reached the receive pins by an
+    // instant. The preamble is left out, because an XGMII column brings
+    // eight bytes at once.
+    function int cells_begun(nk_frame frame, realtime instant);
+      real bt = byte_ns(frame.in_port);
+      real bytes;
+      int  cells;
+      if (frame.hold_end != 0 && instant >= frame.hold_end) return frame.hold_cells;
+      if (instant < frame.hold_start) return 0;
+      if (bt == 0.0) return frame.hold_cells;
+      bytes = (instant - frame.hold_start) / 1ns / bt;
+      cells = int'($floor(bytes / real'(CELL_BYTES))) + 1;
+      return (cells > frame.hold_cells) ? frame.hold_cells : cells;
+    endfunction
+
+    // Cells that the chip has surely allocated by an instant, the last one
+    // only after the end of the frame
+    function int cells_written(nk_frame frame, realtime instant);
+      real bt = byte_ns(frame.in_port);
+      real bytes;
+      int  cells;
+      if (frame.hold_end != 0 && instant >= frame.hold_end + alloc_lag_ns * 1ns) return frame.hold_cells;
+      if (bt == 0.0) return 0;
+      bytes = (instant - frame.hold_start) / 1ns - alloc_lag_ns;
+      bytes = bytes / bt - 8.0;
+      if (bytes < 0.0) return 0;
+      cells = int'($floor(bytes / real'(CELL_BYTES)));
+      return (cells > frame.hold_cells - 1) ? frame.hold_cells - 1 : cells;
+    endfunction
+
+    // How long before its last byte leaves the pins a copy may be released.
+    // An untimed frame has been passed whole to the MAC, whose transmit FIFOs
+    // hold at most D_AHEAD of wire time. A timed frame waits staged from
+    // L_TT before its window. Port 8 has no pins.
+    function realtime release_ahead(nk_frame frame, int port);
+      real ahead;
+      if (port >= NUM_NET_PORTS) return 1.0e30 * 1ns;
+      ahead = release_ahead_ns[port_gmii[port]] + release_guard_ns;
+      if (frame.hold_class == QCLASS_TT) ahead += 1000.0 + real'(frame.len() + 20) * byte_ns(port);
+      return ahead * 1ns;
+    endfunction
+
+    // Earliest instant at which the last copy that must be sent may release
+    // the frame, as far as known now
+    function realtime first_release(nk_frame frame, realtime now);
+      realtime earliest = frame.hold_from;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (frame.hold_must[p] && frame.hold_open[p] && now - release_ahead(frame, p) > earliest) begin
+          earliest = now - release_ahead(frame, p);
+        end
+      end
+      return earliest;
+    endfunction
+
+    // Most cells another frame may hold at any instant of [from, to]
+    function int cells_high(nk_frame other, realtime from, realtime to);
+      if (hold_last(other) <= from) return 0;
+      return cells_begun(other, to);
+    endfunction
+
+    // Cells another frame surely holds through all of [from, to]
+    function int cells_low(nk_frame other, realtime from, realtime to, realtime now);
+      if (!other.hold_known || other.hold_gone || other.hold_end == 0) return 0;
+      if (first_release(other, now) <= to) return 0;
+      return cells_written(other, from);
+    endfunction
+
+    // Sure fit at the end of reception, from every cell that may be held
+    function bit quota_fits_now(nk_frame frame);
+      real total = real'(frame.hold_cells);
+      foreach (held[frame.hold_class][i]) begin
+        nk_frame other = held[frame.hold_class][i];
+        if (hold_last(other) > frame.hold_start) total += real'(other.hold_cells);
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (receiving[p] == null) total += start_slack_cells;
+        else if (receiving[p].hold_class == frame.hold_class) total += real'(receiving[p].hold_cells);
+      end
+      return total <= real'(frame.hold_quota);
+    endfunction
+
+    // Verdict of a frame once every release before its last cell is known:
+    // 1 every cell surely allocated, -1 a cell surely refused, 0 either
+    function int quota_settle(nk_frame frame, realtime now);
+      nk_frame others[$];
+      bit      sure_fit = 1;
+      bit      sure_drop = 0;
+      realtime last_end = frame.hold_end + alloc_lag_ns * 1ns;
+
+      foreach (held[frame.hold_class][i]) begin
+        nk_frame other = held[frame.hold_class][i];
+        if (other != frame && hold_last(other) > frame.hold_start && other.hold_start < last_end) begin
+          others.push_back(other);
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (receiving[p] != null && receiving[p] != frame &&
+            receiving[p].hold_class == frame.hold_class && receiving[p].hold_start < last_end) begin
+          others.push_back(receiving[p]);
+        end
+      end
+
+      // Cell k is allocated between its first byte on the pins and its last
+      // byte plus the allocation lag
+      for (int k = 0; k < frame.hold_cells; k++) begin
+        real     bt = byte_ns(frame.in_port);
+        realtime from = frame.hold_start + real'(CELL_BYTES * k) * bt * 1ns;
+        realtime to = frame.hold_start + (8.0 + real'(CELL_BYTES * (k + 1))) * bt * 1ns;
+        int      high = k;
+        int      low = k;
+        if (bt == 0.0) from = frame.hold_end;
+        if (k == frame.hold_cells - 1 || to > frame.hold_end) to = frame.hold_end;
+        to += alloc_lag_ns * 1ns;
+        foreach (others[i]) begin
+          high += cells_high(others[i], from, to);
+          low  += cells_low(others[i], from, to, now);
+        end
+        if (high >= frame.hold_quota) sure_fit = 0;
+        if (low >= frame.hold_quota) sure_drop = 1;
+      end
+      return sure_drop ? -1 : (sure_fit ? 1 : 0);
+    endfunction
+
+    function void quota_drop(nk_frame frame);
+      drop(frame, frame.in_port, CNT_DROP_QUOTA);
+      quota_sure_drops[frame.in_port]++;
+      if (frame.cls == CLASS_RC) add_fault(FAULT_QUOTA_RC, frame.in_port, frame.vl);
+      if (frame.cls inside {CLASS_TT, CLASS_SYNC}) add_fault(FAULT_QUOTA_TT, frame.in_port, frame.vl);
+      frame.hold_known = 0;
+      frame.hold_gone  = 1;
+      frame.hold_until = frame.hold_end + (alloc_lag_ns + free_lag_ns) * 1ns;
+    endfunction
+
+    // Sure fit under the backlog limit of a port at commit
+    function bit backlog_fits(nk_frame frame, int port);
+      int limit = backlog_limit[port][frame.hold_class];
+      int total = frame.hold_cells;
+      if (limit >= frame.hold_quota) return 1;
+      foreach (held[frame.hold_class][i]) begin
+        nk_frame other = held[frame.hold_class][i];
+        if (other.hold_gone) continue;
+        if (other.hold_open[port] ||
+            other.hold_port_end[port] + (release_guard_ns + free_lag_ns) * 1ns > frame.hold_end) begin
+          total += other.hold_cells;
+        end
+      end
+      return total <= limit;
+    endfunction
+
+    // A copy seen whole on the transmit pins
+    function void copy_seen(nk_frame frame, int port, realtime t_end);
+      realtime release_from = t_end - release_ahead(frame, port);
+      realtime free_until = t_end + (release_guard_ns + free_lag_ns) * 1ns;
+      if (!frame.hold_added) return;
+      if (!frame.hold_known && !frame.hold_gone) frame.hold_known = 1;
+      frame.hold_open[port]     = 0;
+      frame.hold_port_end[port] = t_end;
+      if (free_until > frame.hold_until) frame.hold_until = free_until;
+      if (frame.hold_must[port] && release_from > frame.hold_from) frame.hold_from = release_from;
+    endfunction
+
+    // A copy that may be lost was passed on its port by a later frame of its
+    // queue, so it is gone from that port. A frame that may have been
+    // dropped at the ingress and had no other reason to lose the copy was
+    // dropped there.
+    function void copy_passed(nk_frame frame, int port, realtime now);
+      if (!frame.hold_added || !frame.hold_open[port]) return;
+      if (!frame.hold_known && !frame.hold_gone && frame.may_drop && !frame.may_mask[port] &&
+          !frame.hold_drained[port]) begin
+        frame.quota_passed = 1;
+        frame.hold_gone    = 1;
+        frame.hold_until   = frame.hold_end + (alloc_lag_ns + free_lag_ns) * 1ns;
+        return;
+      end
+      frame.hold_open[port] = 0;
+      frame.hold_must[port] = 0;
+      if (now + free_lag_ns * 1ns > frame.hold_until) frame.hold_until = now + free_lag_ns * 1ns;
+    endfunction
+
+    // A copy that link down may drain at once
+    function void copy_drained(nk_frame frame, int port);
+      frame.hold_drained[port] = 1;
+      frame.hold_must[port]    = 0;
+    endfunction
+
+    // Frames freed before anything still to be decided began
+    function void hold_expire(realtime now);
+      realtime horizon = now;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (receiving[p] != null && receiving[p].hold_start < horizon) horizon = receiving[p].hold_start;
+      end
+      foreach (settling[i]) begin
+        if (settling[i].quota_pending && settling[i].hold_start < horizon) horizon = settling[i].hold_start;
+      end
+      horizon -= (alloc_lag_ns + free_lag_ns) * 1ns;
+      for (int c = 0; c < NUM_QCLASSES; c++) begin
+        nk_frame kept[$];
+        foreach (held[c][i]) if (hold_last(held[c][i]) > horizon) kept.push_back(held[c][i]);
+        held[c] = kept;
+      end
     endfunction
 
     // ------------------------------------------------------------------------
@@ -380,6 +756,8 @@ package nk_model_pkg;
       frame.may_prune = 0;
       frame.mask      = '0;
       frame.may_mask  = '0;
+      ledger_frame    = null;
+      hold_arrived(frame);
 
       // MAC receive checks, exactly one receive counter per frame
       if (len < MIN_FRAME_BYTES || len > MAX_FRAME_BYTES) begin
@@ -412,14 +790,23 @@ package nk_model_pkg;
       else predict_be(frame, da);
       if (frame.dropped) return;
 
-      // Quota, decided per frame at the ingress port
-      if (quota[qclass_of(frame.cls)] == 0) begin
-        drop(frame, port, CNT_DROP_QUOTA);
-        if (frame.cls == CLASS_RC) add_fault(FAULT_QUOTA_RC, port, frame.vl);
-        if (frame.cls inside {CLASS_TT, CLASS_SYNC}) add_fault(FAULT_QUOTA_TT, port, frame.vl);
+      // Quota, decided per cell at the ingress port
+      frame.hold_class = qclass_of(frame.cls);
+      frame.hold_quota = quota[frame.hold_class];
+      if (frame.hold_cells > frame.hold_quota) begin
+        quota_drop(frame);
         return;
       end
-      if (quota_uncertain[qclass_of(frame.cls)]) frame.may_drop = 1;
+      if (quota_uncertain[frame.hold_class]) begin
+        frame.may_drop  = 1;
+        frame.quota_may = 1;
+      end else if (!quota_fits_now(frame)) begin
+        frame.other_may     = frame.may_drop;
+        frame.quota_pending = 1;
+        frame.may_drop      = 1;
+        ledger_frame        = frame;
+        settling.push_back(frame);
+      end
 
       // Commit pruning, first rule that applies
       mask = frame.mask;
@@ -439,6 +826,9 @@ package nk_model_pkg;
           count(p, CNT_DROP_BACKLOG);
         end else if (backlog_uncertain[p] && frame.cls == CLASS_BE) begin
           frame.may_mask[p] = 1;
+        end else if (!backlog_fits(frame, p)) begin
+          frame.may_mask[p]    = 1;
+          frame.backlog_may[p] = 1;
         end else if (frame.cls == CLASS_TT && p < NUM_NET_PORTS &&
                      tt_hook.tt_limit_reached(frame, p)) begin
           mask[p] = 0;
@@ -447,6 +837,17 @@ package nk_model_pkg;
         end
       end
       frame.mask = mask;
+      if (mask == '0 && frame.quota_pending) begin
+        // Freed as no one's or dropped for the quota, whichever came first
+        frame.quota_pending = 0;
+        frame.dropped       = 1;
+        ledger_frame        = null;
+        ledger_undo(frame, 1);
+        add_uncertain(port, 0, (NUM_CNT'(1) << CNT_DROP_NO_DEST) | (NUM_CNT'(1) << CNT_DROP_QUOTA),
+                      1, 1);
+        if (frame.hold_class != QCLASS_BE) faults_may++;
+        return;
+      end
       if (mask == '0) begin
         drop(frame, port, CNT_DROP_NO_DEST);
         return;
@@ -615,6 +1016,8 @@ package nk_model_pkg;
 
     // Called once per frame that entered a port, after the model predicted it
     function void add(nk_frame frame);
+      model.hold_add(frame);
+      settle($realtime, 0);
       frames.push_back(frame);
       if (frame.dropped) return;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -669,6 +1072,7 @@ package nk_model_pkg;
       end
       copy = by_key[key].pop_front();
       copy.arrived = 1;
+      model.copy_seen(copy.frame, port, t_end);
       copy.frame.arrived_copies++;
       sent_log[port].push_back(copy.frame);
       sent_start[port].push_back(t_start);
@@ -697,6 +1101,9 @@ package nk_model_pkg;
           index = i;
           break;
         end
+        if (!other.arrived && other.may && other.stream == copy.stream) begin
+          model.copy_passed(other.frame, port, t_end);
+        end
         if (other.arrived || other.may) continue;
         if (other.stream == copy.stream) begin
           check(0, $sformatf("port %0d: %s sent before %s of the same stream", port,
@@ -717,6 +1124,7 @@ package nk_model_pkg;
     // End of test: every copy that must arrive did, and lost copies that were
     // allowed are added to the counters they may have gone to.
     function void finish();
+      settle($realtime, 1);
       for (int p = 0; p < NUM_PORTS; p++) begin
         foreach (pending[p][i]) begin
           nk_copy copy = pending[p][i];
@@ -728,7 +1136,8 @@ package nk_model_pkg;
             model.add_uncertain(p, 1, (NUM_CNT'(1) << CNT_DROP_LINK) |
                                       (NUM_CNT'(1) << CNT_DROP_DRAIN) |
                                       (NUM_CNT'(1) << CNT_TX_FRAMES) |
-                                      (NUM_CNT'(model.backlog_uncertain[p]) << CNT_DROP_BACKLOG) |
+                                      (NUM_CNT'(model.backlog_uncertain[p] ||
+                                                copy.frame.backlog_may[p]) << CNT_DROP_BACKLOG) |
                                       (NUM_CNT'(copy.frame.cls == CLASS_TT) << CNT_DROP_TT_LATE),
                                 1, 1);
             // A TT copy dropped at staging as over a cycle old is also logged
@@ -758,9 +1167,74 @@ package nk_model_pkg;
         end else if (frame.may_drop && frame.arrived_copies == 0) begin
           model.add_uncertain(frame.in_port, 0, (NUM_CNT'(1) << CNT_DROP_QUOTA) |
                                                 (NUM_CNT'(1) << CNT_DROP_POLICE), 1, 1);
-          if (frame.cls == CLASS_RC && model.quota_uncertain[QCLASS_RC]) model.faults_may++;
+          if (frame.quota_may) model.quota_open_drops[frame.in_port]++;
+          if (frame.quota_may && frame.cls != CLASS_BE) model.faults_may++;
         end
       end
+    endfunction
+
+    // Quota verdicts left open at the end of reception, decided once every
+    // release that could come before the frame's last cell has been seen
+    function void settle(realtime now, bit all);
+      model.hold_expire(now);
+      while (model.settling.size() != 0) begin
+        nk_frame frame = model.settling[0];
+        int      verdict;
+        if (frame.quota_pending && !all && frame.hold_end + model.settle_ns * 1ns > now) break;
+        void'(model.settling.pop_front());
+        if (!frame.quota_pending) continue;
+        frame.quota_pending = 0;
+        verdict = model.quota_settle(frame, now);
+        if (verdict > 0) admit_late(frame);
+        else if (verdict < 0) drop_late(frame);
+        else begin
+          frame.quota_may = 1;
+          model.ledger_undo(frame, 1);
+        end
+      end
+    endfunction
+
+    function void admit_late(nk_frame frame);
+      model.quota_late_admits++;
+      check(!frame.quota_passed, $sformatf("%s fitted its quota but was passed by a later frame of its queue",
+                                           frame.describe()));
+      frame.hold_known = 1;
+      frame.hold_gone  = 0;
+      frame.ledger_port.delete();
+      frame.ledger_cnt.delete();
+      frame.ledger_fault.delete();
+      if (frame.other_may) return;
+      frame.may_drop = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!frame.mask[p] || frame.may_mask[p] || frame.hold_drained[p]) continue;
+        foreach (pending[p][i]) if (pending[p][i].frame == frame) pending[p][i].may = 0;
+      end
+    endfunction
+
+    function void drop_late(nk_frame frame);
+      check(frame.arrived_copies == 0, $sformatf("%s was sent although its quota was surely exceeded",
+                                                 frame.describe()));
+      model.ledger_undo(frame, 0);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        longint unsigned key;
+        if (!frame.mask[p]) continue;
+        key = frame.key(p);
+        foreach (pending[p][i]) begin
+          if (pending[p][i].frame == frame && !pending[p][i].arrived) begin
+            pending[p].delete(i);
+            break;
+          end
+        end
+        if (by_key.exists(key)) begin
+          foreach (by_key[key][i]) begin
+            if (by_key[key][i].frame == frame) begin
+              by_key[key].delete(i);
+              break;
+            end
+          end
+        end
+      end
+      model.quota_drop(frame);
     endfunction
 
     function bit waited_since(int port, realtime instant);
@@ -774,6 +1248,7 @@ package nk_model_pkg;
 
     // A core reset loses every frame in the chip and clears the counters
     function void core_reset();
+      model.hold_reset();
       for (int p = 0; p < NUM_PORTS; p++) begin
         foreach (pending[p][i]) begin
           pending[p][i].may   = 1;
@@ -802,16 +1277,21 @@ package nk_model_pkg;
         pending[p].push_back(copy);
         by_key[frame.key(p)].push_back(copy);
       end
+      model.hold_add(frame);
     endfunction
 
     // Link down drains the port, so every copy still waiting there may be lost
     function void link_down(int port);
-      foreach (pending[port][i]) pending[port][i].may = 1;
+      foreach (pending[port][i]) begin
+        pending[port][i].may = 1;
+        model.copy_drained(pending[port][i].frame, port);
+      end
     endfunction
 
     // Any copy, including those that may be lost, still waiting on a port
     function int unsigned waiting(bit must_only);
       int unsigned total = 0;
+      settle($realtime, 0);
       for (int p = 0; p < NUM_PORTS; p++) begin
         foreach (pending[p][i]) begin
           if (!pending[p][i].arrived && (!must_only || !pending[p][i].may)) total++;

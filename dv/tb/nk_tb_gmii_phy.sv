@@ -48,6 +48,7 @@ module nk_tb_gmii_phy
       frame.seq      = next_seq++;
       frame.t_start  = $realtime;
       frame.ts_local = ($realtime - time_origin) / 1ns + 4.0 + 8.0 * 7.0;
+      frame_started(frame);
       bytes          = frame.wire_bytes();
 
       // Preamble and SFD

@@ -74,6 +74,11 @@ package nk_tb_pkg;
   // Frames entering and leaving the chip
   // ==========================================================================
 
+  // Called by a PHY model when the start of a frame left it
+  function automatic void frame_started(nk_frame frame);
+    if (!loopback && !core_in_reset) model.rx_started(frame);
+  endfunction
+
   // Called by a PHY model when the last byte of a frame left it
   function automatic void frame_sent(nk_frame frame);
     frames_sent[frame.in_port]++;

@@ -122,6 +122,7 @@ module nk_tb_xgmii_phy
         if (frame != null && start) begin
           frame.t_start  = $realtime;
           frame.ts_local = ($realtime - time_origin) / 1ns + 3.2 + 0.8 * (lane + 7);
+          frame_started(frame);
         end else if (frame != null) begin
           frame.t_end = $realtime;
           frame_sent(frame);
