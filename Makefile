@@ -74,7 +74,7 @@ test:
 # alone at the end.
 CI_BESIDE := formal elab lint
 CI_FIRST  := test-dispatch-overload test-dispatch test-top-lookahead test-top-step_load \
-             test-top-random_mix test-top-host_rings test-top-random_mix-s2 test-top-guard_margin test-top-guard_drr \
+             test-top-random_mix test-top-random_mix-reduced test-top-host_rings test-top-random_mix-s2 test-top-guard_margin test-top-guard_drr \
              test-top-sustained test-top-sustained-min test-top-order_strict \
              test-top-order_strict-min test-top-learn_age test-top-step_staged \
              test-top-slew_dispatch test-top-reset test-top-full_load test-top-full_load-s2 \

@@ -13,3 +13,7 @@ $(eval $(call top_targets,$(ORDER_FULL_NAMES),$(ORDER_REDUCED_NAMES),$(ORDER_MIN
 # The random mix draws its frames from the seed, so a second seed is a
 # second test
 $(eval $(call top_target,random_mix,default,-s2,2))
+
+# The random mix on a 4,096-cell buffer, where the oversubscribed ports fill
+# the BE and RC quotas and the model predicts each quota drop
+$(eval $(call top_target,random_mix,$(TOP_REDUCED_BUILD),-reduced,))

@@ -253,6 +253,55 @@
       end
       $fclose(fd);
       expect_no_learning_loss();
+      report_quota_drops();
+    endtask
+
+    // Quota drops of each ingress port: sure ones, frames whose verdict was
+    // left to timing and did not arrive, and CNT_DROP_QUOTA
+    static task report_quota_drops();
+      int          fd;
+      int unsigned open_lost[NUM_PORTS];
+      int unsigned open_total[NUM_PORTS];
+      int unsigned sure_total = 0;
+      int unsigned lost_total = 0;
+      int unsigned seen_total = 0;
+      logic [31:0] seen;
+
+      scoreboard.settle($realtime, 1);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        open_lost[p]  = 0;
+        open_total[p] = 0;
+      end
+      foreach (scoreboard.frames[i]) begin
+        nk_frame frame = scoreboard.frames[i];
+        if (!frame.quota_may) continue;
+        open_total[frame.in_port]++;
+        if (frame.arrived_copies == 0) open_lost[frame.in_port]++;
+      end
+
+      fd = $fopen({out_folder, "/quota.txt"}, "w");
+      $fwrite(fd, "port  sure  open  open_lost  cnt_drop_quota\n");
+      for (int p = 0; p < NUM_NET_PORTS; p++) begin
+        rd(counter_reg(p, CNT_DROP_QUOTA), seen);
+        $fwrite(fd, "%4d  %4d  %4d  %9d  %14d\n", p, ref_model.quota_sure_drops[p], open_total[p],
+                open_lost[p], seen);
+        if (EN_STATISTICS) begin
+          check(seen >= ref_model.quota_sure_drops[p] &&
+                seen <= ref_model.quota_sure_drops[p] + open_lost[p],
+                $sformatf("port %0d CNT_DROP_QUOTA %0d, predicted %0d sure and %0d left to timing", p,
+                          seen, ref_model.quota_sure_drops[p], open_lost[p]));
+        end
+        sure_total += ref_model.quota_sure_drops[p];
+        lost_total += open_lost[p];
+        seen_total += seen;
+      end
+      $fwrite(fd, "total %0d sure, %0d left to timing and not sent, %0d counted\n", sure_total,
+              lost_total, seen_total);
+      $fwrite(fd, "%0d verdicts settled as a fit after the end of reception\n",
+              ref_model.quota_late_admits);
+      $fclose(fd);
+      note($sformatf("quota drops: %0d sure, %0d left to timing and not sent, %0d counted by the chip",
+                     sure_total, lost_total, seen_total));
     endtask
 
   endclass
