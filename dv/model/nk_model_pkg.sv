@@ -562,14 +562,11 @@ package nk_model_pkg;
 
     // How long before its last byte leaves the pins a copy may be released.
     // An untimed frame has been passed whole to the MAC, whose transmit FIFOs
-    // hold at most D_AHEAD of wire time. A timed frame waits staged from
-    // L_TT before its window. Port 8 has no pins.
+    // hold at most D_AHEAD of wire time. A TT or sync copy may be dropped at
+    // staging and port 8 has no pins, so neither bounds the release.
     function realtime release_ahead(nk_frame frame, int port);
-      real ahead;
-      if (port >= NUM_NET_PORTS) return 1.0e30 * 1ns;
-      ahead = release_ahead_ns[port_gmii[port]] + release_guard_ns;
-      if (frame.hold_class == QCLASS_TT) ahead += 1000.0 + real'(frame.len() + 20) * byte_ns(port);
-      return ahead * 1ns;
+      if (port >= NUM_NET_PORTS || frame.hold_class == QCLASS_TT) return 1.0e30 * 1ns;
+      return (release_ahead_ns[port_gmii[port]] + release_guard_ns) * 1ns;
     endfunction
 
     // Earliest instant at which the last copy that must be sent may release
