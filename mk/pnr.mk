@@ -5,12 +5,13 @@
 include syn/units.mk
 
 PNR_DIR   := $(BUILD)/pnr
-PNR_UNITS  = $(or $(UNIT),$(NK_LAYOUT_UNITS))
+PNR_UNITS  = $(or $(UNIT),$(NK_LAYOUTS))
 
 .PHONY: pnr-report
 
-# Every unit in turn, then one row each. A unit that fails does not stop
-# the others, and the report fails on its missing figures.
+# Every layout in turn (a unit, or each sub-unit of a unit over the layout
+# size), then one row each. A layout that fails does not stop the others,
+# and the report fails on its missing figures.
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# pnr_report.py : one row per laid-out unit
+# pnr_report.py : one row per layout
 # ============================================================================
 
 import pathlib
@@ -15,14 +15,21 @@ class ReportError(Exception):
     pass
 
 
+# Build parameters and layout size of each layout, and the unit it belongs to
 def unit_params(units_mk):
     params = {}
+    units = {}
     for line in units_mk.read_text().splitlines():
-        match = re.match(r"NK_PARAMS_(\w+)\s*:=\s*(.*)$", line)
-        if match:
-            words = match.group(2).split()
-            params[match.group(1)] = " ".join(f"{k}={v}" for k, v in zip(words[::2], words[1::2]))
-    return params
+        match = re.match(r"NK_(PARAMS|SIZE|LAYOUTS)_(\w+)\s*:=\s*(.*)$", line)
+        if not match:
+            continue
+        kind, name, words = match.group(1), match.group(2), match.group(3).split()
+        if kind == "LAYOUTS":
+            units.update((layout, name) for layout in words)
+        else:
+            pairs = [f"{key}={value}" for key, value in zip(words[::2], words[1::2])]
+            params[name] = " ".join(params.get(name, "").split() + pairs)
+    return params, units
 
 
 def read_summary(path):
@@ -93,10 +100,10 @@ def unit_row(pnr_dir, unit, params):
 
 def main():
     if len(sys.argv) < 3:
-        sys.exit("usage: pnr_report.py <pnr folder> <unit>...")
+        sys.exit("usage: pnr_report.py <pnr folder> <layout>...")
     pnr_dir = pathlib.Path(sys.argv[1])
-    params = unit_params(pathlib.Path(__file__).resolve().parent.parent / "syn" / "units.mk")
-    header = ["unit", "parameters", "cells", "macros", "routed", "DRC", "setup WC",
+    params, units = unit_params(pathlib.Path(__file__).resolve().parent.parent / "syn" / "units.mk")
+    header = ["layout", "unit", "parameters", "cells", "macros", "routed", "DRC", "setup WC",
               "hold WC", "setup BC", "hold BC", "minutes", "peak GB", "result"]
     print(" | ".join(header))
     failed = 0
@@ -106,8 +113,8 @@ def main():
         except ReportError as error:
             met, cells = False, [params.get(unit, "default"), f"FAILED: {error}"]
         failed += not met
-        print(" | ".join([unit] + cells))
-    print(f"{len(sys.argv) - 2 - failed} of {len(sys.argv) - 2} units met every target")
+        print(" | ".join([unit, units.get(unit, unit)] + cells))
+    print(f"{len(sys.argv) - 2 - failed} of {len(sys.argv) - 2} layouts met every target")
     sys.exit(1 if failed else 0)
 
 

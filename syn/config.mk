@@ -34,9 +34,12 @@ export SYNTH_MINIMUM_KEEP_SIZE = 20000
 export SYNTH_CANONICALIZE_TCL = $(NK_HOME)/syn/keep_copies.tcl
 
 # A unit alone (NK_UNIT, from make synth-unit or make pnr) is small enough
-# to map flat. A layout unit may name a module with its own parameters.
+# to map flat. A layout unit may name a module with its own parameters, and
+# <unit>_full is the unit at full size.
+NK_BASE_UNIT = $(patsubst %_full,%,$(NK_UNIT))
+
 ifneq ($(NK_UNIT),)
-export NK_MODULE          = $(or $(NK_MODULE_$(NK_UNIT)),$(NK_UNIT))
+export NK_MODULE          = $(or $(NK_MODULE_$(NK_BASE_UNIT)),$(NK_BASE_UNIT))
 export DESIGN_NAME        = $(NK_MODULE)
 export DESIGN_NICKNAME    = $(NK_UNIT)
 export SYNTH_HIERARCHICAL = 0
@@ -62,19 +65,28 @@ export GDS_ALLOW_EMPTY  = fake.*
 include $(NK_HOME)/syn/units.mk
 
 # The constraints take the port clock periods of nk_mac from this
-export NK_PORT_GMII = $(if $(filter nk_mac_gmii,$(NK_UNIT)),1,0)
+export NK_PORT_GMII = $(if $(filter nk_mac_gmii,$(NK_BASE_UNIT)),1,0)
 
 # The constraints time these unit pins as pins of the chip
-export NK_UNIT_CHIP_PINS = $(if $(NK_UNIT),$(NK_CHIP_PINS) $(NK_CHIP_PINS_$(NK_UNIT)))
+export NK_UNIT_CHIP_PINS = $(if $(NK_UNIT),$(NK_CHIP_PINS) $(NK_CHIP_PINS_$(NK_BASE_UNIT)))
+
+# The other layouts of a unit are black boxes in its rest, and their pins
+# become pins of the rest (syn/black_boxes.tcl)
+ifneq ($(NK_BLACKBOXES_$(NK_BASE_UNIT)),)
+export SYNTH_BLACKBOXES       = $(NK_BLACKBOXES_$(NK_BASE_UNIT))
+export SYNTH_CANONICALIZE_TCL = $(NK_HOME)/syn/black_boxes.tcl
+endif
 
 # The gate-level test takes the front end of the flow at the sizes of the test
 # network, and maps it flat in its own steps (mk/gate.mk). Its FIFOs keep
 # their words in register-file macros from 64 bits (nk_ram_pkg).
 NK_PARAMS_reduced := NUM_CELLS 256 NUM_VLS 64 BE_TABLE_SETS 16 SCHED_DEPTH 16
 
+NK_UNIT_PARAMS = $(NK_PARAMS_$(NK_BASE_UNIT)) $(if $(filter %_full,$(NK_UNIT)),,$(NK_SIZE_$(NK_UNIT)))
+
 ifneq ($(NK_UNIT),)
-ifneq ($(NK_PARAMS_$(NK_UNIT)),)
-export VERILOG_TOP_PARAMS = $(NK_PARAMS_$(NK_UNIT))
+ifneq ($(strip $(NK_UNIT_PARAMS)),)
+export VERILOG_TOP_PARAMS = $(strip $(NK_UNIT_PARAMS))
 endif
 else ifeq ($(NK_REDUCED),1)
 export VERILOG_TOP_PARAMS = $(NK_PARAMS_reduced)
