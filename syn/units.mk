@@ -17,7 +17,7 @@ NK_LAYOUT_UNITS := nk_mac_xgmii nk_mac_gmii nk_ingress nk_lookup nk_buffer nk_qu
 NK_LAYOUTS_nk_ingress  := nk_ingress_port nk_ingress_pipe nk_police nk_vl_stats nk_ingress_rest
 NK_LAYOUTS_nk_egress   := nk_egress_guard nk_egress_tt nk_egress_rest
 NK_LAYOUTS_nk_sched    := nk_sched_port nk_sched_rest
-NK_LAYOUTS_nk_hostport := nk_host_tx nk_host_rx nk_hostport_rest
+NK_LAYOUTS_nk_hostport := nk_host_tx nk_host_rx nk_host_desc nk_hostport_rest
 NK_LAYOUTS_nk_csr      := nk_csr_stats nk_csr_rest
 
 NK_LAYOUTS := $(foreach unit,$(NK_LAYOUT_UNITS),$(or $(NK_LAYOUTS_$(unit)),$(unit)))
@@ -33,7 +33,7 @@ NK_MODULE_nk_csr_rest      := nk_csr
 NK_BLACKBOXES_nk_ingress_rest  := nk_ingress_port nk_ingress_pipe nk_police nk_vl_stats
 NK_BLACKBOXES_nk_egress_rest   := nk_egress_guard nk_egress_tt
 NK_BLACKBOXES_nk_sched_rest    := nk_sched_port
-NK_BLACKBOXES_nk_hostport_rest := nk_host_tx nk_host_rx
+NK_BLACKBOXES_nk_hostport_rest := nk_host_tx nk_host_rx nk_host_desc
 NK_BLACKBOXES_nk_csr_rest      := nk_csr_stats
 
 # ============================================================================
@@ -91,5 +91,6 @@ NK_CHIP_PINS_nk_hostport      := i_axi_* o_axi_*
 NK_CHIP_PINS_nk_hostport_rest := i_axi_* o_axi_*
 NK_CHIP_PINS_nk_host_tx       := i_r_*
 NK_CHIP_PINS_nk_host_rx       := o_aw* i_aw_ready o_w_* i_w_ready i_b_*
+NK_CHIP_PINS_nk_host_desc     := i_r_*
 NK_CHIP_PINS_nk_csr           := i_axil_* o_axil_* o_irq
 NK_CHIP_PINS_nk_csr_rest      := i_axil_* o_axil_* o_irq
