@@ -15,6 +15,7 @@ NK_LAYOUT_UNITS := nk_mac_xgmii nk_mac_gmii nk_ingress nk_lookup nk_buffer nk_qu
 # out as the layouts below. The rest of a unit is its top with the other
 # layouts as black boxes, whose pins become pins of the rest.
 NK_LAYOUTS_nk_ingress  := nk_ingress_port nk_ingress_pipe nk_police nk_vl_stats nk_ingress_rest
+NK_LAYOUTS_nk_buffer   := nk_buf_write nk_buffer_rest
 NK_LAYOUTS_nk_egress   := nk_egress_guard nk_egress_tt nk_egress_rest
 NK_LAYOUTS_nk_sched    := nk_sched_port nk_sched_rest
 NK_LAYOUTS_nk_hostport := nk_host_tx nk_host_rx nk_host_desc nk_hostport_rest
@@ -25,12 +26,14 @@ NK_LAYOUTS := $(foreach unit,$(NK_LAYOUT_UNITS),$(or $(NK_LAYOUTS_$(unit)),$(uni
 NK_MODULE_nk_mac_xgmii     := nk_mac
 NK_MODULE_nk_mac_gmii      := nk_mac
 NK_MODULE_nk_ingress_rest  := nk_ingress
+NK_MODULE_nk_buffer_rest   := nk_buffer
 NK_MODULE_nk_egress_rest   := nk_egress
 NK_MODULE_nk_sched_rest    := nk_sched
 NK_MODULE_nk_hostport_rest := nk_hostport
 NK_MODULE_nk_csr_rest      := nk_csr
 
 NK_BLACKBOXES_nk_ingress_rest  := nk_ingress_port nk_ingress_pipe nk_police nk_vl_stats
+NK_BLACKBOXES_nk_buffer_rest   := nk_buf_write
 NK_BLACKBOXES_nk_egress_rest   := nk_egress_guard nk_egress_tt
 NK_BLACKBOXES_nk_sched_rest    := nk_sched_port
 NK_BLACKBOXES_nk_hostport_rest := nk_host_tx nk_host_rx nk_host_desc
@@ -61,6 +64,8 @@ NK_SIZE_nk_vl_stats     := NUM_VLS 128
 NK_SIZE_nk_ingress_rest := NUM_VLS 128
 NK_SIZE_nk_lookup       := NUM_VLS 64 BE_TABLE_SETS 16
 NK_SIZE_nk_buffer       := NUM_CELLS 2048
+NK_SIZE_nk_buf_write    := NUM_CELLS 2048
+NK_SIZE_nk_buffer_rest  := NUM_CELLS 2048
 NK_SIZE_nk_queue        := NUM_VLS 128 NUM_CELLS 256
 NK_SIZE_nk_egress       := NUM_VLS 128
 NK_SIZE_nk_egress_rest  := NUM_VLS 128
@@ -77,7 +82,7 @@ NK_SIZE_nk_sched_rest   := SCHED_DEPTH 64
 # on an 816 um edge), so their pins also use M6 and M7. The spacing stays at
 # two tracks, because the clock pin of nk_sync left metal spacing violations
 # with its neighbours one track apart.
-NK_DENSE_PINS := nk_buffer nk_ingress nk_lookup nk_egress nk_sched nk_sync \
+NK_DENSE_PINS := nk_buffer nk_ingress nk_lookup nk_egress nk_sched nk_sync nk_buf_write nk_buffer_rest \
                  nk_ingress_pipe nk_ingress_rest nk_egress_tt nk_egress_rest nk_sched_rest \
                  nk_csr_rest nk_hostport_rest
 
