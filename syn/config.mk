@@ -108,6 +108,16 @@ export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 endif
 
+# The register-file macros have their 150 to 212 pins on one long edge. With
+# the 2 um halo, the macro placer set nk_lookup's 32 VLAN table tiles in rows
+# 4 um apart with no standard-cell row between them, so every pin and the
+# tie cell of every unused data bit was reached from outside the row. These
+# layouts keep 12 um between macros, with rows in it, in a larger core.
+ifneq ($(filter $(NK_UNIT),$(NK_MACRO_ROOM)),)
+export MACRO_PLACE_HALO = 6 6
+export CORE_UTILIZATION = 25
+endif
+
 # ============================================================================
 # Timing repair
 # ============================================================================

@@ -86,6 +86,9 @@ NK_DENSE_PINS := nk_buffer nk_ingress nk_lookup nk_egress nk_sched nk_sync nk_bu
                  nk_ingress_pipe nk_ingress_rest nk_egress_tt nk_egress_rest nk_sched_rest \
                  nk_csr_rest nk_hostport_rest
 
+# Layouts with many macros, which get wider channels between them
+NK_MACRO_ROOM := nk_lookup nk_buffer_rest nk_egress_tt nk_egress_rest
+
 # Unit pins that are pins of the chip keep the timing of the whole-chip
 # constraints. The core reset reaches every unit straight from its pin.
 NK_CHIP_PINS                  := i_rst_n
