@@ -49,8 +49,10 @@ if {[llength $time_cells] > 0} {
 # port's pick and pop logic, and paths into the FIFO and in-flight counts
 set ring_pointers [get_cells -quiet -hierarchical {*g_ring*u_fifo.g_flop.rd_ptr_r*}]
 set ring_counts   [get_cells -quiet -hierarchical {*g_ring*u_fifo.o_count* *inflight_r*}]
+set black_boxes [expr {[info exists ::env(SYNTH_BLACKBOXES)] ? $::env(SYNTH_BLACKBOXES) : {}}]
+set ring_owners {nk_top nk_hostport nk_host_desc}
 if {([llength $ring_pointers] == 0 || [llength $ring_counts] == 0)
-    && $::env(DESIGN_NAME) in {nk_top nk_hostport}} {
+    && $::env(DESIGN_NAME) in $ring_owners && "nk_host_desc" ni $black_boxes} {
   puts "sta: no descriptor ring FIFO registers found"
   exit 1
 }
