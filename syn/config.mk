@@ -118,6 +118,10 @@ export MACRO_PLACE_HALO = 6 6
 export CORE_UTILIZATION = 25
 endif
 
+ifneq ($(NK_UTILIZATION_$(NK_UNIT)),)
+export CORE_UTILIZATION = $(NK_UTILIZATION_$(NK_UNIT))
+endif
+
 # ============================================================================
 # Timing repair
 # ============================================================================

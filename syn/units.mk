@@ -14,7 +14,7 @@ NK_LAYOUT_UNITS := nk_mac_xgmii nk_mac_gmii nk_ingress nk_lookup nk_buffer nk_qu
 # A unit still over the layout size at a size that keeps its macros is laid
 # out as the layouts below. The rest of a unit is its top with the other
 # layouts as black boxes, whose pins become pins of the rest.
-NK_LAYOUTS_nk_ingress  := nk_ingress_port nk_ingress_pipe nk_police nk_vl_stats nk_ingress_rest
+NK_LAYOUTS_nk_ingress  := nk_ingress_port nk_ingress_rest
 NK_LAYOUTS_nk_buffer   := nk_buf_write nk_buffer_rest
 NK_LAYOUTS_nk_egress   := nk_egress_guard nk_egress_tt nk_egress_rest
 NK_LAYOUTS_nk_sched    := nk_sched_port nk_sched_rest
@@ -32,7 +32,7 @@ NK_MODULE_nk_sched_rest    := nk_sched
 NK_MODULE_nk_hostport_rest := nk_hostport
 NK_MODULE_nk_csr_rest      := nk_csr
 
-NK_BLACKBOXES_nk_ingress_rest  := nk_ingress_port nk_ingress_pipe nk_police nk_vl_stats
+NK_BLACKBOXES_nk_ingress_rest  := nk_ingress_port
 NK_BLACKBOXES_nk_buffer_rest   := nk_buf_write
 NK_BLACKBOXES_nk_egress_rest   := nk_egress_guard nk_egress_tt
 NK_BLACKBOXES_nk_sched_rest    := nk_sched_port
@@ -58,9 +58,6 @@ NK_PARAMS_nk_sched_port   := PORT_ID 0 GMII 0
 # log2(NUM_CELLS)), the learning table (BE_TABLE_SETS x 272) and a schedule
 # bank (SCHED_DEPTH x 77).
 NK_SIZE_nk_ingress      := NUM_VLS 128
-NK_SIZE_nk_ingress_pipe := NUM_VLS 128
-NK_SIZE_nk_police       := NUM_VLS 128
-NK_SIZE_nk_vl_stats     := NUM_VLS 128
 NK_SIZE_nk_ingress_rest := NUM_VLS 128
 NK_SIZE_nk_lookup       := NUM_VLS 64 BE_TABLE_SETS 16
 NK_SIZE_nk_buffer       := NUM_CELLS 2048
@@ -83,11 +80,17 @@ NK_SIZE_nk_sched_rest   := SCHED_DEPTH 64
 # two tracks, because the clock pin of nk_sync left metal spacing violations
 # with its neighbours one track apart.
 NK_DENSE_PINS := nk_buffer nk_ingress nk_lookup nk_egress nk_sched nk_sync nk_buf_write nk_buffer_rest \
-                 nk_ingress_pipe nk_ingress_rest nk_egress_tt nk_egress_rest nk_sched_rest \
+                 nk_ingress_rest nk_egress_tt nk_egress_rest nk_sched_rest \
                  nk_csr_rest nk_hostport_rest
 
 # Layouts with many macros, which get wider channels between them
 NK_MACRO_ROOM := nk_lookup nk_buffer_rest nk_egress_tt nk_egress_rest
+
+# Layouts whose pins, not their cells, set the size of the core. Its edge
+# holds about 18 pins per um on M4 to M7 at two tracks, and the utilization
+# below leaves 15% to spare (nk_buf_write has 6,914 pins and 2,140 um2 of
+# cells).
+NK_UTILIZATION_nk_buf_write := 18
 
 # Unit pins that are pins of the chip keep the timing of the whole-chip
 # constraints. The core reset reaches every unit straight from its pin.
