@@ -161,13 +161,42 @@ model:
 # ============================================================================
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_WORK  := $(BUILD)/mutants
+MUTANTS      := $(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK)
 
-# Every row, each on its own copy of the tree with its own build
-mutants:
-	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --work $(BUILD)/mutants
+# Rows as id:target, and the tests that judge them
+MUTANT_ROWS    := $(shell awk -F'\t' '/^M[0-9]/ { print $$1 ":" $$7 }' $(MUTANT_TABLE))
+MUTANT_IDS     ?= $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
+mutant_target   = $(lastword $(subst :, ,$(filter $(1):%,$(MUTANT_ROWS))))
+KNOWN_TARGETS  := $(shell awk -F'\t' '/^[^#]/ { print $$1 }' dv/known_issues.tsv)
+MUTANT_TARGETS  = $(filter-out $(KNOWN_TARGETS),$(sort $(foreach id,$(MUTANT_IDS),$(call mutant_target,$(id)))))
+MUTANT_BINARIES = $(sort $(foreach target,$(MUTANT_TARGETS),\
+                    $(if $(TOP_CONFIG_$(target)),$(TOP_BUILD)/$(TOP_CONFIG_$(target))/Vnk_tb_top)))
+
+# A row is judged only by a test that passes on the unmodified tree. Inside
+# make ci that result comes from the same run, and alone the tests run here
+# first, one at a time, which also leaves the objects that the copies reuse.
+MUTANT_STATUS = $(or $(NK_TEST_STATUS),$(BUILD)/results/mutants-base/status.tsv)
+
+.PHONY: mutants mutants-base mutants-draw $(addprefix mutant-,$(MUTANT_IDS))
+
+# Rows run in parallel as make -j allows, each on its own copy of the tree
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	@$(MUTANTS) report $(MUTANT_IDS)
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%: mutants-base
+	@rm -f $(MUTANT_WORK)/$*.json
+	@$(MUTANTS) run $* --status $(MUTANT_STATUS) \
+	  --build $(or $(TOP_CONFIG_$(call mutant_target,$*)),unit)
+
+mutants-base: $(MUTANT_BINARIES)
+	@if [ -z "$${NK_TEST_STATUS:-}" ]; then \
+	  MAKE="$(MAKE)" NK_LAST="" NK_JOBS=1 NK_PREBUILD=no scripts/run_targets.sh \
+	    $(BUILD)/results/mutants-base $(MUTANT_TARGETS) | tail -n 1 || true; \
+	fi
 
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)
+	$(MUTANTS) draw
 
 clean:
 	rm -rf $(BUILD)/* obj_dir

@@ -13,7 +13,7 @@ $(eval $(call top_targets,$(MUTANT_NAMES),,,))
 # ----------------------------------------------------------------------------
 
 # One line per top-level target: the target, its build and that build's
-# binary. scripts/mutants.py runs each row on the build of its test.
+# binary
 .PHONY: mutant-builds
 mutant-builds:
 	@$(foreach target,$(TOP_TESTS),$(if $(TOP_CONFIG_$(target)),\
