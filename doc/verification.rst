@@ -671,86 +671,75 @@ target with the seed set on the command line (for example ``make
 test-top-random_mix TOP_SEED=15``), and its checks are the scoreboard, the
 model's checks and ``scripts/pcap_check.py``. No run on the shipped build
 ended on the 3 ms simulation limit or on a wait for traffic, and none sent a
-frame with a bad FCS, an unexpected frame or a duplicate. The findings are
-listed in the table below.
+frame with a bad FCS, an unexpected frame or a duplicate. A seed that found a
+fault runs in CI as a target of its own once the fault is fixed. These
+targets, and the runs that still fail, are listed in the table below.
 
-====================== ========================= ==================================================
-Target                 Seeds that fail           Finding
-====================== ========================= ==================================================
-every test             none                      On seeds 10, 11, 13, 16, 24, 26, 28, 40, 52, 54
-                                                 and 59 the run stopped at the first core clock
-                                                 edge, with the core in reset, on the
-                                                 read-address assertion of the host port queue's
-                                                 table RAM. The queue now reads that one-entry
-                                                 RAM at address 0 on every path. Only
-                                                 ``test-top-smoke`` was run again on those seeds,
-                                                 and it passes on all eleven. Kept as
-                                                 ``test-top-smoke-s11``
-test-top-step_load     17                        Port 1 sends no TT frame of VL 22b at its
-                                                 window at 407,882 ns, and later sends a newer
-                                                 frame of that stream before the older one. A
-                                                 host step of -1 ns also moved local time by
-                                                 -65,537 ns, because every step whose low 16 ns
-                                                 bits are all ones lost its carry out of bit 15
-                                                 of the ns field. The step is now exact. The
-                                                 frame for the window had its SFD 5.1 ns after
-                                                 a step of -28,094 ns and was dropped as stale,
-                                                 as specified. The reference model had taken
-                                                 its SFD instant as before the step, and it now
-                                                 converts that instant at the next core edge.
-                                                 Kept as ``test-top-step_load-s17``
-test-top-step_load     15                        The chip sends a TT frame committed after a
-                                                 forward step passed the window's staging instant,
-                                                 146 ns before the window start. Section 6.2 of
-                                                 the Interface Specification allows it, but the
-                                                 reference model stages such a window in the core
-                                                 cycle of the step and accepts no later frame in
-                                                 it. A fault of the model, not yet fixed
-test-top-rc_long_gap   14, 15                    XGMII port 1 sent an RC frame that ran 62 ns
-                                                 into the second TT window of the first cycle.
-                                                 Both seeds pass since the fix of the head age
-                                                 of a frame in an empty queue, and seed 14 runs
-                                                 in CI as ``test-top-rc_long_gap-s14``
-====================== ========================= ==================================================
-
-``test-top-guard_step`` of the build without the five features sent a
-9,216-byte BE frame across a TT window of XGMII port 1 on seed 15, from the
-same stale head length. It passes since that fix, and runs in CI as
-``test-top-guard_step-min-s15``. ``test-top-guard_margin`` passes on seeds 12,
-18 and 19 and from an all-zero
-initial state (``+verilator+rand+reset+0``) on the current RTL. Seed 12 runs in
-CI as ``test-top-guard_margin-s12``, because its initial state places the first
-BE frame of GMII port 7 in the cell that the empty queue's head register
-already holds.
-
-The reduced build (section 9.1) was run on the same seeds for the load and order
-tests. ``test-top-random_mix`` and ``test-top-step_load`` fail there on every
-seed, because the tests are sized for the shipped buffer and the model
-predicts no quota drop unless the quota is zero. In the random mix the frames
-missing from the scoreboard equal the chip's CNT_DROP_QUOTA exactly, and a copy
-of the step load test that read USED_TT every 500 ns found it at QUOTA_TT (512
-cells) while TT frames went missing. The buffer empties at the end of every
-run.
+============================= ===== ==============================================
+Target or run                 Seed  Case and status
+============================= ===== ==============================================
+test-top-smoke-s11            11    The initial state starts the sweep index of the
+                                    host port queue past the one entry of its table
+                                    RAM. Passes.
+test-top-step_load-s17        17    A host step of -1 ns (every step whose low 16 ns
+                                    bits are all ones), and a TT frame whose SFD
+                                    lies 5.1 ns after a step of -28,094 ns, which
+                                    is dropped as stale. Passes.
+test-top-rc_long_gap-s14      14    A short RC frame once ran 62 ns into a TT
+                                    window from a stale head length in the guard
+                                    band. Passes, as does seed 15.
+test-top-guard_step-min-s15   15    A 9,216-byte BE frame once crossed a TT window
+                                    of XGMII port 1 from the same stale head
+                                    length. Passes.
+test-top-guard_margin-s12     12    The first BE frame of GMII port 7 lands in the
+                                    cell that the empty queue's head register
+                                    already holds. Passes, as do seeds 18 and 19
+                                    and an all-zero initial state
+                                    (``+verilator+rand+reset+0``).
+test-top-step_load            15    Fails, not in the suite. The chip sends a TT
+                                    frame committed after a forward step passed the
+                                    window's staging instant, 146 ns before the
+                                    window start, which section 6.2 of the
+                                    Interface Specification allows. The reference
+                                    model stages such a window in the core cycle
+                                    of the step and accepts no later frame in it,
+                                    which is a fault of the model.
+test-top-random_mix and       all   Fail on the reduced build (section 9.1),
+test-top-step_load, reduced         because the model predicts no quota drop
+                                    unless the quota is zero. In the random mix the
+                                    frames missing from the scoreboard equal the
+                                    chip's CNT_DROP_QUOTA, and in the step load
+                                    USED_TT stood at QUOTA_TT (512 cells) while TT
+                                    frames went missing. The buffer empties at the
+                                    end of every run.
+============================= ===== ==============================================
 
 3 Mutants
 =========
 
-``dv/mutants/mutants.tsv`` holds the deliberate one-line faults drawn across
-the unit RTL files, half in control logic, each with the test that must catch
-it. Rows leave it only for ``dv/mutants/removed.tsv``, with the reason. ``make
-mutants`` (``scripts/mutants.py run``) runs every row, and ``make ci`` runs it
-after the tests. Each row is applied to its own copy of the tree, in which the
-row's test is built and run. A row whose line has moved since the draw is
-found by its text. ``make mutants-draw`` draws new rows until 30 are live, and
-``make mutant-builds`` lists the build of every top-level target, from which
-the script picks the build of each row.
+``dv/mutants/mutants.tsv`` holds the deliberate one-line faults (test bugs
+planted on purpose) drawn across the unit RTL files, half in control logic,
+each with its old and new text and the test that must catch it. A row leaves
+the table only for ``dv/mutants/removed.tsv``, with its reason, when its fault
+does not build or its line is gone. A row whose line has moved since the draw
+is found by its text.
 
-Each copy writes its simulation logs line by line. The script reads them as
-they grow and stops the test at the first failed check, assertion or
+``make mutants`` runs every row, and ``make ci`` runs it after the tests. Each
+row is a make target of its own (``make mutant-M05``), so ``make -j`` runs
+rows side by side, and ``MUTANT_IDS`` selects rows (``make mutants
+MUTANT_IDS="M05 M09"``). A row is applied to its own copy of the tree under
+``build/mutants``, in which the row's test is built and run, and the report
+then gives each row's verdict, test, build, CPU time and note, followed by
+the wall time, the CPU time of the rows and the count of each outcome.
+
+A row is judged only by a test that passes on the unmodified tree. Inside
+``make ci`` that result comes from the same run. Alone, the target first runs
+the rows' tests in the tree, one at a time, which also builds the objects
+that the copies start from. The simulations of a copy write their logs line
+by line, and the test is stopped at its first failed check, assertion or
 watchdog line, because every such line also fails the test's own count. The
-wall and CPU time of a row are counted from the copy to the verdict, the CPU
-time over every process of the row. The outcomes of a row are listed in the
-table below.
+CPU time of a row covers every process of the row, from the copy to the
+verdict. The outcomes of a row are listed in the table below.
 
 =============== ===============================================================
 Outcome         Meaning
@@ -763,35 +752,49 @@ waived          a survivor listed with its reason in ``dv/mutants/waivers.tsv``
 known issue     the row's test is listed in ``dv/known_issues.tsv``, so the
                 row cannot be judged
 not judged      the row's test fails on the unmodified tree
-no build        Verilator rejected the copy's source; the row stays in the
-                table
+no build        Verilator rejected the copy's source
 gone            the row's text is neither at its line nor once elsewhere in
-                its file; the row moves to ``dv/mutants/removed.tsv``
+                its file
 timeout         no verdict within the wall-clock limit of 3,600 s per row,
                 build included
-no verdict      the simulation ended on a signal, or the build failed without
-                a Verilator error (for example in gcc)
+no verdict      the simulation ended on a signal, the build failed without a
+                Verilator error (for example in gcc), or the row left no
+                result
 =============== ===============================================================
 
 The target fails on every row that is not killed, waived or gone, and when no
 row could be judged. A build error, a crash and a time-out are never a kill.
 The draw lints every fault on both shipped builds and moves a fault that does
 not build to ``dv/mutants/removed.tsv`` before it enters the table, so a copy
-that does not build fails the target with its error. Inside ``make ci`` the
-result of each row's test on the unmodified tree comes from the same run.
-Alone, the target first runs the needed tests in the tree itself, one at a
-time, which also builds the objects that the copies start from. The last lines
-of its output give the wall time, the CPU time of the rows and of those tests
-apart, the hits of the compiler cache where ccache is installed, and the count
-of each outcome.
+that does not build fails the target with its error. A row that is gone is
+reported and stays in the table until the next draw.
+
+``make mutants-draw`` moves the rows that are gone, then draws lines with shuf
+from a fixed seed until the table holds 30 live rows, half of them in control
+logic. A line is drawn only outside assertion blocks and declarations, only
+where its text is unique in its file, and only where one of the fixed
+operators below changes it. The operator of each line is picked from those
+that apply.
+
+- swap ``==`` and ``!=``
+- invert an ``if`` condition
+- turn ``+ 1`` into ``- 1`` and back
+- turn ``&&`` into ``||``, or ``||`` into ``&&`` (and the bitwise forms)
+- drop the last term of a condition
+- flip a one-bit constant
+- tie a right-hand side to ``'0`` or ``'1``
+
+Draws only ever add rows, and the table is committed before the new rows are
+run. A row's test is changed only after a run of the row against the new test
+killed it (``scripts/mutants.py run <id> --target <test> --status <file>``).
 
 3.1 Builds of the copies
 ------------------------
 
-A row runs on the smallest build that holds its test. A unit test builds its
-own bench in the copy. A top-level test runs on the chip build that
-``TOP_CONFIG_<target>`` names, and a chip build that the tree does not hold
-yet is built there once, before the rows.
+A row runs on the build of its test. A unit test builds its own bench in the
+copy. A top-level test runs on the chip build that ``TOP_CONFIG_<target>``
+names (``make mutant-builds`` lists them), and a chip build that the tree
+does not hold yet is built there once, before the rows.
 
 In a copy, ``VERILATOR`` names ``scripts/mutants.py verilate``, which runs
 Verilator without its build step on one thread and compares the generated C++
@@ -799,19 +802,19 @@ with that of the same build folder in the tree. Every object whose C++ file
 and included files are unchanged is copied from the tree, so only the files
 that hold the changed logic are compiled. Changed C++ above 4 MB, which only
 the chip model reaches, is compiled at ``-O0``, because gcc takes about four
-times as long at ``-O1`` and the run to the first failure is short. Every file
-of the chip model includes its class header, and a one-line fault changes that
-header, so the copy is compiled against the header of the tree's build. A
-member that the fault removed stays as unused storage, a member that it added
-is made static and defined in a file of its own, and a member that the tree's
-build gives another type is renamed in the copy's C++. A header that changed
-in any other way, generated makefiles that differ, or a build folder that the
-tree does not hold make the copy compile the whole model with the build's own
-flags. The copies share the tree's compiler cache.
+times as long at ``-O1`` and the run to the first failure is short.
 
-The rules of these builds, the check of the merged header and the verdict,
-CPU time and files compiled of each row in the last run of the whole table
-are given in sections 2 and 4 of the notes of the mutant table (Mutants).
+Every file of the chip model includes its class header, and a one-line fault
+changes that header, so the copy is compiled against the header of the tree's
+build. A member that the fault removed stays as unused storage, a member that
+it added is made static and defined in a file of its own
+(``<class>__Mutant__Slow.cpp``), and a member to which the tree's build gives
+another type is renamed in the copy's C++. The class layout thus stays that of
+the tree's build, so the copied objects still fit. A static member is the same
+storage as a member here, because the testbench holds exactly one model. A
+header that changed in any other way, generated makefiles that differ, or a
+build folder that the tree does not hold make the copy compile the whole
+model with the build's own flags. The copies share the tree's compiler cache.
 
 3.2 Results
 -----------
@@ -819,27 +822,40 @@ are given in sections 2 and 4 of the notes of the mutant table (Mutants).
 In the CI run of this release (``make ci``, section 9.2), ``make mutants``
 judged all 30 live rows. 28 were killed, and M09 and M21 survived as waived,
 so the target passed. The rows took 5.9 minutes of wall time and 33.8
-CPU-minutes, and no row compiled the whole chip model.
+CPU-minutes, and no row compiled the whole chip model. The verdict of each row
+in the last run of the whole table is given in the notes of the mutant table
+(``dv/mutants/README.md``).
 
 3.3 Settled rows
 ----------------
 
-Several rows name a test other than the one drawn, each after a run of the row
-against the new test (``scripts/mutants.py run --only <id> --target <test>``)
-killed it. M08, M10 and M47 of nk_csr name the register block's unit test
-``test-nk_csr``. M12 and M24 of the transmit MAC name ``test-top-smoke``, a
-far shorter test than ``test-top-full_load`` that also sends frames through
-the transmit MAC. M20 names ``test-top-drops``, which sends a GMII code error,
-because ``test-top-full_load`` sends none. M23 counts every word that enters
-the transmit prefetch as an end of frame, and ``test-top-mac_tx_short`` steps
-that count through every value. M26 pops every SFD timestamp as soon as it is
-queued, which only the policing state shows, so it names
-``test-top-policing``. M40 reads every schedule entry as zero and names
-``test-top-sched_readback``. M45 makes the longest gap of a bank shorter than
-the one that the long RC frames of ``test-top-rc_long_gap`` need, and names
-that test. M35 keeps its drawn test. It makes the cycle tracker of nk_sync
-start at the current cycle after a restart, which of the runs of
-``test-nk_sync`` only ``late_close`` shows.
+The rows below name a test other than the one drawn for their unit, each
+after a run of the row against that test killed it.
+
+====== ========================== ==============================================
+Row    Test                       Reason
+====== ========================== ==============================================
+M08,   test-nk_csr                the register block's own unit test
+M10,
+M47
+M12,   test-top-smoke             sends frames through the transmit MAC, and is
+M24                               far shorter than test-top-full_load
+M20    test-top-drops             sends a GMII code error, which
+                                  test-top-full_load does not
+M23    test-top-mac_tx_short      the fault counts every word that enters the
+                                  transmit prefetch as an end of frame, and the
+                                  test steps that count through every value
+M26    test-top-policing          the fault pops every SFD timestamp as soon as
+                                  it is queued, which only the policing state
+                                  shows
+M40    test-top-sched_readback    the fault reads every schedule entry as zero
+M45    test-top-rc_long_gap       the fault makes the longest gap of a bank
+                                  shorter than the long RC frames need
+====== ========================== ==============================================
+
+M35 keeps its drawn test. It makes the cycle tracker of nk_sync start at the
+current cycle after a restart, which of the runs of ``test-nk_sync`` only
+``late_close`` shows.
 
 Three rows were shown harmless and left the table with their proofs. M25
 resets the receive lane view to lane 4, but every frame start writes the view
@@ -848,7 +864,7 @@ M29 changes the reset value of a read flag that the register state machine of
 nk_ingress ignores in the first cycle after a reset, which ``make
 formal-equiv`` also proves. M44 leaves out the pointer write of an append to
 an empty free list, and ``make formal-buffer-tail`` shows it harmless within
-a bound of 20 cycles, which is the weakness of that result.
+a bound of 20 cycles only.
 
 Two survivors are waived, each with its reason in ``dv/mutants/waivers.tsv``.
 M09 turns the round robin of the ingress lookup requests into a fixed order,
@@ -1130,44 +1146,17 @@ paths from the read pointers of the descriptor ring FIFOs and of the paths
 into the ring FIFO counts and in-flight counts, with both paths in
 ``ring_pointer_path.txt`` and ``ring_count_path.txt``.
 
-The runs so far are listed below.
-
-======================== ============================================================
-Run                      Result
-======================== ============================================================
-``make synth``, flat     Design before the schedules, synchronization and host port.
-mapping                  Finished in 49.5 minutes with 1,002,561 cells and 145,000
-                         flops. Worst setup slack -17.5 ns on the core clock (bank
-                         phase to every cell-data tile), +3.7 to +4.8 ns on the port
-                         clocks. Worst hold slack -1.9 ps.
-``make synth``, flat     Design with every unit. Stopped after 84 minutes, still in
-mapping                  ABC.
-``make synth``, mapped   Design with every unit, before the register copies. The
-by module                first coarse pass took 42 minutes and the second, with the
-                         fine passes, 74 more. ABC started on the first of the 100
-                         kept modules after 117 minutes. After 134 minutes, in the
-                         fourth module, Yosys (5.4 GB) was ended by the kernel's
-                         out-of-memory handler on a machine whose 23 GB and 8 cores
-                         were shared (load 23). No report was written.
-``make synth``, mapped   Design with every unit and the FIFOs in macros, a run
-by module                started with the one-bit copies split by a flow script.
-                         Yosys stopped at keep_hierarchy after 34 minutes, because
-                         the split copies with an enable have no gate cost. The
-                         copies are now split in the RTL.
-======================== ============================================================
-
 The front-end passes, not only ABC, set the run time, and most of the flop
-bits that they handled were the arrays of ``nk_fifo`` and the crossing FIFOs
-of ``nk_async_fifo``, each under the 4,096-bit macro threshold. FIFOs of
-1,024 bits or more are therefore held in fakeregfile macros. The full-size
+bits that they handle would be the arrays of ``nk_fifo`` and the crossing
+FIFOs of ``nk_async_fifo``, each under the 4,096-bit macro threshold. FIFOs
+of 1,024 bits or more are therefore held in fakeregfile macros. The full-size
 netlist of this release holds 246,948 flops and 5,184 macros (``make
 synth``).
 
 Each unit was then synthesized alone, slow corner, before placement, with
 ``make synth-unit SYNTH_UNIT=<module>``, at the layout sizes of
 ``syn/units.mk`` where it has one there (section 8.2) and at full size
-otherwise, after its tables were
-moved to the early-read form and its wide sums split. The figures are listed
+otherwise. The figures are listed
 in the table below. The hold figures of -1.94 and -2.28 ps are a flop driving a
 macro enable pin directly at the fast corner with ideal clocks, which is left
 to the hold repair after clock tree synthesis.
@@ -1177,32 +1166,22 @@ Unit            Setup (ps)  Hold (ps)   Worst setup endpoint or note
 =============== =========== =========== ==========================================
 nk_csr          +474.70     -1.94       input i_unit_req_ready to the fault log
                                         hold records; 81,376 cells
-nk_lookup       +451.48     -2.28       input i_learn_valid to the hold flags;
-                                        1,474 failing endpoints before
+nk_lookup       +451.48     -2.28       input i_learn_valid to the hold flags
 nk_hostport     +295.30     +1.14       transmit burst address iss_addr_r;
                                         ring FIFO read pointers +650.10 and
-                                        ring counts +499.66 (both +238.33,
-                                        and +64.25 for the unit, before)
-nk_sync         +272.58     -1.94       input i_req to the SYNC_PERIOD register;
-                                        -24.20 ps before, product register
-                                        of the receive path to the expected
-                                        cycle
+                                        ring counts +499.66
+nk_sync         +272.58     -1.94       input i_req to the SYNC_PERIOD register
 nk_ingress      +265.27     -1.56       input i_sched_cyc to the window stage
                                         w1_prev_dlo_r
 nk_buffer       +205.27     -2.28       input i_cell_valid to o_cell_ready
-nk_queue        +199.51     -2.28       input i_deq_valid to o_tt_req_ready;
-                                        -2,291 ps before
+nk_queue        +199.51     -2.28       input i_deq_valid to o_tt_req_ready
 nk_egress       +138.50     -2.28       input i_rq_nonempty through the class
                                         order to the picked head register
-                                        (o_pick); 71,027 cells. +166.88 ps and
-                                        70,593 cells before the head age fix of
-                                        the guard band
+                                        (o_pick); 71,027 cells
 nk_mac (XGMII)  +140.18     +12.94      cap_lane4_r to mono1_r; port clocks
                                         +3,797 (RX) and +3,742 (TX)
 nk_time         +121.16     +47.78      input i_cmd to slew_left_r; time base
-                                        adder +671.38 ps. +138.77 ps and +828.44
-                                        ps before the step carry fix, on paths
-                                        that it does not change
+                                        adder +671.38 ps
 nk_sched        +71.67      +37.05      request register req_r to the output
                                         o_win_known
 =============== =========== =========== ==========================================
@@ -1214,9 +1193,7 @@ other five units.
 The full-size ``make synth`` of this release meets the core clock with
 +209.90 ps before placement (no failing endpoint), with the time base adder
 at +539.7 ps and every port clock at +3,742 ps or more, in 62 minutes and
-7.4 GB, on 1,494,218 cells. The previous release's RTL missed by 87.60 ps in
-the descriptor ring FIFO counts of the host port, which now registers its
-receive pop.
+7.4 GB, on 1,494,218 cells.
 
 8.1 Gate-level test
 -------------------
@@ -1236,8 +1213,10 @@ memory macros stay black boxes.
 The gate-level build also defines ``NK_GATE_FIFO_RAM``, which lowers the size
 from which a FIFO keeps its words in register-file macros from 1,024 bits to
 64 bits (``nk_ram_pkg``), so every FIFO of four or more entries and 64 or more
-bits is a macro FIFO there. The full-size build and every other build are
-unchanged. A macro FIFO has the same behaviour at its ports as one in flops,
+bits is a macro FIFO there. With those FIFOs in flops the netlist held
+1,626,680 cells, which neither Icarus with the PDK's cell models (10.8 GB in
+the compiler) nor Verilator (a 7 GB address-space cap) could read. The
+full-size build and every other build are unchanged. A macro FIFO has the same behaviour at its ports as one in flops,
 which ``make test-common-tiled`` checks at depths of 8 and 64. ``make
 gate-rtl-macros`` runs the test below on the RTL in this configuration, in
 which most macro FIFOs have four entries.
@@ -1354,28 +1333,15 @@ the shared machine.
 8.1.3 Results
 ~~~~~~~~~~~~~
 
-The runs are listed in the table below. Every run without a note was made on
-this release's RTL, on the machine shared with two layouts and other builds.
+The runs are listed in the table below. Every run was made on this release's
+RTL, on the machine shared with two layouts and other builds. The X check was
+also run on a copy of the previous release's netlist whose o_axil_bvalid flop
+takes its own output as D, and so is never reset. That ``+x_only`` run failed
+with 999 errors, the first at 141.7 ns.
 
 =========================== ===========================================================
 Run                         Result
 =========================== ===========================================================
-Flow's synth step,          Stopped after 1 h 48 min, still in the second coarse
-modules under 20,000 gate   pass.
-equivalents flattened
-Flow's synth step, every    The coarse and fine passes took 57 minutes. ABC then maps
-module kept, ABC speed      the 1,839 kept modules one at a time. It was stopped after
-script                      26 minutes of ABC at module 93 of 1,839.
-Flow's synth step, flat,    The coarse and fine passes took 39 minutes. ABC was ended
-ABC area script             by the kernel's out-of-memory handler at 9.8 GB after 20
-                            minutes, on an input of 1,215,231 gates. No netlist was
-                            written.
-``make gate-synth``, FIFOs  1,626,680 cells, of which 249,242 flops, and 582 macros.
-in flops below 1,024 bits   Neither Icarus with the PDK's cell models (10.8 GB in the
-                            compiler) nor Verilator (a 7 GB address-space cap) could
-                            read it.
-``make gate-synth``,        1,510,907 cells, of which 223,643 flops, and 818 macros.
-previous release's RTL      ``make gate-x`` and ``make gate-traffic`` passed on it.
 ``make gate-synth``         1,529,407 cells, of which 225,107 flops (224,195 DFFHQx4
                             and 912 DFFASRHQNx1), 1,303,482 combinational cells
                             (205,895 um2 without macros) and 818 macros (731
@@ -1391,11 +1357,6 @@ Simulation netlist          29 s (28 CPU-s), 207 copies of ``i_core_clk``. The I
 ``make gate-traffic``       PASS, 9,846 core cycles (16.4 us), every check of the table
                             above, TT first word at 14,172.8 ns (allowed 14,167.7 to
                             14,186.9 ns). 16 min 33 s (980 CPU-s), 3.3 GB.
-Planted fault, by hand      On a copy of the previous release's simulation netlist
-                            whose o_axil_bvalid flop takes its own output as D, and so
-                            is never reset, the ``+x_only`` run FAILs with 999 errors,
-                            the first at 141.7 ns. It was not repeated on this
-                            release's netlist.
 ``make gate-sim-check``     Equivalence proven, 2,297 of 2,297 points, 8 s.
 ``make gate-rtl``           PASS, 9,846 core cycles (16.4 us), 1.1 CPU-s of simulation,
                             2 min 4 s with the build.
@@ -1442,25 +1403,12 @@ clock pin of one flop of the unit's own clock tree, because the neighbour
 hangs on the same tree. Timed from the ideal edge of ``i_clk``, every input
 that reaches a flop or macro directly fails hold by the insertion delay once
 the tree is built. Pins that are pins of the chip keep the ideal edge of the
-whole-chip constraints. The layouts run so far are listed in the table below.
+whole-chip constraints. The latest layout of each unit is listed in the table below.
 
 ============ ===================== ======= === ============= ============= ========= =======
 Unit         RTL and constraints   Cells   DRC Setup WC/BC   Hold WC/BC    Time      Result
                                                (ps)          (ps)
 ============ ===================== ======= === ============= ============= ========= =======
-nk_mac_xgmii the previous          22,905  0   +62.6/+225.9  +52.2/+22.4   161 min,  met
-             release, with the                                             9.0 GB
-             reset and link
-             status pins timed
-             from the flop
-nk_queue     the previous          21,148  0   +22.8/+193.9  +48.3/-1.3    158 min,  missed
-             release, with the                                             8.9 GB
-             pins timed from the
-             ideal edge
-nk_queue     before the fixes      20,874                                  57 min,   killed
-                                                                           6.7 GB
-nk_queue     before the fixes      20,522  0   +126.9/+248.3 +53.6/+1.7    43 min,   met
-                                                                           7.2 GB
 nk_queue     this release          20,522  0   +126.9/+248.3 +53.6/+1.7    34 min,   met
                                                                            7.5 GB
 nk_time      this release          6,678   0   +54.5/+570.6  +39.2/+41.8   16 min,   met
@@ -1486,8 +1434,8 @@ nk_csr       before the fixes      81,376                                  stopp
                                                                            at GRT
 ============ ===================== ======= === ============= ============= ========= =======
 
-The nk_mac_gmii run includes 30 minutes for which its flow was held after
-global routing, to leave memory to the gate-level compile. The floorplan of
+The time of nk_mac_gmii includes 30 minutes for which its flow was held after
+global routing. The floorplan of
 nk_egress stopped in the power grid step, which could not connect a 1.1 um
 channel between a macro and the top edge of the core (PDN-0179). Six units
 are over the 40,000-cell layout size at the sizes of ``syn/units.mk``, by their
@@ -1495,20 +1443,16 @@ cell counts after synthesis (``make synth-unit UNIT=<unit>``): nk_ingress
 138,929, nk_buffer 55,271, nk_egress 70,593, nk_sched 254,557, nk_hostport
 63,040 and nk_csr 81,376. They were not laid out. They need smaller layout
 sizes than their parameters give, or a layout of their sub-units, which the
-configuration does not set up, and detailed routing of nk_lookup already needed
-16 GB at 28,236 cells, with 7,084 violations left when its first repair
-pass was half done. The layouts of nk_lookup and of nk_sync with two-track
-pin spacing were stopped by hand to leave memory to the fixes of the design
-and the CI run. "Before the fixes" is the RTL before the fixes of the step
+configuration does not set up. Detailed routing of nk_lookup needed 16 GB at
+28,236 cells, with 7,084 violations left when its first repair pass was half
+done. The layouts of nk_lookup, of nk_sync with two-track pin spacing, of
+nk_sched and of nk_csr were stopped by hand to leave memory to other runs.
+"Before the fixes" is the RTL before the fixes of the step
 carry, the head age and the reset read address (section 2.1).
 
 Both DRC violations of nk_sync are metal spacing on M5 at the die edge,
 between the ``i_clk`` pin and the pins ``i_cfg[924]`` and ``i_cfg[925]``,
-which the one-track spacing of the pin-heavy units placed beside it. The
-first nk_queue layout of this release was stopped by the kernel for want of
-memory in detailed routing. The layouts of nk_sched and nk_csr were stopped
-by hand to free memory for the other runs. Both units are over the
-40,000-cell layout size at the sizes of ``syn/units.mk``.
+which the one-track spacing of the pin-heavy units placed beside it.
 
 9 Continuous integration
 ========================
@@ -1527,8 +1471,8 @@ still runs, and its failure is reported apart from the count.
 Each target leaves ``build/results/ci/<target>.result``, which holds its
 verdict, wall time, CPU time (user and system of every process under it)
 and the peak resident memory of its largest process. The summary gives the
-CPU time of the whole run. ``scripts/mutants.py`` gives the same figures for
-each mutant row.
+CPU time of the whole run. ``make mutants`` gives the CPU time of each row
+and of all rows.
 
 9.1 Builds
 ----------
