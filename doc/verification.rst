@@ -819,10 +819,9 @@ model with the build's own flags. The copies share the tree's compiler cache.
 3.2 Results
 -----------
 
-In the CI run of this release (``make ci``, section 9.2), ``make mutants``
-judged all 30 live rows. 28 were killed, and M09 and M21 survived as waived,
-so the target passed. The rows took 5.9 minutes of wall time and 33.8
-CPU-minutes, and no row compiled the whole chip model. The verdict of each row
+In the CI run of this release (section 9.2), ``make mutants`` judged all 30
+live rows. 28 were killed, and M09 and M21 survived as waived, so the target
+passed, and no row compiled the whole chip model. The verdict of each row
 in the last run of the whole table is given in the notes of the mutant table
 (``dv/mutants/README.md``).
 
@@ -1153,7 +1152,7 @@ of 1,024 bits or more are therefore held in fakeregfile macros. The full-size
 netlist of this release holds 246,948 flops and 5,184 macros (``make
 synth``).
 
-Each unit was then synthesized alone, slow corner, before placement, with
+Each unit was also synthesized alone, slow corner, before placement, with
 ``make synth-unit SYNTH_UNIT=<module>``, at the layout sizes of
 ``syn/units.mk`` where it has one there (section 8.2) and at full size
 otherwise. The figures are listed
@@ -1240,8 +1239,8 @@ gives it as a sum of products. An assignment gives a known output only where
 its known inputs decide the function, so it never hides an unknown value.
 Flops and macros stay instances. The PDK's models could not be used, because
 the Icarus compiler needs about twice the memory for a cell instance as for
-an assignment, and it had reached 10.8 GB on the earlier netlist before it
-was stopped.
+an assignment, and it reached 10.8 GB on the netlist with the FIFOs in flops
+before it was stopped.
 
 The compiler's time also grows with the square of the number of loads on one
 net. With the core clock on one net of about 211,000 loads, it had not ended
