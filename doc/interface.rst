@@ -661,6 +661,15 @@ start, and an empty queue leaves the window idle. A frame committed less than
 L_TT before the window start may be sent in that window or wait for the VL's
 next window, and either outcome is correct.
 
+A head is examined only while the window start is at least L_STAGE = 100 ns
+ahead of local time, so that no frame enters the timed transmit FIFO after its
+launch instant. Once the start is closer, the window sends no frame and stays
+reserved, and the heads left in the queue wait for the VL's next window. No
+fault is logged and nothing is counted, because no frame is dropped. This
+arises only when the egress reaches a window late, after a forward step
+(section 10.4) or while the frames of earlier windows fill the timed transmit
+FIFO.
+
 A staged timed frame is always launched at its instant, whatever happens to
 the synchronization state afterwards. A clock step waits until no port holds
 a staged timed frame. A frame is held as staged from the core cycle in which
@@ -1617,10 +1626,32 @@ time. Windows in the skipped cycles are not sent.
 A forward step that moves local time past the start of a window skips that
 window, also when the window lies in the cycle that contains the new local
 time. Its frame stays at the head of its queue for the next window of its VL,
-where the staleness check of section 6.2 applies. A backward step does not
-repeat a window that has already fired, and it does not offer again a window
-that the egress has taken, which stays reserved there (section 6.4). Each
-entry fires again only in the next cycle, when local time reaches its start.
+where the staleness check of section 6.2 applies.
+
+A forward step can also pass the staging instant of a window without passing
+its start, or drop a window that the egress took before the step with an empty
+queue (section 6.4). The egress takes such a window once the catch-up has
+ended and examines its heads as section 6.2 describes. Let t_s be local time
+just after the step and L_STEP = 400 ns. A TT window that starts before t_s +
+L_STEP sends no frame. It stays reserved, and its heads stay queued for the
+VL's next window, where the staleness check applies. No fault is logged and
+nothing is counted. A TT window that starts at t_s + L_STEP + 12 ns or later
+is staged and launched at its start like any other, and either outcome is
+correct for a window that starts in the 12 ns between. The head staged is the
+head when the egress examines the window, which can be a frame committed after
+the step, as section 6.2 allows for every frame committed less than L_TT
+before the window start.
+
+These outcomes hold while C + N is at most 32, where C is the number of cycle
+boundaries that the step passes and N the number of entries of the active
+bank. A longer catch-up and walk can bring the egress to a window less than
+L_STAGE before its start, so either outcome is then correct for every TT
+window that starts less than L_TT after t_s.
+
+A backward step does not repeat a window that has already fired, and it does
+not offer again a window that the egress has taken, which stays reserved there
+(section 6.4). Each entry fires again only in the next cycle, when local time
+reaches its start.
 
 A backward step therefore leaves the current cycle and the next window where
 they are, and CYCLE_COUNT does not count down. A forward step that still
