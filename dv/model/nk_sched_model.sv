@@ -13,6 +13,9 @@ package nk_sched_model_pkg;
 
   localparam real L_TT_NS        = 1000.0;
   localparam real T_LOOKAHEAD_NS = 1000.0;
+  localparam real L_STEP_NS      = 400.0;
+  localparam real L_STEP_SPAN_NS = 12.0;
+  localparam int  STEP_WALK_MAX  = 32;
   localparam real D_START_NS     = 100.0;
   localparam real XGMII_NS_BYTE  = 0.8;
   localparam real GMII_NS_BYTE   = 8.0;
@@ -60,6 +63,8 @@ package nk_sched_model_pkg;
     nk_frame frame;
     bit      maybe;
     bit      either;
+    bit      open;
+    real     commit_local;
   endclass
 
   // A TT copy waiting in the queue of its VL on one egress port
@@ -301,9 +306,9 @@ package nk_sched_model_pkg;
     int unsigned  either_waited;
     real          last_step_ns;
 
-    // Windows whose staging instant a forward step passed are taken late,
-    // with less than L_TT for the frame to reach the MAC. Their launches are
-    // measured apart from the others.
+    // After a step whose catch-up passes more cycles and entries than the
+    // egress allows for, a window may be taken too late for its frame to
+    // reach the MAC in time. Such launches are measured apart.
     int unsigned  late_launches_step;
     real          late_error_worst;
     real          tolerance_scale = 1.0;
@@ -526,8 +531,30 @@ package nk_sched_model_pkg;
       waiting.frame       = frame;
       waiting.t_end_local = local_at(frame.t_end);
       waiting.maybe       = frame.may_drop || frame.may_mask[port];
+      if (fill_open(port, waiting)) return;
       if (!ports[port].queue.exists(int'(frame.vl))) ports[port].queue[int'(frame.vl)] = new();
       ports[port].queue[int'(frame.vl)].items.push_back(waiting);
+    endfunction
+
+    // A frame committed after the staging instant of an idle window of its VL
+    // but before its start may still be sent there, or wait for the next one
+    function bit fill_open(int port, nk_tt_wait waiting);
+      foreach (ports[port].staged[i]) begin
+        nk_window window = ports[port].staged[i];
+        if (!window.open || window.vl != int'(waiting.frame.vl) || window.started) continue;
+        if (waiting.t_end_local >= window.start) continue;
+        window.open         = 0;
+        window.frame        = waiting.frame;
+        window.commit_local = waiting.t_end_local;
+
+        // A copy that may be lost is not waited for at the next window
+        if (waiting.maybe) begin
+          window.either = 0;
+          window.maybe  = 1;
+        end
+        return 1;
+      end
+      return 0;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -598,14 +625,17 @@ package nk_sched_model_pkg;
     // Staging at L_TT before each window
     // ------------------------------------------------------------------------
 
-    function void stage(nk_window window);
+    // After a forward step the heads are examined once the catch-up has
+    // ended, so a head committed up to COMMIT_BOUND_NS before the step may
+    // be taken or wait
+    function void stage(nk_window window, bit after_step = 0);
       nk_sched_port sched = ports[window.port];
       real          instant = window.start - L_TT_NS;
       nk_tt_queue   list;
       window.staged = 1;
       if (window.sync) return;
       requeue_missed(window.port, window.vl);
-      if (!sched.queue.exists(window.vl)) return;
+      if (!sched.queue.exists(window.vl)) sched.queue[window.vl] = new();
       list = sched.queue[window.vl];
       while (list.items.size() != 0) begin
         nk_tt_wait waiting = list.items[0];
@@ -614,25 +644,37 @@ package nk_sched_model_pkg;
         real       age = window.start - frame.ts_local;
         bit        age_close = age > real'(sched.cycle_len[sched.active]) - TS_BOUND_NS &&
                                age < real'(sched.cycle_len[sched.active]) + TS_BOUND_NS;
-        bit        commit_after = waiting.t_end_local > instant;
-        bit        commit_close = !commit_after && waiting.t_end_local > instant - COMMIT_BOUND_NS;
+        bit        commit_after = after_step ? waiting.t_end_local > local_now - COMMIT_BOUND_NS :
+                                               waiting.t_end_local > instant;
+        bit        commit_close = !after_step && !commit_after &&
+                                  waiting.t_end_local > instant - COMMIT_BOUND_NS;
         void'(list.items.pop_front());
 
         // A copy the model cannot decide may be sent here or later, or lost
-        if (waiting.maybe || age_close || commit_close) begin
+        if (waiting.maybe || age_close) begin
           may_lose(frame, window.port);
-          window.maybe = 1;
-          window.frame = frame;
+          window.maybe        = 1;
+          window.frame        = frame;
+          window.commit_local = waiting.t_end_local;
           sched.staged.push_back(window);
           return;
         end
 
-        // A stale or long head is dropped at this window or at the next
+        // A stale head is dropped here, or at the next window if the egress
+        // took this one before its commit, so a late commit does not save it
         if (age > real'(sched.cycle_len[sched.active])) begin
           model.count(window.port, CNT_DROP_TT_LATE);
           model.add_fault(FAULT_TT_STALE, window.port, frame.vl);
           retract(frame, window.port);
           continue;
+        end
+        if (commit_close) begin
+          may_lose(frame, window.port);
+          window.maybe        = 1;
+          window.frame        = frame;
+          window.commit_local = waiting.t_end_local;
+          sched.staged.push_back(window);
+          return;
         end
         if (needed > window.length) begin
           model.count(window.port, CNT_DROP_TT_LATE);
@@ -651,10 +693,17 @@ package nk_sched_model_pkg;
           end
           window.either = 1;
         end
-        window.frame = frame;
+        window.frame        = frame;
+        window.commit_local = waiting.t_end_local;
         sched.staged.push_back(window);
         return;
       end
+
+      // An empty queue leaves the window idle unless a frame is committed
+      // before its start
+      window.open   = 1;
+      window.either = 1;
+      sched.staged.push_back(window);
     endfunction
 
     // A frame that could go in its window or the next goes back to the head
@@ -766,17 +815,68 @@ package nk_sched_model_pkg;
           sched.past.push_back(window);
           if (sched.past.size() > 256) void'(sched.past.pop_front());
         end
+
+        // A forward step drops every window taken and not yet open, and the
+        // egress takes each again once the catch-up has ended
+        if (jumped && last_step_ns > 0.0) begin
+          foreach (sched.upcoming[i]) if (sched.upcoming[i].staged) retake(sched.upcoming[i]);
+        end
         foreach (sched.upcoming[i]) begin
           nk_window window = sched.upcoming[i];
           if (window.start - L_TT_NS > local_now) break;
           if (window.staged) continue;
-          stage(window);
-          if (jumped && last_step_ns > 0.0 && window.start - L_TT_NS > local_prev) window.late = 1;
+          if (jumped && last_step_ns > 0.0) stage_after_step(window, long_walk(sched));
+          else stage(window);
         end
       end
     endfunction
 
-    // A skipped window's frame goes back to the head of its queue
+    // Cycle boundaries passed by the last step and entries of the active bank
+    // beyond which the egress may reach a window too late for any lead
+    function bit long_walk(nk_sched_port sched);
+      real len = real'(sched.cycle_len[sched.active]);
+      int  boundaries = int'($floor((local_now - sched.gen_cycle) / len)) -
+                        int'($floor((local_prev - sched.gen_cycle) / len));
+      return boundaries + sched.count[sched.active] > STEP_WALK_MAX;
+    endfunction
+
+    function void retake(nk_window window);
+      nk_frame frame = window.frame;
+      unstage(window);
+      if (frame != null && window.commit_local != 0.0) begin
+        ports[window.port].queue[window.vl].items[0].t_end_local = window.commit_local + last_step_ns;
+      end
+      window.staged       = 0;
+      window.frame        = null;
+      window.open         = 0;
+      window.either       = 0;
+      window.maybe        = 0;
+      window.late         = 0;
+      window.commit_local = 0.0;
+    endfunction
+
+    // A window whose staging instant the step passed sends no frame when it
+    // starts less than L_STEP after the step, and its heads wait for the VL's
+    // next window. From L_STEP plus the span on it is staged as any other.
+    function void stage_after_step(nk_window window, bit long_catch_up);
+      real lead = window.start - local_now;
+      if (!long_catch_up && !window.sync && lead < L_STEP_NS) begin
+        window.staged = 1;
+        note($sformatf("port %0d: window %.1f of VL %03h starts %.1f ns after the step and sends no frame",
+                       window.port, window.start, window.vl, lead));
+        return;
+      end
+      stage(window, 1);
+      if (window.frame == null || window.maybe) return;
+      if (long_catch_up) begin
+        window.either = 1;
+        window.late   = 1;
+      end else if (lead < L_STEP_NS + L_STEP_SPAN_NS) begin
+        window.either = 1;
+      end
+    endfunction
+
+    // A skipped or dropped window's frame goes back to the head of its queue
     function void unstage(nk_window window);
       nk_sched_port sched = ports[window.port];
       nk_tt_wait    waiting;
@@ -818,6 +918,9 @@ package nk_sched_model_pkg;
                                         port, window.vl, window.start));
           continue;
         end
+        check(window.frame != null || window.maybe,
+              $sformatf("port %0d: TT frame of VL %03h launched in its window %.1f, which had no frame committed before its start",
+                        port, vl, window.start));
         offset = (t_first - window.t_start) / 1ns;
         error  = offset - t_fix(port);
         if (window.late) begin
@@ -926,7 +1029,7 @@ package nk_sched_model_pkg;
       end
       $fwrite(fd, "\n");
       if (late_launches_step != 0) begin
-        $fwrite(fd, "TT frames of windows staged late by a forward step %0d, worst error %.3f ns (not in the figures above)\n",
+        $fwrite(fd, "TT frames of windows taken after a long catch-up %0d, worst error %.3f ns (not in the figures above)\n",
                 late_launches_step, late_error_worst);
       end
       if (either_waited != 0) begin
