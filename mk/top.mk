@@ -174,6 +174,14 @@ $(eval $(call top_target,smoke,default,-s11,11))
 # (known issue)
 $(eval $(call top_target,step_load,default,-s17,17))
 
+# Seed 15 draws a step of +39,331 ns that lands 229 ns before a TT window
+# start, and the window's frame is committed after the step
+$(eval $(call top_target,step_load,default,-s15,15))
+
+# Seed 20 draws a step of +14,825 ns that passes the staging instants of five
+# windows of every XGMII port, whose frames are sent or wait a cycle
+$(eval $(call top_target,step_load,default,-s20,20))
+
 # Seed 12 draws an initial state in which the first BE frame of GMII port 7
 # reaches an empty queue whose head register already holds that frame's cell
 $(eval $(call top_target,guard_margin,default,-s12,12))
