@@ -12,9 +12,10 @@ Nickeline-TTE Plan Review
 The plan was reviewed by working concrete cases through it, including
 operations that meet on one state, full queues, errors and resets in
 mid-operation, and by recomputing its budgets. Findings R1 to R14 came from
-the first review and S1 to S6 from the second. Each finding is listed in the
-table below with its severity, the fix now in the design, and the test or run
-that covers it. Every test and run named is a make target.
+the first review, S1 to S6 from the second, and S7 to S12 from a later
+review and the fixes that followed it. Each finding is listed in the table
+below with its severity, the fix now in the design, and the test or run that
+covers it. Every test and run named is a make target.
 
 ==== ============================================== ====== ======================================== ====================================
 ID   Failing case                                   Sev.   Fix                                      Covered by
@@ -123,6 +124,49 @@ S6   An RC frame that ends with an FCS error has    medium Policing and learning
      next conforming frame is dropped. A frame with        before that port's next classification   test-top-learn (a station whose only
      a corrupt SA is learned before its bad end is         request, and are discarded for a bad     frame has a bad FCS floods)
      known.                                                frame.
+S7   An RC head skipped through a whole schedule    high   Other heads that pass the guard band are test-top-rc_held (short RC and BE
+     cycle is held for the next gap that fits it,          sent in the gaps too short for the held  frames in the short gaps while long
+     and every other RC and BE head of its port            head, because each ends before the       RC frames are held) and
+     waits behind it. The port then sends no               window that closes its gap. The held     test-top-rc_long_gap
+     untimed frame for up to a cycle (1 s at most),        head keeps first place in the first gap
+     and the long frame of test-top-rc_long_gap            that fits it (sections 6.1 and 6.4 of
+     left only in every second long gap.                   the Interface Specification).
+S8   D_START (100 ns) did not bound the delay from  medium D_START is the worst count, 190 ns on    test-top-dstart_load (every other
+     a choice to the first word. With the eight            XGMII and 200 ns on GMII (section 6.4 of port fetching while ports 1 and 7
+     other ports ahead of a frame in the buffer            the Interface Specification), and the    choose), test-top-guard_drr,
+     read arbiter for its first two cells, the             guard band allows for it.                test-top-guard_margin and
+     count gives 132 ns on XGMII and 141 ns on                                                      test-top-guard_start_delay
+     GMII, and only the T_FIX margin kept the frame
+     out of the next window.
+S9   With every quota class at its quota and no     high   The cell writer takes a cell over its    test-nk_buffer (full phase of the
+     cell free, the cell writer waited for a free          quota without a free cell and refuses    256-cell runs)
+     cell before it checked the quota. Every port          it, and takes the error end of a frame,
+     then stalled and counted receive overflows            which needs no cell, in the same way
+     instead of quota drops until a release.               (section 5.1 of the Interface
+                                                           Specification).
+S10  The reference model predicted a quota drop     medium The model keeps the occupancy of each    test-top-random_mix-reduced
+     only for a quota of zero. On a build with             quota class from the frames it admits    (NUM_CELLS 4,096)
+     NUM_CELLS 4,096 test-top-random_mix failed on         and those seen leaving the pins, and
+     every seed, although the chip sent every frame        predicts a drop when a frame would pass
+     in order and counted the missing frames in            its quota. A frame is left to timing
+     CNT_DROP_QUOTA.                                       only while the occupancy is within the
+                                                           cells in flight, and CNT_DROP_QUOTA of
+                                                           each port is checked against the
+                                                           prediction.
+S11  A forward step that passed the staging instant medium A TT window that starts less than L_STEP test-top-step_load,
+     of a TT window but not its start left the             (400 ns) after local time just after the test-top-step_load-s15, -s17 and
+     window without a rule. The chip and the               step sends no frame and stays reserved,  -s20. test-top-step_load-s15 fails
+     reference model disagreed on whether the              and one that starts at L_STEP + 12 ns or as a known issue until the chip
+     window sends its frame, and test-top-step_load        later is staged as usual (sections 6.2   follows the rule
+     failed on seeds 15 and 20.                            and 10.4 of the Interface
+                                                           Specification). The reference model
+                                                           follows the rule. The chip does not
+                                                           follow it yet.
+S12  The +SEED plusarg of the chip testbench        low    +SEED is removed, and +verilator+seed,   the targets on other seeds
+     changed no draw. Every draw followed                  which every top-level target sets from   (test-top-full_load-s2,
+     +verilator+seed alone, so a run that changed          TOP_SEED, sets every draw.               test-top-smoke-s11,
+     only +SEED repeated its stimulus.                                                              test-top-step_load-s15 and the other
+                                                                                                    targets ending in a seed)
 ==== ============================================== ====== ======================================== ====================================
 
 2 Timed traffic and synchronization
