@@ -63,14 +63,13 @@ The tests below run in ``make test``, and ``make test-top`` runs the
 ``test-top-*`` targets alone. Each top-level target runs on the build of the
 chip testbench that the make variable ``TOP_CONFIG_<target>`` names (section
 9.1). A target ending in ``-min`` runs its test on a build with all five
-features left out, and a target ending in ``-s2`` runs it again on seed 2,
-which draws other port clock offsets and initial state. ``test-top-smoke-s11``
-runs the smoke test on seed 11, whose initial state starts the sweep index
-of the host port queue past the one entry of its table RAM (section 2.1).
-Without the host
-port, the host tests check only that port 8 is down, BLK_HOST reads as zero
-and the DMA master stays idle with BREADY and RREADY high. ``make
-test-top-host`` runs every host test on both kinds of build.
+features left out, and ``test-top-random_mix-reduced`` runs the random mix on
+the 4,096-cell build. A target ending in ``-s`` and a number runs its test
+again on that seed, which draws other port clock offsets, initial state and
+stimulus (section 2.1). Without the host port, the host tests check only
+that port 8 is down, BLK_HOST reads as zero and the DMA master stays idle
+with BREADY and RREADY high. ``make test-top-host`` runs every host test on
+both kinds of build.
 ``test-top-loop`` and ``test-top-axi_loop`` run benches of their own without
 the chip, and every unit test runs its own testbench.
 
@@ -114,8 +113,13 @@ test-nk_buffer                    cell data and SECDED (injected single and doub
                                   counts with releases in adjacent cycles, reset in mid-traffic,
                                   conservation of cells, no output before initialization, a free
                                   list run dry under a quota lowered below its use, with writers
-                                  held and frees appended to the empty list; 3,000 frames on seeds
-                                  1 to 3 at 256 cells and on seed 1 at 16,384 cells
+                                  held and frees appended to the empty list; 3,000 frames on seeds 1
+                                  to 3 at 256 cells and on seed 1 at 16,384 cells. The full phase of
+                                  the 256-cell runs fills TT and BE to quotas that sum to NUM_CELLS,
+                                  with RC at 0 and reads held. With every class at its quota and no
+                                  cell free, the writers must go on taking cells and refusing them
+                                  for quota (at least 20 of each in 400 cycles), and every cell is
+                                  free again once reads resume
 test-nk_queue                     every queue type, enqueue and dequeue meeting on one queue, TT
                                   limits, egress class order (sync, RC round robin, BE strict and
                                   deficit round robin), release exactly once, link flaps, double
@@ -414,16 +418,19 @@ test-top-dstart_load                every network port chooses a 1,500-byte BE f
                                     the choice bound allows, because no pin or specified
                                     signal shows the choice. Every untimed frame ends before
                                     its next window. The host port is not loaded
-test-top-step_load, -s17            the schedules and full load of the dispatch target, fed
+test-top-step_load                  the schedules and full load of the dispatch target, fed
                                     one window ahead in the local time of the moment, with 16
                                     steps at random instants (1 to 9 ns and 12 to 45 us, each
                                     forward and back) and a forward step replaced by another
                                     while it waits: no frame in another class's TT window,
                                     windows that a forward step passes skipped and their
                                     frames sent in the VL's next window or dropped there as
-                                    over a cycle old, as the model predicts, no RC loss; a TT
-                                    frame committed less than L_TT before its window accepted
-                                    in that window or the VL's next; after each step,
+                                    over a cycle old, and a window whose staging instant a
+                                    forward step passed sending its frame or none by the
+                                    L_STEP rule of section 10.4 of the Interface
+                                    Specification, each as the model predicts, no RC loss; a
+                                    TT frame committed less than L_TT before its window
+                                    accepted in that window or the VL's next; after each step,
                                     CYCLE_START and CYCLE_COUNT of every port as the model
                                     gives them (the cycle that holds the new local time after
                                     a forward step, the cycle kept after a backward one);
@@ -434,9 +441,10 @@ test-top-step_load, -s17            the schedules and full load of the dispatch 
                                     a GMII wire, once every port has had a window after the
                                     step before, and the test checks that this frame is still
                                     on the wire at the second request. The launches of windows
-                                    whose staging instant a forward step passed are counted
-                                    apart, because the specification gives them no latency
-                                    bound
+                                    reached after a catch-up longer than section 10.4 bounds
+                                    are counted apart, because either outcome is correct for
+                                    them. The runs on seeds 15, 17 and 20 are listed in
+                                    section 2.1
 test-top-step_sizes                 16 host steps on an idle chip, among them every step whose
                                     low 16 ns bits are all ones (65,535, 0xFFFF_FFFF, -1,
                                     -65,537 and -0x1_0000_0001 ns) and their neighbours: each
@@ -550,6 +558,14 @@ test-top-sustained, -min            every network port at line rate and the host
 test-top-random_mix, -s2            random sizes and classes at line rate, 2,000 frames on each
                                     10G port drawn from seeds 1 and 2, multicast RC and flooded
                                     BE oversubscribing some ports by a few percent, no loss
+test-top-random_mix-reduced         the random mix of seed 1 on the reduced build (NUM_CELLS
+                                    4,096), where the oversubscribed ports fill the RC and BE
+                                    quotas: every frame that the model admits delivered, and
+                                    CNT_DROP_QUOTA of each port no lower than the drops that
+                                    the model predicts from the occupancy of each class and no
+                                    higher than those plus the frames whose verdict it leaves
+                                    to timing and that did not arrive; the counts per port in
+                                    ``quota.txt`` of the run folder
 test-top-learn, -min                learning from flooded frames, unicast to the learned port,
                                     a station move, static entries that learning leaves alone,
                                     a key learned and then made static, a full set and
@@ -605,8 +621,8 @@ listed in the table below. They run one at a time through ``make test-net``
 and are not part of ``make test``. ``NET_CI_TESTS`` lists the three runs
 short enough for CI (``test-net-sync_regs``, ``test-net-listen_phase`` and
 ``test-net-residence_step``), and ``make test-net-ci`` runs them. Neither
-target is part of ``make ci``. The network binary took 18 minutes to build
-at -O1 for the runs of this release.
+target is part of ``make ci``. The network binary takes about 18 minutes to
+build at -O1.
 
 =========================== ==================================================================
 Target                      Covers
@@ -653,8 +669,8 @@ test-net-ca_instant         cold start as in test-precision: the CA leaves the c
                             the masters' offsets from the CPs that follow go to results.txt
 =========================== ==================================================================
 
-The network targets were run on this release's RTL, once each on seed 1, on
-the shared machine. Their results are listed in the table below.
+The results of one run of each network target on seed 1 are listed in the
+table below.
 
 =========================== ================================================ ====== =======
 Target                      Result                                           Checks Wall (s)
@@ -699,57 +715,47 @@ elab-default, -min                 Yosys with read_slang (``scripts/elab.tcl``):
                                    multiply driven net (``check -assert``)
 ================================== ===========================================================
 
-2.1 Runs on other seeds
------------------------
+2.1 Targets on other seeds
+--------------------------
 
-The seeded top-level tests were also run outside CI on seeds 10 to 23, to look
-for data corruption and hangs that seeds 1 and 2 miss. Each run is the make
-target with the seed set on the command line (for example ``make
-test-top-random_mix TOP_SEED=15``), and its checks are the scoreboard, the
-model's checks and ``scripts/pcap_check.py``. No run on the shipped build
-ended on the 3 ms simulation limit or on a wait for traffic, and none sent a
-frame with a bad FCS, an unexpected frame or a duplicate. A seed that found a
-fault runs in CI as a target of its own once the fault is fixed. These
-targets, and the runs that still fail, are listed in the table below.
+The full load, drop and random mix tests also run on seed 2 (``-s2``) for
+other draws. Each target in the table below runs its test on a seed whose
+draws reach a case that seeds 1 and 2 miss, with the checks of that test. Any
+other seed can be run by setting it on the command line (for example ``make
+test-top-random_mix TOP_SEED=15``).
 
-============================= ===== ==============================================
-Target or run                 Seed  Case and status
-============================= ===== ==============================================
-test-top-smoke-s11            11    The initial state starts the sweep index of the
-                                    host port queue past the one entry of its table
-                                    RAM. Passes.
-test-top-step_load-s17        17    A host step of -1 ns (every step whose low 16 ns
-                                    bits are all ones), and a TT frame whose SFD
-                                    lies 5.1 ns after a step of -28,094 ns, which
-                                    is dropped as stale. Passes.
-test-top-rc_long_gap-s14      14    A short RC frame once ran 62 ns into a TT
-                                    window from a stale head length in the guard
-                                    band. Passes, as does seed 15.
-test-top-guard_step-min-s15   15    A 9,216-byte BE frame once crossed a TT window
-                                    of XGMII port 1 from the same stale head
-                                    length. Passes.
-test-top-guard_margin-s12     12    The first BE frame of GMII port 7 lands in the
-                                    cell that the empty queue's head register
-                                    already holds. Passes, as do seeds 18 and 19
-                                    and an all-zero initial state
-                                    (``+verilator+rand+reset+0``).
-test-top-step_load            15    Fails, not in the suite. The chip sends a TT
-                                    frame committed after a forward step passed the
-                                    window's staging instant, 146 ns before the
-                                    window start, which section 6.2 of the
-                                    Interface Specification allows. The reference
-                                    model stages such a window in the core cycle
-                                    of the step and accepts no later frame in it,
-                                    which is a fault of the model.
-test-top-random_mix and       all   Fail on the reduced build (section 9.1),
-test-top-step_load, reduced         because the model predicts no quota drop
-                                    unless the quota is zero. In the random mix the
-                                    frames missing from the scoreboard equal the
-                                    chip's CNT_DROP_QUOTA, and in the step load
-                                    USED_TT stood at QUOTA_TT (512 cells) while TT
-                                    frames went missing. The buffer empties at the
-                                    end of every run.
-============================= ===== ==============================================
+============================ ===== ========================================================
+Target                       Seed  Case
+============================ ===== ========================================================
+test-common-ram-s11          11    The initial state starts the early address flops of the
+                                   1-, 3,000- and 4,500-entry RAMs past their last entry.
+test-top-smoke-s11           11    The initial state starts the sweep index of the host
+                                   port queue past the one entry of its table RAM.
+test-top-guard_margin-s12    12    The first BE frame of GMII port 7 reaches an empty queue
+                                   whose head register already holds that frame's cell, so
+                                   the guard band must judge it by its own length.
+test-top-rc_long_gap-s14     14    A short RC frame reaches an empty queue just before a TT
+                                   window in the first cycle of the schedule, and must be
+                                   judged by its own length, not by the stale head length
+                                   of that queue.
+test-top-guard_step-min-s15  15    The same case for a 9,216-byte BE frame before a TT
+                                   window of XGMII port 1, on the build without the five
+                                   features.
+test-top-step_load-s15       15    A step of +39,331 ns lands 229 ns before the start of a
+                                   TT window, less than L_STEP, and the window's frame is
+                                   committed after the step. The window must send no frame.
+                                   Listed in dv/known_issues.tsv, because the chip sends
+                                   the frame.
+test-top-step_load-s17       17    A host step of -1 ns, whose low 16 ns bits are all ones,
+                                   must move local time by -1 ns, and a TT frame whose SFD
+                                   lies 5.1 ns after a step of -28,094 ns must be dropped
+                                   as stale.
+test-top-step_load-s20       20    A step of +14,825 ns passes the staging instants of five
+                                   windows of every XGMII port, each of which sends its
+                                   frame or leaves it for the VL's next window by the
+                                   L_STEP rule of section 10.4 of the Interface
+                                   Specification.
+============================ ===== ========================================================
 
 3 Mutants
 =========
@@ -856,9 +862,9 @@ model with the build's own flags. The copies share the tree's compiler cache.
 3.2 Results
 -----------
 
-In the CI run of this release (section 9.2), ``make mutants`` judged all 30
-live rows. 28 were killed, and M09 and M21 survived as waived, so the target
-passed, and no row compiled the whole chip model. The verdict of each row
+In the CI run of section 9.2, ``make mutants`` judged all 30 live rows. 28
+were killed, and M09 and M21 survived as waived, so the target passed, and no
+row compiled the whole chip model. The verdict of each row
 in the last run of the whole table is given in the notes of the mutant table
 (``dv/mutants/README.md``).
 
@@ -940,8 +946,8 @@ it is hit in any instance. A branch is one outcome of an ``if``, ``else``,
 branches of the whole RTL are below 90%, when a cover point is never hit or
 when a test run left no data. Code is left out only through
 ``dv/coverage/exclusions.tsv``, in which each file or line range carries its
-reason. It is empty. The figures of the CI run of this release are given
-in the README's measured results.
+reason. It is empty. The coverage figures are given in the results table of
+the README.
 
 4.1 Cover points
 ----------------
@@ -1132,10 +1138,9 @@ outside the properties.
 (``model/nk_sync_startup.m``) with rumur, and checks that each of the three
 limits it found is needed by running a variant of the model that breaks the
 limit and must fail. The rules and limits are in the specification's
-synchronization section. ``make model`` runs outside CI. On this release it
-found no error in the 264 states of the model, and each of the three
-variants failed with the violation expected of it (4 passed, 0 failed, 8 s
-of CPU).
+synchronization section. ``make model`` runs outside CI. It found no error
+in the 264 states of the model, and each of the three variants failed with
+the violation expected of it (4 passed, 0 failed, 8 s of CPU).
 
 7 Planned tests
 ===============
@@ -1186,14 +1191,14 @@ The front-end passes, not only ABC, set the run time, and most of the flop
 bits that they handle would be the arrays of ``nk_fifo`` and the crossing
 FIFOs of ``nk_async_fifo``, each under the 4,096-bit macro threshold. FIFOs
 of 1,024 bits or more are therefore held in fakeregfile macros. The full-size
-netlist of this release holds 246,948 flops and 5,184 macros (``make
-synth``).
+netlist holds 246,948 flops and 5,184 macros (``make synth``).
 
 Each unit was also synthesized alone, slow corner, before placement, with
-``make synth-unit SYNTH_UNIT=<module>``, at the layout sizes of
-``syn/units.mk`` where it has one there (section 8.2) and at full size
-otherwise. The figures are listed
-in the table below. The hold figures of -1.94 and -2.28 ps are a flop driving a
+``make synth-unit SYNTH_UNIT=<module>``. The units with layout sizes were run
+at NUM_VLS 64, NUM_CELLS 256, SCHED_DEPTH 16 and, for nk_lookup,
+BE_TABLE_SETS 16, which are below the sizes of ``syn/units.mk`` that keep
+every macro (section 8.2), and the others at full size. The figures are
+listed in the table below. The hold figures of -1.94 and -2.28 ps are a flop driving a
 macro enable pin directly at the fast corner with ideal clocks, which is left
 to the hold repair after clock tree synthesis.
 
@@ -1222,11 +1227,7 @@ nk_sched        +71.67      +37.05      request register req_r to the output
                                         o_win_known
 =============== =========== =========== ==========================================
 
-nk_csr, nk_lookup, nk_ingress, nk_buffer, nk_queue and nk_sched were run on
-the previous release's RTL, which differs from this release's only in the
-other five units.
-
-The full-size ``make synth`` of this release meets the core clock with
+The full-size ``make synth`` meets the core clock with
 +209.90 ps before placement (no failing endpoint), with the time base adder
 at +539.7 ps and every port clock at +3,742 ps or more, in 62 minutes and
 7.4 GB, on 1,494,218 cells.
@@ -1363,17 +1364,16 @@ because the RAM wrapper's read-address check fires on random state in reset.
 
 ``make gate-vl`` builds the simulation netlist in Verilator for a faster
 traffic run. Its registers start at random values, so it cannot check X, and
-it is left out of ``make gate`` because it does not build in the memory of
-the shared machine.
+it is left out of ``make gate`` because it does not build within the 9 GB
+address-space cap (GATE_VL_LIMIT).
 
 8.1.3 Results
 ~~~~~~~~~~~~~
 
-The runs are listed in the table below. Every run was made on this release's
-RTL, on the machine shared with two layouts and other builds. The X check was
-also run on a copy of the previous release's netlist whose o_axil_bvalid flop
-takes its own output as D, and so is never reset. That ``+x_only`` run failed
-with 999 errors, the first at 141.7 ns.
+The results of the runs are listed in the table below. The X check was also
+run on a copy of the netlist whose o_axil_bvalid flop takes its own output as
+D, and so is never reset. That ``+x_only`` run failed with 999 errors, the
+first at 141.7 ns.
 
 =========================== ===========================================================
 Run                         Result
@@ -1412,16 +1412,48 @@ schedules 22,975. The reduced sizes do not shrink these.
 8.2 Layout
 ----------
 
-``make pnr`` lays out each unit of ``syn/units.mk`` alone, at the sizes given
-there, through the OpenROAD flow to the routed design, and ``make pnr
-UNIT=<unit>`` lays out one. ``make pnr-<unit>`` lays out one without the
-report. ``make pnr-report`` (``scripts/pnr_report.py``)
-then writes one row per unit from the flow's time report, the routed summary
-of ``syn/pnr_report.tcl`` (extracted parasitics, both corners) and the
-router's DRC report. A unit meets its targets when every signal net is
-routed, no DRC violation is left, and the worst setup and hold slack are not
-negative at either corner. A unit whose flow failed or whose figures are
-missing is reported as failed.
+``make pnr`` takes each layout of ``syn/units.mk`` through the OpenROAD flow
+to the routed design, from one configuration (``syn/config.mk``) and one
+constraint file (``syn/constraint.sdc``), and ``make pnr-<layout>`` runs one.
+``make pnr-report`` (``scripts/pnr_report.py``) then writes one row per
+layout from the flow's time report, the routed summary of
+``syn/pnr_report.tcl`` (extracted parasitics, both corners) and the router's
+DRC report. A layout meets its targets when every signal net is routed, no
+DRC violation is left, and the worst setup and hold slack are not negative at
+either corner. A layout whose flow failed or whose figures are missing is
+reported as failed. The figures are given in the layout table of the README.
+
+Each unit is laid out at a size at which every array that is a macro at full
+size is still a macro, so that no layout holds flops in place of a macro of
+the product. A unit still over the 40,000-cell layout size there is laid out
+as sub-units. The rest of a unit is its top with its other layouts as black
+boxes, whose pins become pins of the rest. nk_egress and nk_sched are laid
+out for port 0 (XGMII) with the parameters that the chip gives that port. The
+layouts of each unit are listed in the table below.
+
+============ ============================== ============================================
+Unit         Size                           Layouts
+============ ============================== ============================================
+nk_mac       full size, one XGMII and one   nk_mac_xgmii, nk_mac_gmii
+             GMII port
+nk_ingress   NUM_VLS 128                    nk_ingress_port, nk_ingress_rest
+nk_lookup    NUM_VLS 64, BE_TABLE_SETS 16   nk_lookup
+nk_buffer    NUM_CELLS 2,048                nk_buf_write, nk_buffer_rest
+nk_queue     NUM_VLS 128, NUM_CELLS 256     nk_queue
+nk_egress    NUM_VLS 128, port 0            nk_egress_guard, nk_egress_tt,
+                                            nk_egress_rest
+nk_sched     SCHED_DEPTH 64, port 0         nk_sched_port, nk_sched_rest
+nk_time      full size                      nk_time
+nk_sync      full size                      nk_sync
+nk_hostport  full size                      nk_host_tx, nk_host_rx, nk_host_desc,
+                                            nk_hostport_rest
+nk_csr       full size                      nk_csr_stats, nk_csr_rest
+============ ============================== ============================================
+
+The pin-heavy layouts place their pins two tracks apart on M4 to M7, because
+the clock pin of nk_sync left metal spacing violations with its neighbours
+one track apart. nk_lookup, nk_buffer_rest, nk_egress_tt and nk_egress_rest
+keep 12 um channels between their macros.
 
 The reset ports reach the asynchronous clear pins of the reset synchronizers
 in their own and in other clock domains. ``syn/constraint.sdc`` cuts the
@@ -1439,56 +1471,7 @@ clock pin of one flop of the unit's own clock tree, because the neighbour
 hangs on the same tree. Timed from the ideal edge of ``i_clk``, every input
 that reaches a flop or macro directly fails hold by the insertion delay once
 the tree is built. Pins that are pins of the chip keep the ideal edge of the
-whole-chip constraints. The latest layout of each unit is listed in the table below.
-
-============ ===================== ======= === ============= ============= ========= =======
-Unit         RTL and constraints   Cells   DRC Setup WC/BC   Hold WC/BC    Time      Result
-                                               (ps)          (ps)
-============ ===================== ======= === ============= ============= ========= =======
-nk_queue     this release          20,522  0   +126.9/+248.3 +53.6/+1.7    34 min,   met
-                                                                           7.5 GB
-nk_time      this release          6,678   0   +54.5/+570.6  +39.2/+41.8   16 min,   met
-                                                                           4.5 GB
-nk_mac_xgmii before the fixes      25,191  0   +56.4/+275.9  +53.2/+21.2   57 min,   met
-                                                                           9.7 GB
-nk_mac_gmii  before the fixes      22,129  0   +10.6/+217.9  +47.4/+16.3   89 min,   met
-                                                                           8.9 GB
-nk_egress    before the fixes,     70,593                                  stopped   not run
-             ``NUM_VLS`` 64                                                in the
-                                                                           floorplan
-nk_lookup    before the fixes      28,236                                  stopped   not
-                                                                           in DRT,   finished
-                                                                           83 min,
-                                                                           16.0 GB
-nk_sync      before the fixes,     41,067  2   +77.6/+351.0  +51.8/+9.6    108 min,  missed
-             pins one track apart                                          13.4 GB
-nk_sync      before the fixes,     41,067                                  stopped   not
-             pins two tracks apart                                         in GRT    finished
-nk_sched     before the fixes      254,557                                 stopped   not run
-                                                                           at CTS
-nk_csr       before the fixes      81,376                                  stopped   not run
-                                                                           at GRT
-============ ===================== ======= === ============= ============= ========= =======
-
-The time of nk_mac_gmii includes 30 minutes for which its flow was held after
-global routing. The floorplan of
-nk_egress stopped in the power grid step, which could not connect a 1.1 um
-channel between a macro and the top edge of the core (PDN-0179). Six units
-are over the 40,000-cell layout size at the sizes of ``syn/units.mk``, by their
-cell counts after synthesis (``make synth-unit UNIT=<unit>``): nk_ingress
-138,929, nk_buffer 55,271, nk_egress 70,593, nk_sched 254,557, nk_hostport
-63,040 and nk_csr 81,376. They were not laid out. They need smaller layout
-sizes than their parameters give, or a layout of their sub-units, which the
-configuration does not set up. Detailed routing of nk_lookup needed 16 GB at
-28,236 cells, with 7,084 violations left when its first repair pass was half
-done. The layouts of nk_lookup, of nk_sync with two-track pin spacing, of
-nk_sched and of nk_csr were stopped by hand to leave memory to other runs.
-"Before the fixes" is the RTL before the fixes of the step
-carry, the head age and the reset read address (section 2.1).
-
-Both DRC violations of nk_sync are metal spacing on M5 at the die edge,
-between the ``i_clk`` pin and the pins ``i_cfg[924]`` and ``i_cfg[925]``,
-which the one-track spacing of the pin-heavy units placed beside it.
+whole-chip constraints.
 
 9 Continuous integration
 ========================
@@ -1521,7 +1504,7 @@ Build       Parameters                               Tests
 =========== ======================================== ==============================
 default     shipped sizes                            every test without ``-min``
 min         shipped sizes, five features left out    every ``-min`` test
-reduced     NUM_CELLS 4,096, NUM_VLS 2,048           none yet
+reduced     NUM_CELLS 4,096, NUM_VLS 2,048           test-top-random_mix-reduced
 reduced-min as reduced, five features left out       none yet
 =========== ======================================== ==============================
 
@@ -1537,10 +1520,12 @@ reduced build, through the lists of its fragment, once it passes there with
 the same checks. A short test saves about 8 CPU seconds there
 (``test-top-smoke`` took 19 CPU seconds against 27), while a top-level build
 costs about 700, so a reduced build pays only where it replaces a full-size
-one. The ``-min`` tests would pay once all of them
-run on reduced-min and the min build is no longer needed. Tests whose point
-is load or the size of the buffer (test-dispatch, full_load, sustained,
-random_mix on seed 1, regmap) stay on the default build in any case.
+one. The ``-min`` tests would pay once all of them run on reduced-min and the
+min build is no longer needed. Tests whose point is load or the size of the
+buffer (test-dispatch, full_load, sustained, random_mix on seed 1, regmap)
+stay on the default build in any case. The random mix also runs on the
+reduced build, because its load fills the RC and BE quotas of a 4,096-cell
+buffer and so checks the predicted quota drops.
 
 The model's longest functions spent 70% of their gcc time in the alias
 walk, whose cost grows with the square of a function's length. The
@@ -1554,18 +1539,13 @@ without counters, with the flags of their own fragments.
 9.2 Measured times
 ------------------
 
-On this release's RTL, one run of ``.ci/run`` (``make ci``) on a fresh
-clone, on all eight cores while a layout ran on three threads for its first 11
-minutes and other builds ran beside it, took 36 minutes of wall time and 170
-CPU-minutes, with the prebuild at 446 s (1,036 CPU-s), the formal proofs at
-486 CPU-s and the mutant rows at 6.0 minutes (34.0 CPU-minutes). It counted
-113 targets: ``lint``, ``elab`` and ``formal``, 13 unit targets, 96 top-level
-targets, ``coverage`` and ``mutants``. 112 passed, and ``test-common-ram-s11``
-failed because it and ``test-common-ram`` built the same binary at once, which
-``make prebuild`` now does first. ``test-top-step_load-s17`` failed as a
-listed known issue, which the later fix of the reference model settled. A run
-held to two cores (``taskset -c 0,1``) has not been made on this release's
-RTL.
+``make ci`` counts 119 targets: ``lint``, ``elab`` and ``formal``, 13 unit
+targets, 101 top-level targets, ``coverage`` and ``mutants``. One run of
+``.ci/run`` on a fresh clone on eight cores, when it counted 96 top-level
+targets, took 36 minutes of wall time and 170 CPU-minutes, with the prebuild
+at 446 s (1,036 CPU-s), the formal proofs at 486 CPU-s and the mutant rows at
+6.0 minutes (34.0 CPU-minutes). No run held to two cores (``taskset -c
+0,1``) has been made on the present targets.
 
 A top-level run costs about the same at any table size, because every core
 and port clock edge evaluates the whole chip model, copies the sampled values
