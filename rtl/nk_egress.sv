@@ -389,6 +389,8 @@ module nk_egress
         .i_cfg           (i_cfg),
         .i_now           (i_now),
         .i_now_mono      (i_now_mono),
+        .i_step_valid    (i_step_valid),
+        .i_step_back     (i_step_delta[TIME_NS_W-1]),
         .i_link_up       (i_link_up),
         .i_tt_active     (i_tt_active),
         .i_win_valid     (tt_win_valid),

@@ -21,6 +21,8 @@ module nk_egress_tt
     input nk_time_t i_now,
     input nk_time_t i_now_mono,
     // verilator lint_on UNUSEDSIGNAL
+    input logic     i_step_valid,
+    input logic     i_step_back,
     input logic     i_link_up,
     input logic     i_tt_active,
 
@@ -313,6 +315,12 @@ module nk_egress_tt
   logic      [                      32:0] add_low_r;
   logic      [                      31:0] add_high_r;
   logic      [                      31:0] launch_fix_r;
+  logic      [                      31:0] stage_limit_r;
+  logic                                   stage_late_r;
+  logic      [                      31:0] step_limit_r;
+  logic      [                       2:0] step_wait_r;
+  logic                                   step_hold_r;
+  logic                                   step_early_r;
   logic                                   pick_valid;
   nk_qhead_t                              pick;
   logic                                   pick_ready;
@@ -328,7 +336,8 @@ module nk_egress_tt
   logic                                   out_ready;
 
   // A job starts only with room for its launch
-  assign job_pop = (state_r == ST_IDLE) && job_valid && i_sweep_idle && launch_room_job;
+  assign job_pop = (state_r == ST_IDLE) && job_valid && i_sweep_idle && launch_room_job
+                 && (step_wait_r == '0);
   assign o_busy  = (state_r != ST_IDLE) || job_valid;
 
   // Wire time and margin of the head, as in the guard band, four cycles
@@ -391,7 +400,8 @@ module nk_egress_tt
         end
         ST_PEEK_WAIT: begin
           if (i_tt_rsp_valid) begin
-            state_r <= (i_tt_rsp.count == '0 || !link_up_r || !i_tt_active) ? ST_IDLE : ST_CHECK;
+            state_r <= (i_tt_rsp.count == '0 || !link_up_r || !i_tt_active || stage_late_r
+                        || step_early_r) ? ST_IDLE : ST_CHECK;
           end
         end
         ST_CHECK: begin
@@ -504,6 +514,47 @@ module nk_egress_tt
     sfd_base_r      <= {base_high_r + base_add_high_r + 32'(base_low_r[32]), base_low_r[31:0]};
 
     launch_fix_r    <= job_r.launch[31:0] + 32'(T_FIX_NS);
+  end
+
+  // ==========================================================================
+  // Windows after a forward step
+  // ==========================================================================
+
+  // A forward step sets a limit L_STEP past the new local time, and a window
+  // that starts before it sends no frame. The limit is read from now_r once
+  // the step has reached it, and no job starts until then.
+  localparam int STEP_SETTLE = 4;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_wait_r <= '0;
+      step_hold_r <= 1'b0;
+    end else if (i_step_valid) begin
+      step_wait_r <= i_step_back ? 3'd0 : 3'(STEP_SETTLE);
+      step_hold_r <= 1'b0;
+    end else if (step_wait_r == 3'd1) begin
+      step_wait_r <= '0;
+      step_hold_r <= 1'b1;
+    end else if (step_wait_r != '0) begin
+      step_wait_r <= step_wait_r - 1'b1;
+    end else if (step_hold_r && !later(step_limit_r, now_r)) begin
+      step_hold_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_wait_r == 3'd1) begin
+      step_limit_r <= now_r + 32'(L_STEP_NS);
+    end
+    step_early_r <= step_hold_r && later(step_limit_r, job_r.launch[31:0]);
+  end
+
+  // A head is examined only while its window starts at least L_STAGE ahead,
+  // so that a frame is never placed after its launch. This applies when the
+  // catch-up after a step is long, or the heads ahead of it were slow.
+  always_ff @(posedge i_clk) begin
+    stage_limit_r <= job_r.launch[31:0] - 32'(L_STAGE_NS);
+    stage_late_r  <= later(now_r, stage_limit_r);
   end
 
   assign long_rel = (state_r == ST_LONG);
@@ -788,6 +839,11 @@ module nk_egress_tt
                    !i_tt_rsp_valid || (state_r == ST_PEEK_WAIT) || (state_r == ST_POP_WAIT)
                    || !i_sweep_idle)
   else $error("nk_egress_tt: TT response with no request");
+
+  a_tt_placed_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   launch_push && (job_r.kind == JOB_TT) |-> later(launch_at, now_r))
+  else $error("nk_egress_tt: TT frame of VL %03h placed after its launch on port %0d", job_r.vl, PORT_ID);
 
   a_one_frame_in_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gen_push && gate_valid && advance))

@@ -480,8 +480,11 @@ package nk_pkg;
   // Schedules
   // ==========================================================================
 
-  // TT lead time and swap look-ahead
+  // TT lead time, least lead of a window taken after a forward step, least
+  // lead at which a TT head is examined, and swap look-ahead
   localparam int L_TT_NS = 1000;
+  localparam int L_STEP_NS = 400;
+  localparam int L_STAGE_NS = 100;
   localparam int T_LOOKAHEAD_NS = 1000;
 
   // Worst delay from an untimed choice to its first word on the pins. The
