@@ -46,7 +46,7 @@ TOP_CFLAGS := -CFLAGS --param=sccvn-max-alias-queries-per-access=50 \
 TOP_MIN_PARAMS := -GEN_LEARNING=0 -GEN_HOSTPORT=0 -GEN_RC_POLICING=0 \
                   -GEN_RESIDENCE=0 -GEN_STATISTICS=0
 
-TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +SEED=$(TOP_SEED)
+TOP_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # Builds of the chip testbench. A run costs about the same at any table
 # size, because every core and port clock edge evaluates the whole chip,

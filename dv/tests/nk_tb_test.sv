@@ -1233,11 +1233,14 @@ module nk_tb_test
   // Test selection
   // ==========================================================================
 
+  // +verilator+seed sets every draw of the testbench. The seed is read back
+  // for the log and reseeds the stream here, because the seeded targets of
+  // the Makefile depend on the draws that follow this reseed.
   initial begin
     int unsigned seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("OUT=%s", out_folder)) out_folder = ".";
-    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("verilator+seed+%d", seed));
     void'($urandom(seed));
     $display("test %s, seed %0d, PORT_GMII %02h, learning %0d, host port %0d, policing %0d, residence %0d, statistics %0d",
              test_name, seed, PORT_GMII, EN_LEARNING, EN_HOSTPORT, EN_RC_POLICING, EN_RESIDENCE,
