@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -17,6 +18,7 @@ ROOT = Path(__file__).resolve().parent.parent
 # Cover points are named in the verification plan and written in this file
 COVER_FILE = "dv/coverage/nk_cover.sv"
 DAT_ITEM = re.compile(r"\x01([^\x02]+)\x02([^\x01']*)")
+DAT_HEADER = b"# SystemC::Coverage"
 
 # Decision outcomes among Verilator's line and branch points
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
@@ -25,8 +27,8 @@ BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 def unit_name(path):
     if path.startswith("rtl/common/"):
         return "common"
-    name = Path(path).name.replace("_pkg.sv", ".sv")
-    return unit_of(Path(name)) or Path(path).stem
+    unit = unit_of(Path(Path(path).name.replace("_pkg.sv", ".sv")))
+    return unit[0] if unit else Path(path).stem
 
 
 def read_exclusions(path):
@@ -92,6 +94,21 @@ def read_points(path):
     return branches, points
 
 
+def complete(path):
+    """A data file that a run wrote to the end, which its last newline shows."""
+    with open(path, "rb") as stream:
+        if not stream.read(len(DAT_HEADER)).startswith(DAT_HEADER):
+            return False
+        stream.seek(-1, os.SEEK_END)
+        return stream.read(1) == b"\n"
+
+
+def stop(failures):
+    for failure in failures:
+        print(f"FAIL {failure}")
+    return 1
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -111,24 +128,34 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     files = sorted(data.glob("*.dat")) if data.exists() else []
     failures = []
+
+    # Missing and partial data
     names = {path.stem for path in files}
     missing = [name for name in args.expect if name not in names]
     if missing:
-        failures.append(f"no coverage data from {len(missing)} runs: {' '.join(missing)}")
+        failures.append(f"coverage data missing from {len(missing)} of the expected runs, "
+                        f"whose tests stopped early or did not run: {' '.join(missing)}")
+    partial = [path for path in files if not complete(path)]
+    if partial:
+        failures.append(f"partial coverage data, left out of the merge: "
+                        f"{' '.join(path.stem for path in partial)}")
+        files = [path for path in files if path not in partial]
     if not files:
-        print("coverage: no data")
-        print("FAIL coverage could not be measured")
-        return 1
+        failures.append("coverage could not be measured, no data")
+        return stop(failures)
 
     # Merge
     merged = out / "merged.dat"
     info = out / "merged.info"
-    subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in files],
-                   check=True, stdout=subprocess.DEVNULL)
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True,
-                   stdout=subprocess.DEVNULL)
-    subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"),
-                    "--annotate-min", "1", str(merged)], check=True, stdout=subprocess.DEVNULL)
+    commands = [["--write", str(merged)] + [str(path) for path in files],
+                ["--write-info", str(info), str(merged)],
+                ["--annotate", str(out / "annotated"), "--annotate-min", "1", str(merged)]]
+    for command in commands:
+        result = subprocess.run(["verilator_coverage"] + command, capture_output=True, text=True)
+        if result.returncode != 0:
+            lines = (result.stderr + result.stdout).strip().splitlines() or ["no message"]
+            failures.append(f"verilator_coverage {command[0]} stopped: {lines[0]}")
+            return stop(failures)
 
     rules = read_exclusions(ROOT / args.exclude)
     lines = read_lines(info)
@@ -203,11 +230,10 @@ def main():
     report.append("")
     report.append(f"coverage: {len(files)} data files, annotated sources in "
                   f"{args.out}/annotated, lcov data in {args.out}/merged.info")
-    for failure in failures:
-        report.append(f"FAIL {failure}")
-    (out / "summary.txt").write_text("\n".join(report) + "\n")
+    (out / "summary.txt").write_text("\n".join(report + [f"FAIL {failure}" for failure in failures])
+                                     + "\n")
     print("\n".join(report))
-    return 1 if failures else 0
+    return stop(failures) if failures else 0
 
 
 if __name__ == "__main__":
