@@ -21,24 +21,6 @@ $(NK_SCHED_BUILD)/Vtb_nk_sched: $(NK_SCHED_RTL) $(NK_SCHED_TB)
 	  $(NK_SCHED_RTL) $(NK_SCHED_TB) > $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; echo "0 passed, 1 failed"; exit 1)
 
-# A run that stops early prints no count and adds one failure
 .PHONY: test-nk_sched
 test-nk_sched: $(NK_SCHED_BUILD)/Vtb_nk_sched
-	@passed=0; failed=0; \
-	for run in $(NK_SCHED_RUNS); do \
-	  name=$${run%%:*}; seed=$${run##*:}; log=$(NK_SCHED_BUILD)/$$name.$$seed.log; \
-	  $(NK_SCHED_BUILD)/Vtb_nk_sched +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +test=$$name +seed=$$seed > $$log 2>&1; status=$$?; \
-	  grep -E '^(FAIL|%Error)' $$log | head -n 8; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
-	  if [ -z "$$line" ]; then \
-	    echo "$$name seed $$seed: no result, exit status $$status"; \
-	    failed=$$((failed + 1)); continue; \
-	  fi; \
-	  run_passed=$${line%% passed*}; run_failed=$${line#*passed, }; run_failed=$${run_failed%% failed}; \
-	  if [ $$status -ne 0 ] && [ $$run_failed -eq 0 ]; then run_failed=1; fi; \
-	  echo "$$name seed $$seed: $$line"; \
-	  passed=$$((passed + run_passed)); failed=$$((failed + run_failed)); \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@scripts/unit_runs.sh $< $(NK_SCHED_BUILD) "" $(NK_SCHED_RUNS)

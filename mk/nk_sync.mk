@@ -27,26 +27,7 @@ $(NK_SYNC_BUILD)/Vtb_nk_sync: $(NK_SYNC_RTL) $(NK_SYNC_TB) $(NK_SYNC_INC)
 	  $(NK_SYNC_RTL) $(NK_SYNC_TB) > $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; echo "0 passed, 1 failed"; exit 1)
 
-# A run that stops early prints no count and adds one failure
 .PHONY: test-nk_sync
 test-nk_sync: $(NK_SYNC_BUILD)/Vtb_nk_sync
 	$(call coverage_clear,nk_sync-*)
-	@passed=0; failed=0; \
-	for run in $(NK_SYNC_RUNS); do \
-	  name=$${run%%:*}; seed=$${run##*:}; log=$(NK_SYNC_BUILD)/$$name.$$seed.log; \
-	  $(NK_SYNC_BUILD)/Vtb_nk_sync +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +test=$$name +seed=$$seed $(call coverage_file,nk_sync-$$name-$$seed) \
-	    > $$log 2>&1; status=$$?; \
-	  grep -E '^(FAIL|%Error)' $$log | head -n 8; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
-	  if [ -z "$$line" ]; then \
-	    echo "$$name seed $$seed: no result, exit status $$status"; \
-	    failed=$$((failed + 1)); continue; \
-	  fi; \
-	  run_passed=$${line%% passed*}; run_failed=$${line#*passed, }; run_failed=$${run_failed%% failed}; \
-	  if [ $$status -ne 0 ] && [ $$run_failed -eq 0 ]; then run_failed=1; fi; \
-	  echo "$$name seed $$seed: $$line"; \
-	  passed=$$((passed + run_passed)); failed=$$((failed + run_failed)); \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@scripts/unit_runs.sh $< $(NK_SYNC_BUILD) $(COVERAGE_DAT)/nk_sync $(NK_SYNC_RUNS)
