@@ -1,10 +1,11 @@
 # Mutants
 
 The rows of `mutants.tsv` are deliberate test bugs: one-line faults planted in
-the RTL to show that the named test catches them. They are never part of the
-product. Each row is applied to its own copy of the tree, built on the build
-that its test uses and run against that test. The verdict rules, the draw and
-the builds of the copies are given in section 3 of the Verification Plan.
+the RTL to show that the named test catches them. A row is applied to its own
+copy of the tree under `build/mutants`, never to the product, and no switch or
+define in the RTL selects a fault. The copy is built on the build that its
+test uses and run against that test. The verdict rules, the draw and the
+builds of the copies are given in section 3 of the Verification Plan.
 
 ## 1 Files and commands
 
@@ -30,44 +31,50 @@ The commands are listed in the table below.
 
 ## 2 Last run
 
-The table below gives each row of the last run of the whole table, made on
-this release's RTL outside CI, with the script that came before the present
-one, three rows at a time and one compile job per copy. The named tests had
-passed on the unmodified tree in separate runs of the same tree. The CPU time
-runs from the copy to the verdict. The files compiled are the generated C++
-files of the chip model or of the unit bench that the fault changed, compiled
-unoptimized (-O0) above 4 MB. The build lines of the nk_lookup bench were not
-recorded in that run.
+A row is killed when its test fails after the simulation has run, by a
+failed check, an assertion, the testbench's cycle watchdog or the test's
+closing count. A build error, a crash and a wall-clock time-out are never a
+kill.
 
-| Row | Test | Build | Verdict | CPU s | Files compiled | Cause |
+The last run of the whole table was `make -j3 mutants` on this release's RTL.
+The 16 tests that the rows name had passed on the unmodified tree just
+before, in the same build folder. The table below gives the verdict of every
+live row, with the line at which the fault was applied in that run.
+
+| Row | File | Line | Kind | Operator | Test | Verdict |
 |---|---|---|---|---|---|---|
-| M04 | `test-top-full_load` | default | killed | 114 | 15 (28.6 MB, -O0, 1 static members) | assertion in nk_mac_rx_core |
-| M05 | `test-nk_buffer` | unit bench | killed | 39 | 1 | check |
-| M06 | `test-nk_buffer` | unit bench | killed | 74 | 1 | check |
-| M07 | `test-nk_buffer` | unit bench | killed | 37 | 1 | check |
-| M08 | `test-nk_csr` | unit bench | killed | 24 | 3 (1.6 MB) | check |
-| M09 | `test-top-drops` | default | waived | 125 | 1 (1.4 MB) |  |
-| M10 | `test-nk_csr` | unit bench | killed | 22 | 2 (0.9 MB) | cycle watchdog |
-| M11 | `test-top-full_load` | default | killed | 73 | 2 (3.5 MB) | assertion in nk_ingress_port |
-| M12 | `test-top-smoke` | default | killed | 112 | 3 (2.9 MB) | check |
-| M17 | `test-nk_queue` | unit bench | killed | 40 | 2 (0.8 MB) | check |
-| M18 | `test-top-drops` | default | killed | 88 | 4 (9.4 MB, -O0) | assertion in nk_ingress_port |
-| M19 | `test-nk_lookup` | unit bench | killed | 37 | not recorded | check |
-| M20 | `test-top-drops` | default | killed | 66 | 1 (1.4 MB) | check |
-| M21 | `test-top-full_load` | default | waived | 147 | 3 (5.6 MB, -O0) |  |
-| M23 | `test-top-mac_tx_short` | default | killed | 141 | 3 (4.5 MB, -O0) | check |
-| M24 | `test-top-smoke` | default | killed | 285 | 29 (42.1 MB, -O0, 123 static members) | check |
-| M26 | `test-top-policing` | default | killed | 175 | 20 (38.1 MB, -O0) | check |
-| M31 | `test-top-full_load` | default | killed | 75 | 4 (5.3 MB, -O0) | check |
-| M35 | `test-nk_sync` | unit bench | killed | 61 | 1 | check |
-| M36 | `test-top-slew_dispatch` | default | killed | 203 | 1 (1.4 MB) | check |
-| M39 | `test-top-host_rings` | default | killed | 95 | 4 (9.0 MB, -O0) | assertion in nk_host_tx |
-| M40 | `test-top-sched_readback` | default | killed | 172 | 29 (46.8 MB, -O0, 98 static members) | check |
-| M42 | `test-nk_sync` | unit bench | killed | 23 | 1 | check |
-| M43 | `test-top-host_rings` | default | killed | 288 | 1 (1.4 MB) | check |
-| M45 | `test-top-rc_long_gap` | default | killed | 187 | 1 (2.5 MB) | check |
-| M46 | `test-nk_sync` | unit bench | killed | 19 | 1 | assertion in nk_sync_regs |
-| M47 | `test-nk_csr` | unit bench | killed | 9 | 1 (0.8 MB) | check |
-| M48 | `test-nk_lookup` | unit bench | killed | 15 | not recorded | check |
-| M49 | `test-top-window_edge` | default | killed | 135 | 1 (1.4 MB) | check |
-| M50 | `test-top-sched_swap` | default | killed | 82 | 5 (8.5 MB, -O0) | check |
+| M04 | `nk_mac_rx_core.sv` | 246 | control | stuck-at 1 | `test-top-full_load` | killed, assertion in nk_mac_rx_core |
+| M05 | `nk_buf_read.sv` | 213 | control | flip constant | `test-nk_buffer` | killed, check |
+| M06 | `nk_buf_refcnt.sv` | 66 | control | flip constant | `test-nk_buffer` | killed, check |
+| M07 | `nk_buf_refcnt.sv` | 65 | control | invert condition | `test-nk_buffer` | killed, check |
+| M08 | `nk_csr_stats.sv` | 66 | control | stuck-at 0 | `test-nk_csr` | killed, check |
+| M09 | `nk_ingress_pipe.sv` | 107 | control | invert condition | `test-top-drops` | waived: The fault turns the round robin of the ingress lookup requests into a fixed order. The specification leaves the order of simultaneous requests free, and a fixed order still serves every request within nine grants, because each port holds at most one request at a time and is served once the lower ports ahead of it have been. This is reasoned from the RTL, not proved. |
+| M10 | `nk_csr_axil.sv` | 109 | control | invert condition | `test-nk_csr` | killed, cycle watchdog |
+| M11 | `nk_mac_rx_pack.sv` | 280 | control | && to \|\| | `test-top-full_load` | killed, assertion in nk_ingress_port |
+| M12 | `nk_mac_tx_frame.sv` | 179 | control | invert condition | `test-top-smoke` | killed, check |
+| M17 | `nk_queue.sv` | 430 | other | stuck-at 0 | `test-nk_queue` | killed, check |
+| M18 | `nk_ingress_port.sv` | 198 | other | stuck-at 1 | `test-top-drops` | killed, assertion in nk_ingress_port |
+| M19 | `nk_lookup_be.sv` | 493 | other | stuck-at 1 | `test-nk_lookup` | killed, check |
+| M20 | `nk_mac_rx_gmii.sv` | 121 | other | \|\| to && | `test-top-drops` | killed, check |
+| M21 | `nk_mac_rx_pack.sv` | 245 | other | stuck-at 0 | `test-top-full_load` | waived: The fault only changes the start flag of the overflow marker that closes a frame when the receive crossing is full. The ingress never holds its ready low on a network port (asserted in nk_ingress_port), and a reset of either clock domain clears both sides of the crossing, so the crossing does not fill and the marker is not written in operation. This is reasoned from the RTL, not proved. |
+| M23 | `nk_mac_tx_frame.sv` | 87 | other | drop a term | `test-top-mac_tx_short` | killed, check |
+| M24 | `nk_mac_tx_frame.sv` | 166 | other | stuck-at 0 | `test-top-smoke` | killed, check |
+| M26 | `nk_mac_rx_core.sv` | 318 | other | stuck-at 1 | `test-top-policing` | killed, check |
+| M31 | `nk_mac_tx_frame.sv` | 272 | other | stuck-at 0 | `test-top-full_load` | killed, check |
+| M35 | `nk_sync_cycle.sv` | 115 | control | swap ==/!= | `test-nk_sync` | killed, check |
+| M36 | `nk_time.sv` | 148 | control | invert condition | `test-top-slew_dispatch` | killed, check |
+| M39 | `nk_host_tx.sv` | 154 | other | stuck-at 0 | `test-top-host_rings` | killed, assertion in nk_host_tx |
+| M40 | `nk_sched.sv` | 147 | other | stuck-at 0 | `test-top-sched_readback` | killed, check |
+| M42 | `nk_sync_rx.sv` | 121 | other | stuck-at 0 | `test-nk_sync` | killed, check |
+| M43 | `nk_host_rx.sv` | 306 | other | stuck-at 1 | `test-top-host_rings` | killed, check |
+| M45 | `nk_sched_gap.sv` | 158 | control | invert condition | `test-top-rc_long_gap` | killed, check |
+| M46 | `nk_sync_regs.sv` | 126 | control | invert condition | `test-nk_sync` | killed, assertion in nk_sync_regs |
+| M47 | `nk_csr.sv` | 366 | control | invert condition | `test-nk_csr` | killed, check |
+| M48 | `nk_lookup.sv` | 346 | control | stuck-at 0 | `test-nk_lookup` | killed, check |
+| M49 | `nk_ingress_pipe.sv` | 349 | other | stuck-at 1 | `test-top-window_edge` | killed, check |
+| M50 | `nk_sched_port.sv` | 168 | other | stuck-at 1 | `test-top-sched_swap` | killed, check |
+
+Of the 30 rows, 28 were killed. The two waived rows (M09 and M21) survived,
+which their waivers allow for. The rows took 15.0 minutes of wall time and 41.9
+CPU-minutes, three at a time, after 7 minutes for the tests on the unmodified
+tree.
