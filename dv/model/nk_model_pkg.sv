@@ -706,6 +706,15 @@ package nk_model_pkg;
       if (now + free_lag_ns * 1ns > frame.hold_until) frame.hold_until = now + free_lag_ns * 1ns;
     endfunction
 
+    // A copy dropped at its port without being sent, such as a TT head
+    // dropped at staging
+    function void copy_released(nk_frame frame, int port, realtime now);
+      if (!frame.hold_added || !frame.hold_open[port]) return;
+      frame.hold_open[port] = 0;
+      frame.hold_must[port] = 0;
+      if (now + free_lag_ns * 1ns > frame.hold_until) frame.hold_until = now + free_lag_ns * 1ns;
+    endfunction
+
     // A copy that link down may drain at once
     function void copy_drained(nk_frame frame, int port);
       frame.hold_drained[port] = 1;

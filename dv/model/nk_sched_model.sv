@@ -53,6 +53,10 @@ package nk_sched_model_pkg;
   localparam real COMMIT_BOUND_NS = 2000.0;
   localparam real TS_BOUND_NS     = 1.0;
 
+  // The egress takes a window up to 8 core cycles after its staging instant,
+  // and a head dropped there is released in that cycle
+  localparam real TAKE_LAG_NS     = 8.0 * NOMINAL_NS;
+
   // ==========================================================================
   // Schedule state
   // ==========================================================================
@@ -682,6 +686,7 @@ package nk_sched_model_pkg;
           model.count(window.port, CNT_DROP_TT_LATE);
           model.add_fault(FAULT_TT_STALE, window.port, frame.vl);
           retract(frame, window.port);
+          model.copy_released(frame, window.port, $realtime + TAKE_LAG_NS * 1ns);
           continue;
         end
         if (commit_close) begin
@@ -696,6 +701,7 @@ package nk_sched_model_pkg;
           model.count(window.port, CNT_DROP_TT_LATE);
           model.add_fault(FAULT_TT_LONG, window.port, frame.vl);
           retract(frame, window.port);
+          model.copy_released(frame, window.port, $realtime + TAKE_LAG_NS * 1ns);
           continue;
         end
 
