@@ -154,19 +154,20 @@ S10  The reference model predicted a quota drop     medium The model keeps the o
                                                            each port is checked against the
                                                            prediction.
 S11  A forward step that passed the staging instant medium A TT window that starts less than L_STEP test-top-step_load,
-     of a TT window but not its start left the             (400 ns) after local time just after the test-top-step_load-s15, -s17 and
-     window without a rule. The chip and the               step sends no frame and stays reserved,  -s20. test-top-step_load-s15 fails
-     reference model disagreed on whether the              and one that starts at L_STEP + 12 ns or as a known issue until the chip
-     window sends its frame, and test-top-step_load        later is staged as usual (sections 6.2   follows the rule
+     of a TT window but not its start left the             (400 ns) after local time just after the test-top-step_load-s15,
+     window without a rule. The chip and the               step sends no frame and stays reserved,  test-top-step_load-s17 and
+     reference model disagreed on whether the              and one that starts at L_STEP + 12 ns or test-top-step_load-s20
+     window sends its frame, and test-top-step_load        later is staged as usual (sections 6.2
      failed on seeds 15 and 20.                            and 10.4 of the Interface
-                                                           Specification). The reference model
-                                                           follows the rule. The chip does not
-                                                           follow it yet.
-S12  The +SEED plusarg of the chip testbench        low    +SEED is removed, and +verilator+seed,   the targets on other seeds
-     changed no draw. Every draw followed                  which every top-level target sets from   (test-top-full_load-s2,
-     +verilator+seed alone, so a run that changed          TOP_SEED, sets every draw.               test-top-smoke-s11,
-     only +SEED repeated its stimulus.                                                              test-top-step_load-s15 and the other
-                                                                                                    targets ending in a seed)
+                                                           Specification). The egress examines a
+                                                           head only while its window starts at
+                                                           least L_STAGE (100 ns) ahead. The chip
+                                                           and the reference model follow the rule.
+S12  The testbench read a +SEED plusarg beside      low    +SEED is removed. The testbench reseeds  the targets on other seeds
+     +verilator+seed and reseeded the shared random        from +verilator+seed, which every        (test-top-full_load-s2,
+     stream from it. Every target passed both the          top-level target sets from TOP_SEED, and test-top-smoke-s11,
+     same value, so a run given two different              prints the seed in its first log line.   test-top-step_load-s15 and the other
+     values had stimulus from neither alone.                                                        targets ending in a seed)
 ==== ============================================== ====== ======================================== ====================================
 
 2 Timed traffic and synchronization

@@ -171,7 +171,6 @@ $(eval $(call top_target,drops,default,-s2,2))
 $(eval $(call top_target,smoke,default,-s11,11))
 
 # Seed 17 draws a host step of -1 ns, which moves local time by -65,537 ns
-# (known issue)
 $(eval $(call top_target,step_load,default,-s17,17))
 
 # Seed 15 draws a step of +39,331 ns that lands 229 ns before a TT window

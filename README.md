@@ -150,22 +150,21 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | # | Issue | Reason or best figure |
 |---|---|---|
 | 1 | `make pnr` has not passed. | 4 of 12 units met (section 4). The sub-unit layouts are configured but not yet run, about 30,000 cells route in an hour, and nk_lookup needed over 16 GB at 28,236 cells. |
-| 2 | The chip does not yet follow the L_STEP rule for windows whose staging instant a forward step passed (sections 6.2 and 10.4 of the Interface Specification), so `test-top-step_load-s15` fails. | An RTL change for it failed `test-top-step_load` on seed 1 and was taken out. |
-| 3 | The gate-level test runs on a netlist with FIFOs from 64 bits in register-file macros (`NK_GATE_FIFO_RAM`), mapped flat in one ABC pass and simulated with each cell as its liberty function. | With its FIFOs in flops the netlist had 1,626,680 cells, which neither simulator could read (the Icarus compiler reached 10.8 GB). `make gate-vl` does not build within its 9 GB cap. |
-| 4 | CI held to two cores has not been timed on the present targets. | 113 minutes and 207 CPU-minutes on an earlier tree, against a 120-minute limit. |
-| 5 | The mutant rows take a fifth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 34.0 CPU-minutes (earlier RTL). M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
-| 6 | `test-top-dstart_load` does not reach the worst count of D_START. | The host port is not loaded. The worst first word came 105.9 ns (XGMII) and 102.8 ns (GMII) after the window end, against 228 and 238 ns. |
-| 7 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD). | A bound from the FIFO depths, not measured. |
-| 8 | A constant error on the CP path of a node leaves it at a fixed offset from the compression master. | About 20 ns for each CABLE_DELAY register 20 ns short (`make test-precision-short_cable`). |
-| 9 | The lead check of a generated sync frame is exact only while COMP_DELAY plus one cycle stays below 2^31 ns. | It compares 32 bits of launch minus local time. |
-| 10 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set. | Completions after the error are discarded to keep CONS in order, and software posts them again before it restarts the ring. |
-| 11 | The proofs on nk_queue, nk_buffer and the sync midpoint are bounded at 13 to 24 cycles, and the guard band has no proof. | The deeper runs did not finish. |
-| 12 | nk_reset_sync and the asynchronous FIFO pointers assert their reset asynchronously. | Either side's reset must clear both sides while the other clock is slow or stopped. |
-| 13 | The register ports of nk_time and nk_sync are ready while their logic is in reset. | The AXI4-Lite slave holds its ready signals low during a core reset. |
-| 14 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank. | No test walks a bank with thousands of skipped entries. |
-| 15 | The register time-out is tested only in the unit testbench of nk_csr. | No unit of the chip can be made to hang. |
-| 16 | The end-system masters of the network testbench correct their rate without the chips' 73 ppm per-cycle limit. | A testbench simplification. |
-| 17 | `test-top-rx_overflow` drives the receive clocks at three times their rate and turns every assertion off for about 5 us. | The crossings do not fill at line rate, and `$assertoff` cannot be limited to one block. |
-| 18 | A GMII frame's end is reported about 110 core cycles after link down, within the 192 cycles that the port stays down. | A margin worked out by hand and guarded by an assertion, not measured. |
-| 19 | At the test network's sizes INIT_DONE comes after the 4,096-entry VLAN sweep. | Section 12.1 of the Interface Specification gives max(2 x NUM_CELLS, 4,096) + 1,024 core cycles. |
-| 20 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
+| 2 | The gate-level test runs on a netlist with FIFOs from 64 bits in register-file macros (`NK_GATE_FIFO_RAM`), mapped flat in one ABC pass and simulated with each cell as its liberty function. | With its FIFOs in flops the netlist had 1,626,680 cells, which neither simulator could read (the Icarus compiler reached 10.8 GB). `make gate-vl` does not build within its 9 GB cap. |
+| 3 | CI held to two cores has not been timed on the present targets. | 113 minutes and 207 CPU-minutes on an earlier tree, against a 120-minute limit. |
+| 4 | The mutant rows take a fifth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 34.0 CPU-minutes (earlier RTL). M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
+| 5 | `test-top-dstart_load` does not reach the worst count of D_START. | The host port is not loaded. The worst first word came 105.9 ns (XGMII) and 102.8 ns (GMII) after the window end, against 228 and 238 ns. |
+| 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD). | A bound from the FIFO depths, not measured. |
+| 7 | A constant error on the CP path of a node leaves it at a fixed offset from the compression master. | About 20 ns for each CABLE_DELAY register 20 ns short (`make test-precision-short_cable`). |
+| 8 | The lead check of a generated sync frame is exact only while COMP_DELAY plus one cycle stays below 2^31 ns. | It compares 32 bits of launch minus local time. |
+| 9 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set. | Completions after the error are discarded to keep CONS in order, and software posts them again before it restarts the ring. |
+| 10 | The proofs on nk_queue, nk_buffer and the sync midpoint are bounded at 13 to 24 cycles, and the guard band has no proof. | The deeper runs did not finish. |
+| 11 | nk_reset_sync and the asynchronous FIFO pointers assert their reset asynchronously. | Either side's reset must clear both sides while the other clock is slow or stopped. |
+| 12 | The register ports of nk_time and nk_sync are ready while their logic is in reset. | The AXI4-Lite slave holds its ready signals low during a core reset. |
+| 13 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank. | No test walks a bank with thousands of skipped entries. |
+| 14 | The register time-out is tested only in the unit testbench of nk_csr. | No unit of the chip can be made to hang. |
+| 15 | The end-system masters of the network testbench correct their rate without the chips' 73 ppm per-cycle limit. | A testbench simplification. |
+| 16 | `test-top-rx_overflow` drives the receive clocks at three times their rate and turns every assertion off for about 5 us. | The crossings do not fill at line rate, and `$assertoff` cannot be limited to one block. |
+| 17 | A GMII frame's end is reported about 110 core cycles after link down, within the 192 cycles that the port stays down. | A margin worked out by hand and guarded by an assertion, not measured. |
+| 18 | At the test network's sizes INIT_DONE comes after the 4,096-entry VLAN sweep. | Section 12.1 of the Interface Specification gives max(2 x NUM_CELLS, 4,096) + 1,024 core cycles. |
+| 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
