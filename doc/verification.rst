@@ -744,8 +744,6 @@ test-top-guard_step-min-s15  15    The same case for a 9,216-byte BE frame befor
 test-top-step_load-s15       15    A step of +39,331 ns lands 229 ns before the start of a
                                    TT window, less than L_STEP, and the window's frame is
                                    committed after the step. The window must send no frame.
-                                   Listed in dv/known_issues.tsv, because the chip sends
-                                   the frame.
 test-top-step_load-s17       17    A host step of -1 ns, whose low 16 ns bits are all ones,
                                    must move local time by -1 ns, and a TT frame whose SFD
                                    lies 5.1 ns after a step of -28,094 ns must be dropped
