@@ -36,7 +36,7 @@ GATE_ENV = FLOW_HOME=$(FLOW_HOME) GATE_DIR=$(GATE_DIR) GATE_LIB_FILES="$(GATE_LI
            GATE_DONT_USE="$(GATE_DONT_USE)" GATE_CANONICAL=$(GATE_RESULTS)/1_1_yosys_canonicalize.rtlil \
            GATE_GENERIC=$(GATE_GENERIC) GATE_NETLIST=$(GATE_NETLIST)
 
-# The flow's own front end at the sizes of the test network (NK_REDUCED in
+# The flow's own front end at the reduced sizes (NK_REDUCED in
 # syn/config.mk), then its passes flat in two steps of our own. ABC of the
 # flow's synth step is started once per module, and ran out of memory flat.
 $(GATE_RESULTS)/1_1_yosys_canonicalize.rtlil: $(shell cat $(RTL_F)) syn/config.mk syn/units.mk \
@@ -130,8 +130,7 @@ $(GATE_DIR)/rtl/Vnk_gate_tb: $(RTL_F) $(shell cat $(RTL_F)) dv/gate/nk_gate_tb.s
 	  -Mdir $(GATE_DIR)/rtl/obj -o ../Vnk_gate_tb -f $(RTL_F) dv/gate/nk_gate_tb.sv \
 	  > $(GATE_DIR)/rtl/build.log 2>&1 || (tail -40 $(GATE_DIR)/rtl/build.log; exit 1)
 
-# The RTL again, with the RAM wrappers tiled into the macro models and the
-# FIFOs of the gate-level build (NK_GATE_FIFO_RAM) in the macros, as in the
+# The RTL again, with the RAM wrappers tiled into the macro models as in the
 # netlist
 gate-rtl-macros: $(GATE_DIR)/rtl_macros/Vnk_gate_tb
 	$< +verilator+rand+reset+2 +verilator+error+limit+1000 \
@@ -142,7 +141,7 @@ gate-rtl-macros: $(GATE_DIR)/rtl_macros/Vnk_gate_tb
 $(GATE_DIR)/rtl_macros/Vnk_gate_tb: $(RTL_F) $(shell cat $(RTL_F)) dv/gate/nk_gate_tb.sv \
                                     dv/gate/nk_gate_macros.v
 	@mkdir -p $(GATE_DIR)/rtl_macros
-	$(VERILATOR) $(TOP_VFLAGS) +define+NK_GATE_RTL +define+NK_RAM_TILED +define+NK_GATE_FIFO_RAM \
+	$(VERILATOR) $(TOP_VFLAGS) +define+NK_GATE_RTL +define+NK_RAM_TILED \
 	  --top-module nk_gate_tb -Mdir $(GATE_DIR)/rtl_macros/obj -o ../Vnk_gate_tb -f $(RTL_F) \
 	  dv/gate/nk_gate_tb.sv dv/gate/nk_gate_macros.v \
 	  > $(GATE_DIR)/rtl_macros/build.log 2>&1 || (tail -40 $(GATE_DIR)/rtl_macros/build.log; exit 1)

@@ -77,10 +77,10 @@ export SYNTH_BLACKBOXES       = $(NK_BLACKBOXES_$(NK_BASE_UNIT))
 export SYNTH_CANONICALIZE_TCL = $(NK_HOME)/syn/black_boxes.tcl
 endif
 
-# The gate-level test takes the front end of the flow at the sizes of the test
-# network, and maps it flat in its own steps (mk/gate.mk). Its FIFOs keep
-# their words in register-file macros from 64 bits (nk_ram_pkg).
-NK_PARAMS_reduced := NUM_CELLS 256 NUM_VLS 64 BE_TABLE_SETS 16 SCHED_DEPTH 16
+# The gate-level test takes the front end of the flow at reduced sizes, and
+# maps it flat in its own steps (mk/gate.mk). These are the smallest sizes of
+# units.mk, at which every array that is a macro at full size stays a macro.
+NK_PARAMS_reduced := NUM_CELLS 2048 NUM_VLS 128 BE_TABLE_SETS 16 SCHED_DEPTH 64
 
 NK_UNIT_PARAMS = $(NK_PARAMS_$(NK_BASE_UNIT)) $(if $(filter %_full,$(NK_UNIT)),,$(NK_SIZE_$(NK_UNIT)))
 
@@ -90,7 +90,6 @@ export VERILOG_TOP_PARAMS = $(strip $(NK_UNIT_PARAMS))
 endif
 else ifeq ($(NK_REDUCED),1)
 export VERILOG_TOP_PARAMS = $(NK_PARAMS_reduced)
-export VERILOG_DEFINES    = -D NK_GATE_FIFO_RAM
 export FLOW_VARIANT       = reduced
 endif
 

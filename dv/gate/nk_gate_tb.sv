@@ -163,10 +163,10 @@ module nk_gate_tb;
   // The RTL view of the same sizes checks the testbench itself
 `ifdef NK_GATE_RTL
   nk_top #(
-      .NUM_CELLS    (256),
-      .NUM_VLS      (64),
+      .NUM_CELLS    (2048),
+      .NUM_VLS      (128),
       .BE_TABLE_SETS(16),
-      .SCHED_DEPTH  (16)
+      .SCHED_DEPTH  (64)
   ) u_dut (
 `else
   nk_top u_dut (
@@ -828,7 +828,7 @@ module nk_gate_tb;
       $finish;
     end
 
-    // At these sizes the sweep of the 4,096 VLAN entries decides INIT_DONE
+    // INIT_DONE comes 4,096 + 1,024 core cycles out of reset at these sizes
     poll(REG_STATUS, 32'h1, 32'h1, 200);
     poll(REG_LINK_STATUS, 32'hFF, 32'hFF, 40);
     $display("nk_gate_tb: out of reset at %0.1f ns, links up", $realtime);
