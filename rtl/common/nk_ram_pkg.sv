@@ -7,14 +7,8 @@ package nk_ram_pkg;
   // Arrays up to this size stay in flops
   localparam int FLOP_RAM_MAX_BITS = 4096;
 
-  // FIFOs from this size keep their words in register-file macros. The
-  // gate-level netlist is built with NK_GATE_FIFO_RAM, which moves almost
-  // every FIFO into the macros so that the simulators can hold it.
-`ifdef NK_GATE_FIFO_RAM
-  localparam int FIFO_RAM_MIN_BITS = 64;
-`else
+  // FIFOs from this size keep their words in register-file macros
   localparam int FIFO_RAM_MIN_BITS = 1024;
-`endif
   localparam int FIFO_RAM_MIN_DEPTH = 4;
 
   // Tile pins driven by one replicated control flop, and read data bits
