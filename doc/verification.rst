@@ -1188,73 +1188,58 @@ into the ring FIFO counts and in-flight counts, with both paths in
 The front-end passes, not only ABC, set the run time, and most of the flop
 bits that they handle would be the arrays of ``nk_fifo`` and the crossing
 FIFOs of ``nk_async_fifo``, each under the 4,096-bit macro threshold. FIFOs
-of 1,024 bits or more are therefore held in fakeregfile macros. The full-size
-netlist holds 246,948 flops and 5,184 macros (``make synth``).
+of 1,024 bits or more are therefore held in fakeregfile macros.
 
-Each unit was also synthesized alone, slow corner, before placement, with
-``make synth-unit SYNTH_UNIT=<module>``. The units with layout sizes were run
-at NUM_VLS 64, NUM_CELLS 256, SCHED_DEPTH 16 and, for nk_lookup,
-BE_TABLE_SETS 16, which are below the sizes of ``syn/units.mk`` that keep
-every macro (section 8.2), and the others at full size. The figures are
-listed in the table below. The hold figures of -1.94 and -2.28 ps are a flop driving a
-macro enable pin directly at the fast corner with ideal clocks, which is left
-to the hold repair after clock tree synthesis.
+The full-size ``make synth`` meets every clock before placement, with no
+failing endpoint. The core clock has +268.97 ps, on the path from the state
+of the TT egress of port 3 to the step count of nk_time. The time base adder
+has +498.7 ps, the host descriptor ring paths +649.03 ps from the FIFO read
+pointers and +455.89 ps into the counts, and every port clock +3,742 ps or
+more. The worst core hold slack is -2.28 ps, a flop driving a macro enable
+pin directly at the fast corner with ideal clocks, which is left to the hold
+repair after clock tree synthesis. The run took 2 hours 14 minutes of wall
+time and 7.4 GB on a machine shared with the CI run and the gate-level and
+network runs. The netlist holds 1,497,441 cells, 247,670 flops and 5,184
+macros, which the flow's hierarchy divides among the units as listed in the
+table below. Each row counts every instance of the unit. nk_time and the
+top-level logic of nk_hostport are flattened into nk_top.
 
-=============== =========== =========== ==========================================
-Unit            Setup (ps)  Hold (ps)   Worst setup endpoint or note
-=============== =========== =========== ==========================================
-nk_csr          +474.70     -1.94       input i_unit_req_ready to the fault log
-                                        hold records; 81,376 cells
-nk_lookup       +451.48     -2.28       input i_learn_valid to the hold flags
-nk_hostport     +295.30     +1.14       transmit burst address iss_addr_r;
-                                        ring FIFO read pointers +650.10 and
-                                        ring counts +499.66
-nk_sync         +272.58     -1.94       input i_req to the SYNC_PERIOD register
-nk_ingress      +265.27     -1.56       input i_sched_cyc to the window stage
-                                        w1_prev_dlo_r
-nk_buffer       +205.27     -2.28       input i_cell_valid to o_cell_ready
-nk_queue        +199.51     -2.28       input i_deq_valid to o_tt_req_ready
-nk_egress       +138.50     -2.28       input i_rq_nonempty through the class
-                                        order to the picked head register
-                                        (o_pick); 71,027 cells
-nk_mac (XGMII)  +140.18     +12.94      cap_lane4_r to mono1_r; port clocks
-                                        +3,797 (RX) and +3,742 (TX)
-nk_time         +121.16     +47.78      input i_cmd to slew_left_r; time base
-                                        adder +671.38 ps
-nk_sched        +71.67      +37.05      request register req_r to the output
-                                        o_win_known
-=============== =========== =========== ==========================================
-
-The full-size ``make synth`` meets the core clock with
-+209.90 ps before placement (no failing endpoint), with the time base adder
-at +539.7 ps and every port clock at +3,742 ps or more, in 62 minutes and
-7.4 GB, on 1,494,218 cells.
+==================================== ========= ======== ======
+Unit                                 Cells     Flops    Macros
+==================================== ========= ======== ======
+nk_egress (9)                          542,501   90,815    128
+nk_sched (8 ports)                     189,742   28,078  1,024
+nk_mac (8)                             185,185   33,218    192
+nk_ingress                             122,997   23,542    231
+nk_buffer                               94,465   10,423  1,920
+nk_csr                                  83,363   14,439      2
+nk_top with nk_time and nk_hostport     79,654   13,874      0
+nk_host_tx, nk_host_rx, nk_host_desc    68,710   11,492     33
+nk_queue (9)                            50,397    7,796  1,408
+nk_sync                                 42,875    6,898      4
+nk_lookup                               37,552    7,095    242
+Total                                1,497,441  247,670  5,184
+==================================== ========= ======== ======
 
 8.1 Gate-level test
 -------------------
 
-``make gate`` synthesizes the top at the sizes of the test network
-(NUM_CELLS 256, NUM_VLS 64, BE_TABLE_SETS 16, SCHED_DEPTH 16, selected by
-``NK_REDUCED=1`` in ``syn/config.mk``) and runs a directed test on the
-netlist. ``make gate-synth`` takes the front end of the OpenROAD flow at these
-sizes (its canonical RTLIL, read by slang with the register copies of
+``make gate`` synthesizes the top at the smallest sizes at which every array
+that is a macro at full size is still a macro (NUM_CELLS 2,048, NUM_VLS 128,
+BE_TABLE_SETS 16, SCHED_DEPTH 64, selected by ``NK_REDUCED=1`` in
+``syn/config.mk``) and runs a directed test on the netlist. ``make
+gate-synth`` takes the front end of the OpenROAD flow at these sizes (its
+canonical RTLIL, read by slang with the register copies of
 ``syn/keep_copies.tcl`` kept), so the netlist holds the same RTL, parameters
 and ASAP7 cells as the flow's synthesis. ``syn/gate_synth.tcl`` then runs the
 flow's coarse and fine passes on the flattened top and maps the flops with
 dfflibmap, and ``syn/gate_map.tcl`` maps the logic to the slow-corner
 libraries with ABC, the flow's excluded cells, tie cells and buffers. The
-memory macros stay black boxes.
-
-The gate-level build also defines ``NK_GATE_FIFO_RAM``, which lowers the size
-from which a FIFO keeps its words in register-file macros from 1,024 bits to
-64 bits (``nk_ram_pkg``), so every FIFO of four or more entries and 64 or more
-bits is a macro FIFO there. With those FIFOs in flops the netlist held
-1,626,680 cells, which neither Icarus with the PDK's cell models (10.8 GB in
-the compiler) nor Verilator (a 7 GB address-space cap) could read. The
-full-size build and every other build are unchanged. A macro FIFO has the same behaviour at its ports as one in flops,
-which ``make test-common-tiled`` checks at depths of 8 and 64. ``make
-gate-rtl-macros`` runs the test below on the RTL in this configuration, in
-which most macro FIFOs have four entries.
+memory macros stay black boxes, and the FIFOs are built as in the product,
+in flops below 1,024 bits. The front end holds 1,005 macros. The netlist
+holds 981, because the flat map removes 24 macro columns whose read data no
+logic uses (the third column of the buffer's descriptor RAM and one column of
+each network port's transmit FIFO).
 
 Two steps differ from the flow's synth step, because that step did not end
 at these sizes. The top is mapped flat, because the front end makes a module
@@ -1275,14 +1260,13 @@ gives it as a sum of products. An assignment gives a known output only where
 its known inputs decide the function, so it never hides an unknown value.
 Flops and macros stay instances. The PDK's models could not be used, because
 the Icarus compiler needs about twice the memory for a cell instance as for
-an assignment, and it reached 10.8 GB on the netlist with the FIFOs in flops
-before it was stopped.
+an assignment. With assignments the compile of the netlist needs 8.9 GB.
 
 The compiler's time also grows with the square of the number of loads on one
 net. With the core clock on one net of about 211,000 loads, it had not ended
 after 7 CPU-minutes, and a synthetic netlist of 40,000 flops took 143 s on one
 clock net against 2 s with the clock split. The script therefore drives the
-flops of a clock through copies of 1,024 loads each (206 copies of
+flops of a clock through copies of 1,024 loads each (199 copies of
 ``i_core_clk``). Every copy is a zero-delay assignment, which a clock edge
 passes before any nonblocking update of a flop or macro model.
 
@@ -1355,8 +1339,8 @@ Watchdog              The test ends within 40,000 core cycles.
 
 ``make gate-rtl`` runs the same testbench on the RTL at the same sizes in
 Verilator, which checks the testbench itself, and ``make gate-rtl-macros``
-runs it on the RTL with every RAM wrapper tiled into the macro models and
-``NK_GATE_FIFO_RAM`` defined, as in the netlist. Their registers start at
+runs it on the RTL with every RAM wrapper tiled into the macro models, as in
+the netlist. Their registers start at
 random values, so RTL assertions reported in the first 200 ns are ignored,
 because the RAM wrapper's read-address check fires on random state in reset.
 

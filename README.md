@@ -58,35 +58,38 @@ elaboration run on the default build and on the build with all five left out.
 ## 3 Results
 
 The results are listed in the table below, with the make target that
-measured each. A figure marked (earlier RTL) was measured before the last
-changes to the RTL.
+measured each. Every figure was measured on the RTL of this tree, except
+where a row says otherwise. The runs were made before the last RTL commit,
+which only removes a define that none of them set. The CI run shared the machine with synthesis,
+the gate-level runs and the network runs, which raised its wall and CPU time.
 
 | Target or check | Figure | Make target |
 |---|---|---|
-| Lint, both builds | clean (earlier RTL) | `make lint` |
-| Elaboration, both builds | no latch, combinational loop, undriven or multiply driven net (earlier RTL) | `make elab` |
-| Unit and top-level tests | 109 passed, 0 failed, 20 minutes and 133 CPU-minutes on 8 cores (earlier RTL) | `make test` |
-| Whole CI run, aim 30 minutes | 36 minutes and 170 CPU-minutes on 8 cores (earlier RTL) | `make ci` |
-| Dispatch: first word within one port clock of window start plus T_FIX, every port under RC and BE load | 10,184 TT frames, worst 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns), RC and BE offered at 103.6 to 107.9% of line rate on XGMII and 304.6 to 306.9% on GMII, no TT or RC loss, no frame in another class's window (earlier RTL) | `make test-dispatch` |
-| Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII (earlier RTL) | `make test-dispatch-overload` |
-| Precision: worst pairwise difference over 200 rounds, limit 100 ns | 7.66 ns, synchronized after 7 integration cycles, mean rate of the nodes +14.1 to +77.0 ppm (earlier RTL) | `make test-precision` |
-| Precision with every CABLE_DELAY register 20 ns short | 24.13 ns (earlier RTL) | `make test-precision-short_cable` |
-| Synchronization tests of the test network | 9 of 9 pass (earlier RTL) | `make test-net-<name>` |
-| No TT or RC loss under BE overload | passes, 4,113 checks (earlier RTL) | `make test-top-be_overload` |
-| Host port at 1,518 bytes with 500 ns reads, target 10 Gb/s each way | 19.9 Gb/s to the network, 20.4 Gb/s to the host, register answers within 7 core cycles (bound 8) (earlier RTL) | `make test-top-host_throughput` |
-| Clock steps at random instants under full load | passes, 96,457 checks (earlier RTL) | `make test-top-step_load` |
-| Receive stamps with a step near the SFD | 692 stamps, none outside 0.84 ns (earlier RTL) | `make test-top-step_stamp` |
-| Held RC head beside short RC and BE traffic | passes (earlier RTL) | `make test-top-rc_held` |
-| Choice to first word under buffer read contention, bound D_START + 38 ns after the window end | 105.9 ns on XGMII, 102.8 ns on GMII (earlier RTL) | `make test-top-dstart_load` |
-| Formal proofs | 13 of 13 pass (earlier RTL) | `make formal` |
-| Coverage, limit 90% | 97.6% of lines, 96.1% of branches, every cover point hit, no exclusion (earlier RTL) | `make coverage` |
-| Mutants | 30 rows, 28 killed, 2 waived (earlier RTL) | `make mutants` |
+| Whole CI run, aim 30 minutes | 119 passed, 0 failed, 0 listed known issues, in 60 minutes of wall time and 241 CPU-minutes (prebuild included) on 8 cores | `bash .ci/run` (`make ci`) |
+| Lint, both builds | clean | `make lint` |
+| Elaboration, both builds | no latch, combinational loop, undriven or multiply driven net | `make elab` |
+| Unit and top-level tests | 114 targets pass in the CI run | `make test` |
+| Dispatch: first word within one port clock of window start plus T_FIX, every port under RC and BE load | 10,184 TT frames, worst 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns), RC and BE offered at 103.6 to 107.9% of line rate on XGMII and 304.6 to 306.9% on GMII, no TT or RC loss, no frame in another class's window, 84,762 checks | `make test-dispatch` |
+| Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 98,909 checks | `make test-dispatch-overload` |
+| Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 7.66 ns (round 66), synchronized after 7 integration cycles, mean rate of the nodes +14.1 to +77.0 ppm, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks | `make test-precision` |
+| Precision with every CABLE_DELAY register 20 ns short | 24.13 ns, on the RTL before the L_STEP rule (not run again) | `make test-precision-short_cable` |
+| Synchronization tests of the test network | 9 of 9 pass | `make test-net-<name>` |
+| No TT or RC loss under BE overload | passes, 4,373 checks | `make test-top-be_overload` |
+| Host port at 1,518 bytes with 500 ns reads, target 10 Gb/s each way | 19.9 Gb/s to the network, 20.4 Gb/s to the host, register answers within 7 core cycles (bound 8) over 3,420 timed accesses | `make test-top-host_throughput` |
+| Clock steps at random instants under full load, L_STEP rule | passes on seeds 1, 15, 17 and 20 (53,807 checks on seed 1), worst TT error 4.127 ns XGMII and 4.643 ns GMII | `make test-top-step_load`, `-s15`, `-s17`, `-s20` |
+| Receive stamps with a step near the SFD | 692 stamps, none outside 0.84 ns | `make test-top-step_stamp` |
+| Held RC head beside short RC and BE traffic | every short gap while the long frame waited carried short frames (90 of 90 XGMII, 28 of 28 GMII), the long frame in 6 of 10 and 4 of 5 long gaps, 5,879 checks | `make test-top-rc_held` |
+| Choice to first word under buffer read contention, bound D_START + 38 ns after the window end | 105.9 ns on XGMII, 102.8 ns on GMII after the window end (67.9 and 64.8 ns after the latest choice, D_START 190 and 200 ns) | `make test-top-dstart_load` |
+| Quota drops on a 4,096-cell build | 325 drops left to timing, 325 counted, random mix passes | `make test-top-random_mix-reduced` |
+| Formal proofs | 13 of 13 pass | `make formal` |
+| Coverage, limit 90% | 97.6% of lines, 96.1% of branches, every cover point hit, no exclusion | `make coverage` |
+| Mutants (deliberate test bugs on copies) | 30 rows, 28 killed, 2 waived, 33.6 CPU-minutes | `make mutants` |
 | Sync startup model | no error in 264 states, the three variants that break a limit fail | `make model` |
-| Synthesis of each unit, slow corner, before placement | every clock met, worst nk_sched at +71.67 ps (earlier RTL) | `make synth-unit UNIT=<module>` |
-| Full-size synthesis, slow corner, before placement | core clock met by +209.90 ps, 1,494,218 cells, 246,948 flops, 5,184 macros (earlier RTL) | `make synth` |
-| Gate-level netlist from unknown state | every control output known for 1,000 core cycles (earlier RTL) | `make gate-x` |
-| Gate-level netlist with traffic of every class | passes, 9,846 core cycles (earlier RTL) | `make gate-traffic` |
-| Layout | 4 of 12 units met (section 4) | `make pnr` |
+| Full-size synthesis, slow corner, before placement, core at 600 MHz | every clock met, core clock +268.97 ps, no failing endpoint, 1,497,441 cells, 247,670 flops, 5,184 macros (per unit in section 8 of the Verification Plan), 7.4 GB | `make synth` |
+| Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,472,133 cells, 216,682 flops, 981 macros; Icarus compile 12 minutes and 8.92 GB | `make gate-synth`, `make gate-sim` |
+| Gate-level netlist from unknown state | every control output known for 1,000 core cycles | `make gate-x` |
+| Gate-level netlist with traffic of every class | passes, 9,846 core cycles, TT first word within its allowed span | `make gate-traffic` |
+| Layout | see section 4 | `make pnr` |
 
 ## 4 Layout
 
@@ -96,28 +99,29 @@ from one configuration (`syn/config.mk`) and one constraint file
 the sub-units that `syn/units.mk` lists. A layout meets its targets when
 every net is routed, no DRC violation is left, and setup and hold slack are
 not negative at the slow and fast corners. The latest layout of each unit is
-listed in the table below. A cell count marked whole is that of the whole
-unit after synthesis, and a size is given where the count was made below the
-present layout size.
+listed in the table below, with the cells after synthesis at the layout
+size. A layout of nk_mac, nk_queue or nk_sync was made on RTL files of that
+unit that are unchanged in this tree.
 
-| Unit | Layouts | Cells | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
+| Unit | Layouts | Cells and macros | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
 |---|---|---|---|---|---|---|
-| nk_mac, XGMII | nk_mac_xgmii | 25,191 and 24 macros | +56.4/+275.9 | +53.2/+21.2 | 0 | met |
-| nk_mac, GMII | nk_mac_gmii | 22,129 and 24 macros | +10.6/+217.9 | +47.4/+16.3 | 0 | met |
-| nk_ingress | nk_ingress_port, nk_ingress_rest | 138,929 whole at `NUM_VLS` 64 (earlier RTL) | | | | not laid out |
-| nk_lookup | nk_lookup | 28,236 (earlier RTL) | | | 7,084 halfway through the first repair pass | stopped in detailed routing at 16.0 GB |
-| nk_buffer | nk_buf_write, nk_buffer_rest | 55,271 whole at `NUM_CELLS` 256 (earlier RTL) | | | | not laid out |
-| nk_queue | nk_queue | 20,522 and 2 macros at `NUM_VLS` 64 | +126.9/+248.3 | +53.6/+1.7 | 0 | met |
-| nk_egress | nk_egress_guard, nk_egress_tt, nk_egress_rest | 70,593 whole at `NUM_VLS` 64 (earlier RTL) | | | | stopped in the floorplan (PDN-0179) |
-| nk_sched | nk_sched_port, nk_sched_rest | 254,557 whole at `SCHED_DEPTH` 16 (earlier RTL) | | | | not laid out |
-| nk_time | nk_time | 6,678 | +54.5/+570.6 | +39.2/+41.8 | 0 | met |
-| nk_sync | nk_sync | 41,067 | +77.6/+351.0 | +51.8/+9.6 | 2 | missed, pins one track apart |
-| nk_hostport | nk_host_tx, nk_host_rx, nk_host_desc, nk_hostport_rest | 63,040 whole (earlier RTL) | | | | not laid out |
-| nk_csr | nk_csr_stats, nk_csr_rest | 81,376 whole | | | | not laid out |
+| nk_mac, XGMII | nk_mac_xgmii | 25,191 and 24 | +56.4/+275.9 | +53.2/+21.2 | 0 | met |
+| nk_mac, GMII | nk_mac_gmii | 22,129 and 24 | +10.6/+217.9 | +47.4/+16.3 | 0 | met |
+| nk_ingress | nk_ingress_port, nk_ingress_rest | 10,383 and 15, 28,190 and 3 | | | | floorplan of nk_ingress_port only |
+| nk_lookup | nk_lookup | 28,236 and 44 | +147 after global routing | | | global routing with no overflow, detailed routing not run |
+| nk_buffer | nk_buf_write, nk_buffer_rest | not synthesized, 240 macros | | | | not laid out |
+| nk_queue | nk_queue | 20,522 and 2 at `NUM_VLS` 64 | +126.9/+248.3 | +53.6/+1.7 | 0 | met at `NUM_VLS` 64 |
+| nk_egress | nk_egress_guard, nk_egress_tt, nk_egress_rest | 35,474 and 0, 23,144 and 8, 10,623 and 7 | | | | nk_egress_rest in detailed routing, the others through the floorplan only |
+| nk_sched | nk_sched_port, nk_sched_rest | | | | | not laid out |
+| nk_time | nk_time | 6,678 and 0 | +54.5/+570.6 | +39.2/+41.8 | 0 | met, 13 minutes and 3.0 GB |
+| nk_sync | nk_sync | 41,067 and 0 | +77.6/+351.0 | +51.8/+9.6 | 2 | missed with pins one track apart; with two tracks stopped in detailed routing |
+| nk_hostport | nk_host_tx, nk_host_rx, nk_host_desc, nk_hostport_rest | 11,400 and 14, 18,944 and 19, 38,727 and 0, not synthesized | | | | nk_host_tx in detailed routing, nk_host_rx through the floorplan, nk_host_desc synthesized only |
+| nk_csr | nk_csr_stats, nk_csr_rest | 59,208 and 0, not synthesized | | | | not laid out, nk_csr_stats over the layout size |
 
 Both DRC violations of nk_sync are M5 spacing at the die edge beside its
-`i_clk` pin. The configuration now keeps the pins of the pin-heavy layouts
-two tracks apart, and nk_sync has not been laid out with that spacing.
+`i_clk` pin, with the pins one track apart. With two tracks its detailed
+routing was stopped after 115 minutes at 14.3 GB, with 11,093 violations
+after the first pass, to leave memory to synthesis and the gate-level test.
 
 ## 5 Building and testing
 
@@ -140,7 +144,7 @@ flow with ASAP7. The main make targets are listed in the table below.
 | `make model` | rumur check of the sync startup protocol, outside CI |
 | `make synth`, `make synth-unit UNIT=<module>` | ASAP7 synthesis of the full-size design or of one unit, outside CI |
 | `make pnr`, `make pnr-<layout>`, `make pnr-report` | layout of every unit, or of one layout, and the report, outside CI |
-| `make gate` | gate-level netlist at the test network's sizes, run from unknown state in Icarus, outside CI |
+| `make gate` | gate-level netlist at sizes that keep every full-size macro, run from unknown state in Icarus, outside CI |
 
 ## 6 Known issues
 
@@ -149,10 +153,10 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. | 4 of 12 units met (section 4). The sub-unit layouts are configured but not yet run, about 30,000 cells route in an hour, and nk_lookup needed over 16 GB at 28,236 cells. |
-| 2 | The gate-level test runs on a netlist with FIFOs from 64 bits in register-file macros (`NK_GATE_FIFO_RAM`), mapped flat in one ABC pass and simulated with each cell as its liberty function. | With its FIFOs in flops the netlist had 1,626,680 cells, which neither simulator could read (the Icarus compiler reached 10.8 GB). `make gate-vl` does not build within its 9 GB cap. |
-| 3 | CI held to two cores has not been timed on the present targets. | 113 minutes and 207 CPU-minutes on an earlier tree, against a 120-minute limit. |
-| 4 | The mutant rows take a fifth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 34.0 CPU-minutes (earlier RTL). M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
+| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_mac_xgmii, nk_mac_gmii, nk_time and nk_queue (at `NUM_VLS` 64) met every target, and most others have not been run. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they gave way to synthesis and the gate-level test. nk_sync is at 2 DRC violations (pins one track apart) after two attempts. |
+| 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
+| 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 60 minutes and 241 CPU-minutes on 8 cores beside synthesis and the gate-level and network runs. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
+| 4 | The mutant rows take a seventh of the CPU time of CI, and waived rows M09 and M21 are not proved. | 33.6 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
 | 5 | `test-top-dstart_load` does not reach the worst count of D_START. | The host port is not loaded. The worst first word came 105.9 ns (XGMII) and 102.8 ns (GMII) after the window end, against 228 and 238 ns. |
 | 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD). | A bound from the FIFO depths, not measured. |
 | 7 | A constant error on the CP path of a node leaves it at a fixed offset from the compression master. | About 20 ns for each CABLE_DELAY register 20 ns short (`make test-precision-short_cable`). |
@@ -168,3 +172,4 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 17 | A GMII frame's end is reported about 110 core cycles after link down, within the 192 cycles that the port stays down. | A margin worked out by hand and guarded by an assertion, not measured. |
 | 18 | At the test network's sizes INIT_DONE comes after the 4,096-entry VLAN sweep. | Section 12.1 of the Interface Specification gives max(2 x NUM_CELLS, 4,096) + 1,024 core cycles. |
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
+| 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
