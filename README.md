@@ -99,8 +99,8 @@ from one configuration (`syn/config.mk`) and one constraint file
 the sub-units that `syn/units.mk` lists. A layout meets its targets when
 every net is routed, no DRC violation is left, and setup and hold slack are
 not negative at the slow and fast corners. The latest layout of each unit is
-listed in the table below, with the cells after synthesis at the layout
-size. A layout of nk_mac, nk_queue or nk_sync was made on RTL files of that
+listed in the table below, with the cells of the finished layout where one
+met its targets and the cells after synthesis at the layout size otherwise. A layout of nk_mac, nk_queue or nk_sync was made on RTL files of that
 unit that are unchanged in this tree.
 
 | Unit | Layouts | Cells and macros | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
@@ -111,7 +111,7 @@ unit that are unchanged in this tree.
 | nk_lookup | nk_lookup | 28,236 and 44 | +147 after global routing | | | global routing with no overflow, detailed routing not run |
 | nk_buffer | nk_buf_write, nk_buffer_rest | not synthesized, 240 macros | | | | not laid out |
 | nk_queue | nk_queue | 20,522 and 2 at `NUM_VLS` 64 | +126.9/+248.3 | +53.6/+1.7 | 0 | met at `NUM_VLS` 64 |
-| nk_egress | nk_egress_guard, nk_egress_tt, nk_egress_rest | 35,474 and 0, 23,144 and 8, 10,623 and 7 | | | | nk_egress_rest in detailed routing, the others through the floorplan only |
+| nk_egress | nk_egress_guard, nk_egress_tt, nk_egress_rest | 35,474 and 0, 23,144 and 8, 12,250 and 7 | +59.7/+200.5 (nk_egress_rest) | +59.7/+21.3 (nk_egress_rest) | 0 | nk_egress_rest met in 35 minutes and 6.3 GB, the others through the floorplan only |
 | nk_sched | nk_sched_port, nk_sched_rest | | | | | not laid out |
 | nk_time | nk_time | 6,678 and 0 | +54.5/+570.6 | +39.2/+41.8 | 0 | met, 13 minutes and 3.0 GB |
 | nk_sync | nk_sync | 41,067 and 0 | +77.6/+351.0 | +51.8/+9.6 | 2 | missed with pins one track apart; with two tracks stopped in detailed routing |
@@ -153,7 +153,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_mac_xgmii, nk_mac_gmii, nk_time and nk_queue (at `NUM_VLS` 64) met every target, and most others have not been run. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they gave way to synthesis and the gate-level test. nk_sync is at 2 DRC violations (pins one track apart) after two attempts. |
+| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_mac_xgmii, nk_mac_gmii, nk_time, nk_egress_rest and nk_queue (at `NUM_VLS` 64) met every target, and most others have not been run. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they gave way to synthesis and the gate-level test. nk_sync is at 2 DRC violations (pins one track apart) after two attempts. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
 | 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 60 minutes and 241 CPU-minutes on 8 cores beside synthesis and the gate-level and network runs. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
 | 4 | The mutant rows take a seventh of the CPU time of CI, and waived rows M09 and M21 are not proved. | 33.6 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
