@@ -100,8 +100,9 @@ the sub-units that `syn/units.mk` lists. A layout meets its targets when
 every net is routed, no DRC violation is left, and setup and hold slack are
 not negative at the slow and fast corners. The latest layout of each unit is
 listed in the table below, with the cells of the finished layout where one
-met its targets and the cells after synthesis at the layout size otherwise. A layout of nk_mac, nk_queue or nk_sync was made on RTL files of that
-unit that are unchanged in this tree.
+met its targets and the cells after synthesis at the layout size otherwise.
+A layout of nk_mac, nk_queue or nk_sync was made on RTL files of that unit
+that are unchanged in this tree.
 
 | Unit | Layouts | Cells and macros | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
 |---|---|---|---|---|---|---|
@@ -115,7 +116,7 @@ unit that are unchanged in this tree.
 | nk_sched | nk_sched_port, nk_sched_rest | | | | | not laid out |
 | nk_time | nk_time | 6,678 and 0 | +54.5/+570.6 | +39.2/+41.8 | 0 | met, 13 minutes and 3.0 GB |
 | nk_sync | nk_sync | 41,067 and 0 | +77.6/+351.0 | +51.8/+9.6 | 2 | missed with pins one track apart; with two tracks stopped in detailed routing |
-| nk_hostport | nk_host_tx, nk_host_rx, nk_host_desc, nk_hostport_rest | 11,400 and 14, 18,944 and 19, 38,727 and 0, not synthesized | | | | nk_host_tx in detailed routing, nk_host_rx through the floorplan, nk_host_desc synthesized only |
+| nk_hostport | nk_host_tx, nk_host_rx, nk_host_desc, nk_hostport_rest | 13,629 and 14, 18,944 and 19, 38,727 and 0, not synthesized | +88.1/+220.1 (nk_host_tx) | +65.2/+22.9 (nk_host_tx) | 0 | nk_host_tx met in 29 minutes and 5.7 GB, nk_host_rx through the floorplan, nk_host_desc synthesized only |
 | nk_csr | nk_csr_stats, nk_csr_rest | 59,208 and 0, not synthesized | | | | not laid out, nk_csr_stats over the layout size |
 
 Both DRC violations of nk_sync are M5 spacing at the die edge beside its
@@ -153,7 +154,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_mac_xgmii, nk_mac_gmii, nk_time, nk_egress_rest and nk_queue (at `NUM_VLS` 64) met every target, and most others have not been run. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they gave way to synthesis and the gate-level test. nk_sync is at 2 DRC violations (pins one track apart) after two attempts. |
+| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_mac_xgmii, nk_mac_gmii, nk_time, nk_egress_rest, nk_host_tx and nk_queue (at `NUM_VLS` 64) met every target, and most others have not been run. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they gave way to synthesis and the gate-level test. nk_sync is at 2 DRC violations (pins one track apart) after two attempts. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
 | 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 60 minutes and 241 CPU-minutes on 8 cores beside synthesis and the gate-level and network runs. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
 | 4 | The mutant rows take a seventh of the CPU time of CI, and waived rows M09 and M21 are not proved. | 33.6 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
