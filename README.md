@@ -108,7 +108,7 @@ that are unchanged in this tree.
 |---|---|---|---|---|---|---|
 | nk_mac, XGMII | nk_mac_xgmii | 25,191 and 24 | +56.4/+275.9 | +53.2/+21.2 | 0 | met |
 | nk_mac, GMII | nk_mac_gmii | 22,129 and 24 | +10.6/+217.9 | +47.4/+16.3 | 0 | met |
-| nk_ingress | nk_ingress_port, nk_ingress_rest | 10,383 and 15, 28,190 and 3 | | | | floorplan of nk_ingress_port only |
+| nk_ingress | nk_ingress_port, nk_ingress_rest | 12,062 and 15, 28,190 and 3 | +163.7/+278.7 (nk_ingress_port) | +55.2/+21.9 (nk_ingress_port) | 0 | nk_ingress_port met in 27 minutes and 5.2 GB, nk_ingress_rest not laid out |
 | nk_lookup | nk_lookup | 28,236 and 44 | +147 after global routing | | | global routing with no overflow, detailed routing not run |
 | nk_buffer | nk_buf_write, nk_buffer_rest | not synthesized, 240 macros | | | | not laid out |
 | nk_queue | nk_queue | 20,522 and 2 at `NUM_VLS` 64 | +126.9/+248.3 | +53.6/+1.7 | 0 | met at `NUM_VLS` 64 |
@@ -154,7 +154,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_mac_xgmii, nk_mac_gmii, nk_time, nk_egress_rest, nk_host_tx and nk_queue (at `NUM_VLS` 64) met every target, and most others have not been run. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they gave way to synthesis and the gate-level test. nk_sync is at 2 DRC violations (pins one track apart) after two attempts. |
+| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_mac_xgmii, nk_mac_gmii, nk_time, nk_ingress_port, nk_egress_rest, nk_host_tx and nk_queue (at `NUM_VLS` 64) met every target, and most others have not been run. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they gave way to synthesis and the gate-level test. nk_sync is at 2 DRC violations (pins one track apart) after two attempts. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
 | 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 60 minutes and 241 CPU-minutes on 8 cores beside synthesis and the gate-level and network runs. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
 | 4 | The mutant rows take a seventh of the CPU time of CI, and waived rows M09 and M21 are not proved. | 33.6 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
