@@ -12,30 +12,41 @@ set gmii_period  8000.0
 set gmii_ports {6 7}
 set num_ports  8
 
-# Port delays as fractions of the clock period
+# Port delays as fractions of the clock period. Pins of the chip leave 40
+# percent to the device outside.
 set input_max_pct  0.40
 set input_min_pct  0.05
 set output_max_pct 0.40
 set output_min_pct 0.05
 
+# A pin between two units is split at half the period, so that the output
+# delay of one side and the input delay of the other add up to the period
+set unit_max_pct 0.50
+
 # A reference pin, when given, times the ports from the clock at that pin
-proc constrain_inputs {ports clock period {reference {}}} {
+proc constrain_inputs {ports clock period {reference {}} {max_pct {}}} {
   global input_max_pct input_min_pct
+  if {$max_pct eq {}} {
+    set max_pct $input_max_pct
+  }
   set options [list -clock $clock]
   if {$reference ne {}} {
     lappend options -reference_pin $reference
   }
-  set_input_delay -max [expr {$period * $input_max_pct}] {*}$options $ports
+  set_input_delay -max [expr {$period * $max_pct}] {*}$options $ports
   set_input_delay -min [expr {$period * $input_min_pct}] {*}$options $ports
 }
 
-proc constrain_outputs {ports clock period {reference {}}} {
+proc constrain_outputs {ports clock period {reference {}} {max_pct {}}} {
   global output_max_pct output_min_pct
+  if {$max_pct eq {}} {
+    set max_pct $output_max_pct
+  }
   set options [list -clock $clock]
   if {$reference ne {}} {
     lappend options -reference_pin $reference
   }
-  set_output_delay -max [expr {$period * $output_max_pct}] {*}$options $ports
+  set_output_delay -max [expr {$period * $max_pct}] {*}$options $ports
   set_output_delay -min [expr {$period * $output_min_pct}] {*}$options $ports
 }
 
@@ -152,8 +163,8 @@ if {[llength [get_ports -quiet i_core_clk]] > 0} {
   if {[llength $core_flops] > 0} {
     set neighbour_clock [lindex [lsort -index 0 $core_flops] 0 1]
   }
-  constrain_inputs $core_inputs core_clk $core_period $neighbour_clock
-  constrain_outputs $core_outputs core_clk $core_period $neighbour_clock
+  constrain_inputs $core_inputs core_clk $core_period $neighbour_clock $unit_max_pct
+  constrain_outputs $core_outputs core_clk $core_period $neighbour_clock $unit_max_pct
 }
 
 # ============================================================================

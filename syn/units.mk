@@ -93,8 +93,9 @@ NK_MACRO_ROOM := nk_lookup nk_buffer_rest nk_egress_tt nk_egress_rest
 NK_UTILIZATION_nk_buf_write := 18
 
 # Unit pins that are pins of the chip keep the timing of the whole-chip
-# constraints. The core reset reaches every unit straight from its pin.
-NK_CHIP_PINS                  := i_rst_n
+# constraints. The core reset of a unit comes from its own stage flop in
+# nk_top, so it is timed like any other pin between units.
+NK_CHIP_PINS                  :=
 NK_CHIP_PINS_nk_mac           := i_phy_link_up
 NK_CHIP_PINS_nk_mac_xgmii     := i_phy_link_up
 NK_CHIP_PINS_nk_mac_gmii      := i_phy_link_up
