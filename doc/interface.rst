@@ -207,7 +207,9 @@ every access are these:
 * A write to a read-only register is ignored and answered OKAY. A write to a
   read-only table (TBL_BE, TBL_POLICE, TBL_VL_STATS) returns SLVERR. A read of
   a write-only register returns 0.
-* Reserved bits read as zero and ignore writes.
+* Reserved bits read as zero and ignore writes, except in the quota
+  registers, ENTRIES0, ENTRIES1 and SLEW_LIMIT, which compare the whole
+  written word with their limit (sections 11.3, 11.11 and 11.13).
 * One access is served at a time. When a read and a write are both waiting
   they are served in turn, and either may complete first. Software that needs
   the write first waits for BVALID.
@@ -341,7 +343,7 @@ Crossing FIFO overflow              CNT_RX_OVERFLOW   Truncated and ended with
                                                       an error.
 SFD while the receive crossing      CNT_RX_OVERFLOW   Dropped whole in the MAC.
 holds more than half its words
-Cut by link down or port RX reset   CNT_RX_CODE_ERR   Section 12.
+Cut by a port RX reset              CNT_RX_CODE_ERR   Section 12.2.
 =================================== ================= ==========================
 
 Exactly one of these counters counts each frame whose SFD was received while
@@ -349,14 +351,18 @@ the core was out of reset. The ingress holds its side of the crossing ready
 except for a few cycles, and an overflow therefore does not occur at line
 rate.
 
+Reception does not depend on i_phy_link_up. A frame that the PHY ends early
+is counted by how it ends.
+
 4.2 Classification
 ------------------
 
 The ingress parses DA, SA, one optional 802.1Q tag (TPID 0x8100 at bytes 12
-and 13) and the EtherType of every frame, and sends one classification
-request per frame. Frames are forwarded unmodified. No tag is added or
-removed, and only the transparent clock of a sync frame is changed in
-transit (section 9.2).
+and 13) and the EtherType of every frame, and sends one classification request
+per frame. The verdict of a frame whose L is below 18, with its drop counter
+and fault record, is free. Frames are forwarded unmodified. No tag is added or
+removed, and only the transparent clock of a sync frame is changed in transit
+(section 9.2).
 
 A frame is critical when DA[47:16] equals CT_MARKER. Its VL is DA[11:0]. All
 other frames are BE frames. Note that CT_MARKER resets to 0. A frame with a DA
@@ -1241,7 +1247,7 @@ E2  Runt, or frame over 9,216  Frame dropped, cells freed.     RX_LEN_ERR 2, in 
     bytes (truncated)
 E3  XGMII error character,     Frame dropped, cells freed.     RX_CODE_ERR 3, in  none
     GMII RX_ER, or frame cut
-    by link down or RX reset
+    by an RX reset
 E4  Crossing FIFO overflow     Frame truncated and dropped,    RX_OVERFLOW 4, in  none
                                or dropped whole at its SFD.
 E5  DA[15:12] not zero on a    Dropped.                        DROP_VL 5, in      FAULT_VL_DA 0x03
@@ -1305,10 +1311,10 @@ E31 Unit register access not   Access ended with SLVERR        none             
 
 The port of a fault record is the port at which the case is counted (the
 schedule's port for E26, the ingress port for E27, port 8 for E28 and E30,
-port 0 for E29). Its VL is the frame's VL, or 0 for a BE frame, for E23, or for a
-case without a VL (the entry's VL for E26). For E31 the port field holds the
-number of the unit that did not answer, as listed in the table below, and the
-VL is 0.
+port 0 for E29). Its VL is the frame's VL, or 0 for a BE frame, for E23, or
+for a case without a VL (the VL of the first entry skipped for E26). For E31
+the port field holds the number of the unit that did not answer, as listed in
+the table below, and the VL is 0.
 
 ====== ===========
 Number Unit
@@ -1322,12 +1328,12 @@ Number Unit
 ====== ===========
 
 Counter numbers not listed are CNT_RX_FRAMES (0), CNT_TX_FRAMES (18) and the
-link fault counters CNT_LOCAL_FAULT (22) and CNT_REMOTE_FAULT (23) of
-section 3.6. A
-frame dropped at the ingress (E1 to E13 at verdict, E25, E30) is counted
-once, at the ingress port. A committed frame is counted once at every port that
-pruned, refused, dropped, drained or sent it. A sync frame outside its
-acceptance window (E27) is still forwarded.
+link fault counters CNT_LOCAL_FAULT (22) and CNT_REMOTE_FAULT (23) of section
+3.6. A frame dropped at the ingress (E1 to E13 at verdict, E25, E30) is
+counted at the ingress port alone. A frame that its verdict drops and that
+then ends with a MAC error counts both. A committed frame is counted once at
+every port that pruned, refused, dropped, drained or sent it. A sync frame
+outside its acceptance window (E27) is still forwarded.
 
 8 Time base
 ===========
@@ -1476,13 +1482,14 @@ node is collecting. The frame's deviation is its permanence point minus the
 expected instant of that cycle for its type, at 2^-16 ns.
 
 A node collects the frames of one cycle at a time. The collection of cycle c
-closes when local time reaches E + ACC_WINDOW + 1,000 ns of cycle c on the
-CM, and E_cp + ACC_WINDOW + 1,000 ns on a client, and the rules of section
-9.4 are then applied once. The CM takes IN and CS frames and a client takes
-CP frames. Every other type is ignored by the node, although it is still
-forwarded. Only the first frame of each master index in a collection is
-used, and later ones are ignored. A CS frame received while the CM is not in
-COLDSTART is ignored and is not its master's first frame.
+closes when local time reaches E + ACC_WINDOW + 1,000 ns of cycle c on the CM,
+and E_cp + ACC_WINDOW + 1,000 ns on a client, and the rules of section 9.4 are
+then applied once. The CM takes IN and CS frames and a client takes CP frames.
+Every other type is ignored by the node, although it is still forwarded. Only
+the first frame of each master index in a collection is used. A later frame of
+a master is not used, and one outside the window still counts SYNC_OUTSIDE and
+logs FAULT_SYNC_WINDOW. A CS frame received while the CM is not in COLDSTART
+is ignored and is not its master's first frame.
 
 Each collection is closed once. A step that moves local time back across a
 close resumes with the next cycle, and a step forward skips the closes it
@@ -1572,9 +1579,10 @@ Every node is in one of the states INTEGRATE, COLDSTART (CM only), TENTATIVE
 (masters and CM) and SYNC, shown for the chip in SYNC_STATUS. Counts of time
 below are integration cycles, and the thresholds and timeouts are the fields
 of SYNC_THRESH and SYNC_TIMERS. A step below moves local time so that the
-permanence point of the frame taken falls where a frame of that type is
-expected, and takes the frame's integration cycle number. CA and CP frames are
-sent at the same point of the cycle and are both expected at E_cp.
+permanence point of the frame taken, or the mean of the CM's group, falls
+where a frame of that type is expected, and takes its integration cycle
+number. CA and CP frames are sent at the same point of the cycle and are both
+expected at E_cp.
 
 A master (an end system, modelled by the testbench) behaves as follows:
 
@@ -1603,6 +1611,10 @@ The compression master behaves as follows:
   cycles without them it returns to COLDSTART.
 * SYNC. It forms the midpoint and sends a CP every cycle, and follows the
   clique rules.
+
+IN frames agree when their deviations lie within a span of ACC_WINDOW. The
+CM steps to the mean of the smallest and largest deviation of the largest
+agreeing group (either, on a tie), rounded as the midpoint is.
 
 A client switch behaves as a master that sends nothing and ignores CA
 frames. It is therefore only in INTEGRATE or SYNC. In INTEGRATE it takes the
@@ -1772,7 +1784,8 @@ SYNC bit that makes it a sync window for any sync frame. A bank also has its
 own cycle length (10 us to 1 s) and entry count. Entries must be in
 increasing offset order. An entry whose offset is not above the offset of
 the last entry that was not skipped, or not below the cycle length, is skipped in every cycle and
-FAULT_SCHED_ORDER is logged once per swap or start. Windows must not overlap.
+FAULT_SCHED_ORDER is logged once per swap or start, with the VL of the first
+entry skipped. Windows must not overlap.
 The first entry is checked against the cycle length only. ORDER_ERRORS counts
 every skip, so an entry out of order counts once in every cycle.
 
@@ -1834,7 +1847,8 @@ a pending swap, also sets IRQ_CAUSE.SCHED.
 
 After a step the scheduler catches up one cycle per core cycle and
 dispatches nothing until it reaches the cycle that contains the new local
-time. Windows in the skipped cycles are not sent.
+time. Windows in the skipped cycles are not sent. CYCLE_COUNT and CYCLE_START
+keep their values during a catch-up and show the cycle reached once it ends.
 
 A forward step that moves local time past the start of a window skips that
 window, also when the window lies in the cycle that contains the new local
@@ -2170,7 +2184,8 @@ Offset Name          Access Reset      Description
 0x214  RATE          RW     0          Signed rate correction, 2^-32 ns per cycle,
                                        saturated at +/-0x369D03.
 0x218  SLEW_LIMIT    RW     0x1AAAAA   [23:0] largest slew step, 2^-32 ns per cycle,
-                                       saturated at 0x1AAAAA.
+                                       saturated at 0x1AAAAA. The whole written word
+                                       is compared with 0x1AAAAA.
 0x21C  ADJUST        WO     -          Signed offset in ns. Replaces the remaining
                                        slew offset.
 0x220  ADJUST_REMAIN RO     0          Remaining slew offset, signed ns.
@@ -2355,7 +2370,7 @@ transmit descriptor is not written back.
 ----------------------
 
 The bits of IRQ_CAUSE and IRQ_MASK are listed in the table below. Each bit
-is set by the event shown and cleared by writing 1.
+is set as shown and cleared by writing 1.
 
 === ============== ==================================================
 Bit Name           Set by
@@ -2365,7 +2380,9 @@ Bit Name           Set by
 2   LINK           A change of any LINK_STATUS bit.
 3   ECC_DOUBLE     A double error.
 4   SYNC           A change of the synchronization state.
-5   HOST           A set bit of HOST_IRQ_CAUSE enabled in HOST_IRQ_MASK.
+5   HOST           A bit of HOST_IRQ_CAUSE enabled in HOST_IRQ_MASK, in
+                   every cycle in which it is set, so HOST_IRQ_CAUSE is
+                   cleared first.
 6   SCHED          A schedule swap taking effect.
 === ============== ==================================================
 
