@@ -21,7 +21,8 @@ set output_min_pct 0.05
 
 # A pin between two units is split at half the period, so that the output
 # delay of one side and the input delay of the other add up to the period
-set unit_max_pct 0.50
+set unit_max_pct  0.50
+set reset_max_pct 0.25
 
 # A reference pin, when given, times the ports from the clock at that pin
 proc constrain_inputs {ports clock period {reference {}} {max_pct {}}} {
@@ -165,6 +166,14 @@ if {[llength [get_ports -quiet i_core_clk]] > 0} {
   }
   constrain_inputs $core_inputs core_clk $core_period $neighbour_clock $unit_max_pct
   constrain_outputs $core_outputs core_clk $core_period $neighbour_clock $unit_max_pct
+
+  # The core reset of a unit comes straight from its own stage flop in
+  # nk_top, placed beside the unit, so only that flop and a short wire lie
+  # before the pin. A quarter of the period covers them.
+  set unit_reset [get_ports -quiet i_rst_n]
+  if {[llength $unit_reset] > 0} {
+    constrain_inputs $unit_reset core_clk $core_period $neighbour_clock $reset_max_pct
+  }
 }
 
 # ============================================================================
