@@ -130,3 +130,7 @@ endif
 # extracted parasitics of the routed design. nk_queue ended at -1.3 ps at the
 # fast corner with no margin. The value is in picoseconds.
 export HOLD_SLACK_MARGIN = 20
+
+# Setup is repaired to the same margin for the same reason. nk_time ended
+# at -0.8 ps at the slow corner with no margin.
+export SETUP_SLACK_MARGIN = 20
