@@ -274,7 +274,11 @@ the core clock. Each network port has a receive clock and a transmit clock at
 256-bit words. Each port has one receive FIFO and two transmit FIFOs, so a
 timed frame waiting for its launch never blocks untimed traffic. The SFD event
 and the launch event cross as toggles. Every clock domain has its own reset,
-and a port domain in reset is link down to the core.
+and a port domain in reset is link down to the core. The core reset reaches
+each unit through a stage flop of its own in nk_top (nk_reset_stage), which
+the pin clears at once and which sets one core cycle after the pin is
+released. The path from the pin ends at these flops, and each flop's path
+into its unit is timed within one core cycle.
 
 The core side of the MAC samples local time when the SFD toggle arrives,
 about 13 to 19 ns after the SFD instant by port type and lane, and

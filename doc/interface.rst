@@ -2383,9 +2383,14 @@ AXI4-Lite ready signals are low, the AXI4 master issues nothing, the receive
 MACs drop incoming frames without counting them and the transmit MACs send
 idle. A frame being sent when the reset starts is cut short on the wire.
 
-After the reset ends, the AXI4-Lite slave accepts a transfer from the first
-core cycle. The AXI4 master issues nothing until HOST_CTRL.ENABLE and a ring
-are enabled. Read data and write responses to transfers issued before the
+The core reset reaches every unit through a flop of that unit's own, which
+clears as soon as i_core_rst_n falls and sets at the first rising core clock
+edge at which i_core_rst_n is high. The units therefore enter the reset
+together with the pin and leave it one core cycle later, and that edge is the
+end of the reset in what follows. The AXI4-Lite slave accepts a transfer
+from the second rising core clock edge at which i_core_rst_n is high, and
+local time and the monotonic count advance from the same edge. The AXI4
+master issues nothing until HOST_CTRL.ENABLE and a ring are enabled. Read data and write responses to transfers issued before the
 reset are accepted and ignored. Accesses to a table whose initial sweep is still running are held
 until its sweep ends. The VL, VLAN, BE, policing, per-VL statistics and queue
 tables are swept, and the free list is built, before STATUS.INIT_DONE is set.

@@ -208,10 +208,11 @@ test-top-link_mc, -min            link of port 2 down 100 to 400 bytes into a mu
                                   it sends: that frame cut with /E/, the other copies delivered,
                                   and the frames committed after the link returns sent
 test-top-reset, -min              core, port receive and port transmit resets alone in
-                                  mid-traffic: a register read in the first cycle after the core
-                                  reset and a frame before INIT_DONE, a frame in the first cycle
-                                  after the receive reset of port 0, and more frames after the
-                                  transmit reset of port 2 while port 3 sends to it
+                                  mid-traffic: a register read presented in the first cycle after
+                                  the core reset and taken one cycle later, a frame before
+                                  INIT_DONE, a frame in the first cycle after the receive reset
+                                  of port 0, and more frames after the transmit reset of port 2
+                                  while port 3 sends to it
 test-top-regmap, -min             reset values of the global, lookup and port blocks, read and
                                   write registers with reserved bits reading zero, port CTRL,
                                   read-only registers ignoring writes, SLVERR on unmapped

@@ -7,6 +7,7 @@ rtl/common/nk_ram_2clk.sv
 rtl/common/nk_fifo.sv
 rtl/common/nk_sync_level.sv
 rtl/common/nk_reset_sync.sv
+rtl/common/nk_reset_stage.sv
 rtl/common/nk_sync_pulse.sv
 rtl/common/nk_async_fifo.sv
 rtl/nk_pkg.sv

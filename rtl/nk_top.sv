@@ -215,15 +215,86 @@ module nk_top
   logic                                                init_done;
 
   // ==========================================================================
+  // Core reset stages
+  // ==========================================================================
+
+  // Every unit takes its reset from a flop of its own, so that the paths from
+  // the pin to the flops and from each flop into its unit fit one core cycle
+  logic                                                time_rst_n;
+  logic                                                ingress_rst_n;
+  logic                                                lookup_rst_n;
+  logic                                                buffer_rst_n;
+  logic                                                sched_rst_n;
+  logic                                                sync_rst_n;
+  logic                                                no_dest_rst_n;
+  logic                                                csr_rst_n;
+
+  nk_reset_stage u_reset_time (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(time_rst_n)
+  );
+
+  nk_reset_stage u_reset_ingress (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(ingress_rst_n)
+  );
+
+  nk_reset_stage u_reset_lookup (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(lookup_rst_n)
+  );
+
+  nk_reset_stage u_reset_buffer (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(buffer_rst_n)
+  );
+
+  nk_reset_stage u_reset_sched (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(sched_rst_n)
+  );
+
+  nk_reset_stage u_reset_sync (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(sync_rst_n)
+  );
+
+  nk_reset_stage u_reset_no_dest (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(no_dest_rst_n)
+  );
+
+  nk_reset_stage u_reset_csr (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(csr_rst_n)
+  );
+
+  // ==========================================================================
   // Network port MACs
   // ==========================================================================
 
   for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_mac
+    logic mac_rst_n;
+
+    nk_reset_stage u_reset_mac (
+        .i_clk  (i_core_clk),
+        .i_rst_n(i_core_rst_n),
+        .o_rst_n(mac_rst_n)
+    );
+
     nk_mac #(
         .GMII(PORT_GMII[p])
     ) u_mac (
         .i_clk        (i_core_clk),
-        .i_rst_n      (i_core_rst_n),
+        .i_rst_n      (mac_rst_n),
         .i_rx_clk     (i_rx_clk[p]),
         .i_rx_rst_n   (i_rx_rst_n[p]),
         .i_tx_clk     (i_tx_clk[p]),
@@ -271,9 +342,17 @@ module nk_top
   // ==========================================================================
 
   if (EN_HOSTPORT) begin : g_host
+    logic host_rst_n;
+
+    nk_reset_stage u_reset_host (
+        .i_clk  (i_core_clk),
+        .i_rst_n(i_core_rst_n),
+        .o_rst_n(host_rst_n)
+    );
+
     nk_hostport u_hostport (
         .i_clk        (i_core_clk),
-        .i_rst_n      (i_core_rst_n),
+        .i_rst_n      (host_rst_n),
         .i_now        (now),
         .i_now_mono   (now_mono),
         .i_req_valid  (unit_req_valid[UNIT_HOST]),
@@ -385,7 +464,7 @@ module nk_top
 
   nk_time u_time (
       .i_clk         (i_core_clk),
-      .i_rst_n       (i_core_rst_n),
+      .i_rst_n       (time_rst_n),
       .i_req_valid   (unit_req_valid[UNIT_TIME]),
       .i_req         (unit_req),
       .o_req_ready   (unit_req_ready[UNIT_TIME]),
@@ -413,7 +492,7 @@ module nk_top
       .EN_STATISTICS (EN_STATISTICS)
   ) u_ingress (
       .i_clk           (i_core_clk),
-      .i_rst_n         (i_core_rst_n),
+      .i_rst_n         (ingress_rst_n),
       .i_cfg           (cfg),
       .i_now           (now),
       .i_init_done     (init_done),
@@ -451,7 +530,7 @@ module nk_top
       .EN_LEARNING  (EN_LEARNING)
   ) u_lookup (
       .i_clk          (i_core_clk),
-      .i_rst_n        (i_core_rst_n),
+      .i_rst_n        (lookup_rst_n),
       .i_cfg          (cfg),
       .i_req_valid    (lk_req_valid),
       .i_req          (lk_req),
@@ -476,7 +555,7 @@ module nk_top
       .NUM_CELLS(NUM_CELLS)
   ) u_buffer (
       .i_clk          (i_core_clk),
-      .i_rst_n        (i_core_rst_n),
+      .i_rst_n        (buffer_rst_n),
       .i_cfg          (cfg),
       .i_cell_valid   (cell_valid),
       .i_cell         (wr_cell),
@@ -513,7 +592,7 @@ module nk_top
       .SCHED_DEPTH(SCHED_DEPTH)
   ) u_sched (
       .i_clk        (i_core_clk),
-      .i_rst_n      (i_core_rst_n),
+      .i_rst_n      (sched_rst_n),
       .i_cfg        (cfg),
       .i_now        (now),
       .i_step_valid (time_step_valid),
@@ -546,7 +625,7 @@ module nk_top
 
   nk_sync u_sync (
       .i_clk        (i_core_clk),
-      .i_rst_n      (i_core_rst_n),
+      .i_rst_n      (sync_rst_n),
       .i_cfg        (cfg),
       .i_now        (now),
       .i_now_mono   (now_mono),
@@ -594,13 +673,28 @@ module nk_top
     logic                                          refuse_valid;
     nk_queue_pkg::nk_refuse_t                      refuse;
 
+    logic                                          queue_rst_n;
+    logic                                          egress_rst_n;
+
+    nk_reset_stage u_reset_queue (
+        .i_clk  (i_core_clk),
+        .i_rst_n(i_core_rst_n),
+        .o_rst_n(queue_rst_n)
+    );
+
+    nk_reset_stage u_reset_egress (
+        .i_clk  (i_core_clk),
+        .i_rst_n(i_core_rst_n),
+        .o_rst_n(egress_rst_n)
+    );
+
     nk_queue #(
         .PORT_ID  (p),
         .NUM_VLS  (NUM_VLS),
         .NUM_CELLS(NUM_CELLS)
     ) u_queue (
         .i_clk         (i_core_clk),
-        .i_rst_n       (i_core_rst_n),
+        .i_rst_n       (queue_rst_n),
         .i_enq_valid   (enq_valid),
         .i_enq         (enq),
         .o_rq_nonempty (rq_nonempty),
@@ -666,7 +760,7 @@ module nk_top
         .EN_RESIDENCE(EN_RESIDENCE)
     ) u_egress (
         .i_clk          (i_core_clk),
-        .i_rst_n        (i_core_rst_n),
+        .i_rst_n        (egress_rst_n),
         .i_cfg          (cfg),
         .i_now          (now),
         .i_link_up      (link_up[p]),
@@ -733,7 +827,7 @@ module nk_top
   // TT frames refused by every port of their mask count at their ingress port
   nk_tt_no_dest u_tt_no_dest (
       .i_clk         (i_core_clk),
-      .i_rst_n       (i_core_rst_n),
+      .i_rst_n       (no_dest_rst_n),
       .i_enq_valid   (enq_valid),
       .i_enq         (enq),
       .i_refuse_valid(tt_refuse_valid),
@@ -761,7 +855,7 @@ module nk_top
       .EN_STATISTICS (EN_STATISTICS)
   ) u_csr (
       .i_clk           (i_core_clk),
-      .i_rst_n         (i_core_rst_n),
+      .i_rst_n         (csr_rst_n),
       .i_axil_awvalid  (i_axil_awvalid),
       .o_axil_awready  (o_axil_awready),
       .i_axil_awaddr   (i_axil_awaddr),

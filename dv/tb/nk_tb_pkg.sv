@@ -17,6 +17,9 @@ package nk_tb_pkg;
   bit                 link_cmd[NUM_NET_PORTS];
   real                cable_delay_ns[NUM_NET_PORTS];
   realtime            time_origin;
+
+  // Core cycles from the release of i_core_rst_n to the release of the units
+  localparam int unsigned CORE_RESET_CYCLES = 1;
   int unsigned        next_seq;
 
   // PHY self-test: every frame comes back on its own port

@@ -341,7 +341,7 @@ module nk_tb_top
     core_rst_n = 1'b0;
     repeat (cycles) @(negedge core_clk);
     core_rst_n = 1'b1;
-    time_origin = $realtime + CORE_PERIOD_NS * 0.5ns;
+    time_origin = $realtime + CORE_PERIOD_NS * (0.5 + CORE_RESET_CYCLES) * 1ns;
   endtask
 
   // The vector event wakes on every port's clock, so each wake compares the

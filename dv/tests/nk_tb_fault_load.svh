@@ -168,7 +168,7 @@
       #(2us);
       @(negedge nk_tb_top.core_clk);
       nk_tb_top.core_rst_n = 1'b1;
-      time_origin = $realtime + 0.8333ns;
+      time_origin = $realtime + nk_tb_top.CORE_PERIOD_NS * (0.5 + CORE_RESET_CYCLES) * 1ns;
       ref_model.reset();
       core_in_reset = 1'b0;
 

@@ -1144,14 +1144,14 @@
       #(12us);
       @(negedge nk_tb_top.core_clk);
       nk_tb_top.core_rst_n = 1'b1;
-      time_origin = $realtime + 0.8333ns;
+      time_origin = $realtime + nk_tb_top.CORE_PERIOD_NS * (0.5 + CORE_RESET_CYCLES) * 1ns;
       hmodel.reset();
       hmodel.host_enable(1'b0, $realtime);
       core_in_reset = 1'b0;
 
-      // Host block read in the first cycle after the reset
+      // Host block read from the first cycle after the reset
       nk_tb_top.u_axil.read_first(REG_HOST_CTRL, data, resp);
-      check(resp == 2'b00 && data == 0 && nk_tb_top.u_axil.address_wait == 0,
+      check(resp == 2'b00 && data == 0 && nk_tb_top.u_axil.address_wait == CORE_RESET_CYCLES,
             $sformatf("HOST_CTRL read in the first cycle after reset: %08h resp %0d, waited %0d",
                       data, resp, nk_tb_top.u_axil.address_wait));
       wait_init_done();

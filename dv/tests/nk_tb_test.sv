@@ -781,13 +781,14 @@ module nk_tb_test
       #(20us);
       @(negedge nk_tb_top.core_clk);
       nk_tb_top.core_rst_n = 1'b1;
-      time_origin = $realtime + 0.8333ns;
+      time_origin = $realtime + nk_tb_top.CORE_PERIOD_NS * (0.5 + CORE_RESET_CYCLES) * 1ns;
       ref_model.reset();
       core_in_reset = 1'b0;
 
-      // Register read in the first cycle, then a frame before INIT_DONE
+      // Register read from the first cycle, then a frame before INIT_DONE
       nk_tb_top.u_axil.read_first(REG_ID, data, resp);
-      check(resp == 2'b00 && data == 32'h4E4B_5454 && nk_tb_top.u_axil.address_wait == 0,
+      check(resp == 2'b00 && data == 32'h4E4B_5454 &&
+            nk_tb_top.u_axil.address_wait == CORE_RESET_CYCLES,
             $sformatf("read in the first cycle after core reset: ID %08h resp %0d, waited %0d",
                       data, resp, nk_tb_top.u_axil.address_wait));
       early = copy_frame(case_frames[0], 8'hE1);
