@@ -56,6 +56,71 @@ if {[llength $undriven] > 0} {
   error "undriven nets, see $out_dir/undriven.txt:\n[join [lrange $undriven 0 19] "\n"]"
 }
 
+# Unit resets. The reset port of every unit of nk_top must be reached from
+# the output of a flop through nothing but port connections, so that the
+# path from the chip pin ends at that flop.
+set unit_resets {}
+set drivers [dict create]
+set block_type ""
+set block_name ""
+set block_ports [dict create]
+set rtlil [open $out_dir/proc.il r]
+while {[gets $rtlil line] >= 0} {
+  set line [string trim $line]
+  if {[regexp {^wire (?:width \d+ )?\\((?:g_\w+(?:\[\d+\])?\.)*u_\w+\.i_rst_n)$} $line -> name]
+      && ![string match "*u_reset_*" $name]} {
+    lappend unit_resets "\\$name"
+  } elseif {[regexp {^cell (\S+) (\S+)$} $line -> type name]} {
+    set block_type $type
+    set block_name $name
+    set block_ports [dict create]
+  } elseif {$block_type ne "" && [regexp {^connect \\(\S+) (.+)$} $line -> port signal]} {
+    dict set block_ports $port $signal
+  } elseif {$block_type ne "" && $line eq "end"} {
+    if {$block_type eq "\$buf" && [dict exists $block_ports Y]} {
+      dict set drivers [dict get $block_ports Y] [list buffer [dict get $block_ports A]]
+    } elseif {[regexp {^\$(a|al|s)?dff} $block_type] && [dict exists $block_ports Q]} {
+      dict set drivers [dict get $block_ports Q] [list flop $block_name]
+    }
+    set block_type ""
+  } elseif {$block_type eq "" && [regexp {^connect (\S+) (\S+)$} $line -> target source]} {
+    dict set drivers $target [list buffer $source]
+  }
+}
+close $rtlil
+
+set report [open $out_dir/resets.txt w]
+set stages {}
+set unstaged {}
+foreach unit_reset [lsort $unit_resets] {
+  set signal $unit_reset
+  set source "nothing"
+  for {set step 0} {$step < 16 && [dict exists $drivers $signal]} {incr step} {
+    lassign [dict get $drivers $signal] kind from
+    if {$kind eq "flop"} {
+      set source "flop $from"
+      break
+    }
+    set signal $from
+    set source "$signal"
+  }
+  if {[string match "flop *" $source]} {
+    lappend stages [lindex $source 1]
+  } else {
+    lappend unstaged "$unit_reset from $source"
+  }
+  puts $report "$unit_reset <- $source"
+}
+close $report
+if {[llength $unit_resets] == 0} {
+  error "no unit reset found in nk_top, see $out_dir/resets.txt"
+}
+if {[llength $unstaged] > 0} {
+  error "unit resets not taken from a flop, see $out_dir/resets.txt:\n[join $unstaged "\n"]"
+}
+set reset_units  [llength $unit_resets]
+set reset_stages [llength [lsort -unique $stages]]
+
 # Latches
 select -set latches t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$_DLATCH* t:\$_SR_*
 tee -o $out_dir/latches.txt select -list @latches
@@ -75,5 +140,6 @@ select -clear
 tee -o $out_dir/check.txt check -assert
 
 set summary [open $out_dir/summary.txt w]
-puts $summary "elab: nk_top $::env(ELAB_PARAMS): no latch, loop, undriven or multiply driven net"
+puts $summary "elab: nk_top $::env(ELAB_PARAMS): no latch, loop, undriven or multiply driven net,\
+  $reset_units unit resets from $reset_stages flops"
 close $summary
