@@ -221,8 +221,19 @@ if {[llength $pointer_sync] > 0} {
 # port are cut. Otherwise the port delay of a PHY reset (40 percent of its
 # 6.4 ns period) is counted against the 1.667 ns crossing bound into
 # core_clk, which no placement can meet. The synchronous uses of the same
-# ports keep their port delays.
+# ports keep their port delays. The core reset stage flops of nk_top are not
+# resampled, and their clear keeps its recovery and removal checks against
+# the core pin's own delays.
 set reset_ports [get_ports -quiet {i_core_rst_n i_rx_rst_n* i_tx_rst_n* i_rst_n}]
 if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports -to [all_registers -async_pins]
+  set reset_stage_pins {}
+  foreach cell [get_cells -quiet -hierarchical {*u_reset_*}] {
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      lappend reset_stage_pins {*}[get_pins -of_objects $cell]
+    }
+  }
+  set resampled_clears [delete_from_list [all_registers -async_pins] $reset_stage_pins]
+  if {[llength $resampled_clears] > 0} {
+    set_false_path -from $reset_ports -to $resampled_clears
+  }
 }

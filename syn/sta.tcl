@@ -8,10 +8,6 @@ load_design 1_synth.odb 1_synth.sdc
 set report_dir $::env(NK_REPORT_DIR)
 file mkdir $report_dir
 
-# Resets are buffered by the flow at placement. Until then their fan-out
-# delay means nothing, so reset ports are left out of this report only.
-set_false_path -from [get_ports -quiet {i_core_rst_n i_rx_rst_n* i_tx_rst_n* i_rst_n}]
-
 # ============================================================================
 # Detailed paths
 # ============================================================================
@@ -39,6 +35,44 @@ if {[llength $time_cells] == 0 && $::env(DESIGN_NAME) eq "nk_top"} {
 if {[llength $time_cells] > 0} {
   report_checks -path_delay max -from $time_cells -to $time_cells -fields {slew cap fanout} \
     > $report_dir/time_adder_path.txt
+}
+
+# ============================================================================
+# Core reset
+# ============================================================================
+
+# The chip pin feeds one stage flop per unit in nk_top, and each stage flop
+# feeds the synchronous reset of its unit. A unit alone takes its reset at
+# i_rst_n, a pin between units.
+set reset_stages {}
+foreach cell [get_cells -quiet -hierarchical {*u_reset_*}] {
+  if {[string match DFF* [get_property $cell ref_name]]} {
+    lappend reset_stages $cell
+  }
+}
+if {[llength $reset_stages] == 0 && $::env(DESIGN_NAME) eq "nk_top"} {
+  puts "sta: no core reset stage flops found"
+  exit 1
+}
+set reset_reports {}
+if {[llength $reset_stages] > 0} {
+  lappend reset_reports [list "From i_core_rst_n to the stage flops" \
+    [list -from [get_ports i_core_rst_n] -to $reset_stages]]
+  lappend reset_reports [list "From the stage flops into the units" \
+    [list -from $reset_stages]]
+} elseif {[llength [get_ports -quiet i_rst_n]] > 0} {
+  lappend reset_reports [list "From i_rst_n into the unit" [list -from [get_ports i_rst_n]]]
+}
+set reset_file [open $report_dir/reset_paths.txt w]
+close $reset_file
+foreach report $reset_reports {
+  lassign $report title selection
+  set reset_file [open $report_dir/reset_paths.txt a]
+  puts $reset_file "\n$title"
+  close $reset_file
+  report_checks -path_delay max {*}$selection -fields {slew cap fanout} \
+    >> $report_dir/reset_paths.txt
+  report_checks -path_delay min {*}$selection >> $report_dir/reset_paths.txt
 }
 
 # ============================================================================
@@ -128,6 +162,26 @@ if {[llength $ring_pointers] > 0} {
   puts $summary [format "From the FIFO read pointers          %8.2f" $pointer_slack]
   puts $summary [format "Into the FIFO and in-flight counts   %8.2f" $count_slack]
   close $summary
+}
+
+if {[llength $reset_reports] > 0} {
+  set summary [open $report_dir/summary.txt a]
+  puts $summary "\nCore reset, worst slack (ps)              setup     hold"
+  close $summary
+  foreach report $reset_reports {
+    lassign $report title selection
+    set setup_path [lindex [find_timing_paths -path_delay max {*}$selection] 0]
+    if {$setup_path eq {}} {
+      puts "sta: no timed path [string tolower $title]"
+      exit 1
+    }
+    set setup_slack [get_property $setup_path slack]
+    set hold_path  [lindex [find_timing_paths -path_delay min {*}$selection] 0]
+    set hold_slack [get_property $hold_path slack]
+    set summary [open $report_dir/summary.txt a]
+    puts $summary [format "%-38s %8.2f %8.2f" $title $setup_slack $hold_slack]
+    close $summary
+  }
 }
 
 report_tns -digits 1 >> $report_dir/summary.txt
