@@ -1488,11 +1488,14 @@ Each collection is closed once. A step that moves local time back across a
 close resumes with the next cycle, and a step forward skips the closes it
 passes. A collection whose close a forward step skipped has not been closed,
 so a later backward step to before its close instant opens it again and it
-is closed there. INTEG_CYCLE shows the number of the collection now open,
-which advances at each close. A step or a SYNC_PERIOD write that takes effect while a
-collection is being closed, in the few core cycles between its close and the
-application of the rules of section 9.4, drops that collection with its
-frames, and its rules are not applied.
+is closed there. A SYNC_PERIOD write of a new value numbers the cycles
+afresh, and the collection open after it is the first whose close at the new
+period lies ahead, whatever was closed at the old period. INTEG_CYCLE shows
+the number of the collection now open, which advances at each close. A step
+or a SYNC_PERIOD write that takes effect while a collection is being closed,
+in the few core cycles between its close and the application of the rules of
+section 9.4, drops that collection with its frames, and its rules are not
+applied.
 
 A frame is inside the acceptance window when its cycle field equals c and
 its deviation lies within +/-ACC_WINDOW, so a frame of a cycle number out of

@@ -749,6 +749,122 @@ task automatic test_late_close();
 endtask
 
 // ==========================================================================
+// SYNC_PERIOD writes
+// ==========================================================================
+
+// A client that runs in INTEGRATE takes SYNC_PERIOD writes in mid-cycle, to
+// a longer and to a shorter period. Cycle numbers and close instants come
+// from local time and the period in force, with the close of collection n at
+// n x SYNC_PERIOD + 2 x MAX_TX_DELAY + COMP_DELAY + ACC_WINDOW + 1,000.
+localparam longint CLIENT_CLOSE = 2 * MAX_TX + COMP + ACC + 1000;
+
+function automatic longint open_collection(longint local_ns, longint period);
+  if (local_ns < CLIENT_CLOSE) return 0;
+  return (local_ns - CLIENT_CLOSE) / period + 1;
+endfunction
+
+function automatic longint close_distance(longint local_ns, longint period);
+  longint phase;
+  phase = (local_ns - CLIENT_CLOSE) % period;
+  if (phase < 0) phase += period;
+  return (phase < period - phase) ? phase : period - phase;
+endfunction
+
+// Follows INTEG_CYCLE through count closes from collection first, each seen
+// no earlier than its close instant and within CLOSE_SLACK ns of it
+task automatic closes_expect(longint first, longint period, int count);
+  localparam longint CLOSE_SLACK = 40;
+  bit     [31:0] data;
+  longint        collection;
+  longint        close_at;
+  for (int i = 0; i < count; i++) begin
+    collection = first + i;
+    close_at   = collection * period + CLIENT_CLOSE;
+    do begin
+      reg_read(R_INTEG_CYCLE, data);
+    end while (data == 32'(collection % 65536) && now_ns() < close_at + CLOSE_SLACK);
+    check(data == 32'((collection + 1) % 65536) && now_ns() >= close_at
+          && now_ns() < close_at + CLOSE_SLACK, $sformatf(
+          "INTEG_CYCLE %0d at %0d ns, expected %0d from the close of %0d at %0d ns", data,
+          now_ns(), (collection + 1) % 65536, collection, close_at));
+    if (data != 32'((collection + 1) % 65536)) return;
+  end
+endtask
+
+// Writes SYNC_PERIOD at the first instant from earliest that lies at least
+// QUIET ns from every close at both periods, then checks the collection open
+// and the closes that follow
+task automatic period_change(longint old_period, longint new_period, longint earliest);
+  localparam longint QUIET = 1500;
+  // The read samples INTEG_CYCLE about 95 core cycles after the write
+  localparam int RESTART_READ = 90;
+  longint target;
+  longint issued;
+  longint taken;
+  longint expected;
+  target = earliest;
+  while (close_distance(target, old_period) < QUIET || close_distance(target, new_period) < QUIET)
+    target += 100;
+  while (now_ns() < target) @(negedge clk);
+  integ_cycle_expect(open_collection(now_ns(), old_period), "before the SYNC_PERIOD write");
+  issued = now_ns();
+  reg_write(R_PERIOD, 32'(new_period));
+  taken = now_ns();
+  check(close_distance(issued, old_period) >= QUIET - 100 && close_distance(taken, new_period)
+        >= QUIET - 100, "SYNC_PERIOD write away from every close");
+  expected = open_collection(taken, new_period);
+  wait_cycles(RESTART_READ);
+  integ_cycle_expect(expected, $sformatf(
+                     "100 core cycles after a write of %0d at %0d ns", new_period, taken));
+  closes_expect(expected, new_period, 3);
+endtask
+
+task automatic test_period_write();
+  localparam longint LONGER = 20000;
+  localparam longint SHORTER = 7000;
+  localparam int RESTART_CYCLES = 120;
+  longint cycle;
+  longint close_at;
+
+  reg_write(R_PERIOD, PERIOD);
+  reg_write(R_MAX_TX_DELAY, MAX_TX);
+  reg_write(R_ACC_WINDOW, ACC);
+  reg_write(R_COMP_DELAY, COMP);
+  reg_write(R_PORTS, 'h0F);
+  reg_write(R_CP_VL, CP_VL);
+  bench_ports = 'h0F;
+  reg_write(R_CTRL, 32'h1);
+
+  // INTEGRATE at the first period, with its closes followed
+  while (now_ns() < 30000) wait_cycles(100);
+  closes_expect(open_collection(now_ns(), PERIOD), PERIOD, 2);
+  check(dut_state == ST_INTEGRATE, "client without CP left INTEGRATE");
+
+  // To a longer period, then to a shorter one
+  period_change(PERIOD, LONGER, now_ns() + 2000 + $urandom_range(0, PERIOD));
+  period_change(LONGER, SHORTER, now_ns() + 2000 + $urandom_range(0, LONGER));
+
+  // The backward-step guard at the new period: a step back across a close
+  // resumes with the next collection, and a SYNC_PERIOD write of the value
+  // in force leaves that so
+  close_at = open_collection(now_ns(), SHORTER) * SHORTER + CLIENT_CLOSE;
+  while (now_ns() < close_at + 800) wait_cycles(1);
+  cycle = open_collection(now_ns(), SHORTER);
+  integ_cycle_expect(cycle, "before a backward step");
+  host_step(-2000);
+  wait_cycles(RESTART_CYCLES);
+  integ_cycle_expect(cycle, "after a backward step across a close");
+  reg_write(R_PERIOD, 32'(SHORTER));
+  wait_cycles(RESTART_CYCLES);
+  check(now_ns() < close_at, "SYNC_PERIOD write before the close is passed again");
+  integ_cycle_expect(cycle, "after a SYNC_PERIOD write of the same value");
+  while (now_ns() < close_at + 200) wait_cycles(10);
+  integ_cycle_expect(cycle, "after the close is passed again");
+  closes_expect(cycle, SHORTER, 2);
+  check(dut_state == ST_INTEGRATE, "client without CP left INTEGRATE");
+endtask
+
+// ==========================================================================
 // Random mix
 // ==========================================================================
 
@@ -816,6 +932,7 @@ task automatic run_test(string name);
     "tentative_count": test_tentative_count();
     "reset": test_reset();
     "late_close": test_late_close();
+    "period_write": test_period_write();
     "random": test_random();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
