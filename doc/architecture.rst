@@ -265,6 +265,12 @@ would start meanwhile waits at its first word. Frames of one ring that follow
 each other closely therefore take up to two extra cycles each. The ready of a
 receive ring (o_ring_ok) leaves out a descriptor whose pop is under way.
 
+An AXI error stops its ring through a registered stop pulse, and the ring's
+drain and resync flags in nk_host_desc follow the pulse a cycle later. The
+pulse itself therefore counts as stopped in the ring's head valid, usable
+and drain outputs, so that no answer taken in the cycle after the error
+advances CONS and no frame starts on the ring in that cycle.
+
 4 Clocks and crossings
 ======================
 

@@ -38,7 +38,9 @@ nk_buffer, nk_queue (with nk_egress selection), nk_lookup, nk_sync, nk_sched
 and nk_csr, beside the wrapper benches of ``rtl/common``. Each checks its
 unit against results worked out in the testbench, for most of them by an
 independent model of the unit. The other units are verified at the top
-level.
+level. nk_hostport also has a small directed bench for AXI responses whose
+timing to the cycle the chip testbench cannot set, with host memory and an
+AXI slave of its own that holds and releases answers on command.
 
 The nk_sync testbench closes the loop through a model of nk_time, which
 applies the unit's rate, slew and step commands as the time base section
@@ -153,6 +155,14 @@ test-nk_csr                       stand-in units answering at random delays, a u
                                   answer and sees none until the late answer has come, events
                                   of a core unit and of a port's own MAC or host port on one
                                   counter in one cycle
+test-nk_host                      a receive write-back answered SLVERR and the write-backs of the
+                                  next one to three frames answered OKAY in the following cycles,
+                                  one per cycle (CONS stays at the failed descriptor, no
+                                  CNT_TX_FRAMES, every frame counted CNT_DROP_HOST_RING, one
+                                  FAULT_AXI_ERROR), and a transmit frame read failing at its last
+                                  beat in the cycle that frees the next frame's start (the frames
+                                  already started end with an error, the next descriptor is not
+                                  read); 4 runs on fixed seeds
 test-nk_time                      host steps (STEP_LO then STEP_HI) and steps of the synchronization
                                   command: 20 edge sizes (every step whose low 16 ns bits are all
                                   ones, their neighbours, 0 and both extremes) from both sources at

@@ -249,9 +249,12 @@ module nk_host_desc
         .o_count   (o_head_count[r])
     );
 
-    assign o_head_valid[r] = fifo_valid && cfg_ok[r] && !need_sync_r[r];
-    assign o_usable[r]     = cfg_ok[r] && !need_sync_r[r];
-    assign o_drain[r]      = drain_r[r];
+    // The drain and resync flags follow a stop pulse by a cycle, so the pulse
+    // itself counts as stopped. Otherwise a frame of the ring could start,
+    // or complete and advance CONS, in the cycle after the failed response.
+    assign o_head_valid[r] = fifo_valid && cfg_ok[r] && !need_sync_r[r] && !i_stop[r];
+    assign o_usable[r]     = cfg_ok[r] && !need_sync_r[r] && !i_stop[r];
+    assign o_drain[r]      = drain_r[r] || i_stop[r];
   end
 
   // ==========================================================================

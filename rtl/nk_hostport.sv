@@ -357,6 +357,23 @@ module nk_hostport
   ))
   else $error("nk_hostport: W changed before it was taken");
 
+  // Nothing started or completed on a ring once its stop is raised
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_check
+    a_stop_cons :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stop[r] |=> !cons_inc[r])
+    else $error("nk_hostport: CONS of ring %0d advanced after its stop", r);
+
+    if (r < RX_RING0) begin : g_tx
+      a_stop_start :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) stop[r] |-> !pop[r])
+      else $error("nk_hostport: frame started on ring %0d as it stopped", r);
+    end else begin : g_rx
+      a_stop_start :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) stop[r] |=> !pop[r])
+      else $error("nk_hostport: descriptor of ring %0d taken after its stop", r);
+    end
+  end
+
   a_pend_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) axi_pend_r < 3'd6 && len_pend_r < 3'd6)
   else $error("nk_hostport: fault queue overflows");
