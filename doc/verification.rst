@@ -38,7 +38,9 @@ nk_buffer, nk_queue (with nk_egress selection), nk_lookup, nk_sync, nk_sched
 and nk_csr, beside the wrapper benches of ``rtl/common``. Each checks its
 unit against results worked out in the testbench, for most of them by an
 independent model of the unit. The other units are verified at the top
-level.
+level. nk_hostport also has a small directed bench for AXI responses whose
+timing to the cycle the chip testbench cannot set, with host memory and an
+AXI slave of its own that holds and releases answers on command.
 
 The nk_sync testbench closes the loop through a model of nk_time, which
 applies the unit's rate, slew and step commands as the time base section
@@ -153,6 +155,14 @@ test-nk_csr                       stand-in units answering at random delays, a u
                                   answer and sees none until the late answer has come, events
                                   of a core unit and of a port's own MAC or host port on one
                                   counter in one cycle
+test-nk_host                      a receive write-back answered SLVERR and the write-backs of the
+                                  next one to three frames answered OKAY in the following cycles,
+                                  one per cycle (CONS stays at the failed descriptor, no
+                                  CNT_TX_FRAMES, every frame counted CNT_DROP_HOST_RING, one
+                                  FAULT_AXI_ERROR), and a transmit frame read failing at its last
+                                  beat in the cycle that frees the next frame's start (the frames
+                                  already started end with an error, the next descriptor is not
+                                  read); 4 runs on fixed seeds
 test-nk_time                      host steps (STEP_LO then STEP_HI) and steps of the synchronization
                                   command: 20 edge sizes (every step whose low 16 ns bits are all
                                   ones, their neighbours, 0 and both extremes) from both sources at
@@ -179,11 +189,15 @@ test-nk_sync                      register rules and refusals (SYNC_K of 3, thre
                                   a host step at the CM and at a client, a client whose
                                   collections close in the next cycle with INTEG_CYCLE read after
                                   a SYNC_PERIOD write and after steps short of, past and back
-                                  across the close, masters that follow the compression master with
-                                  IN frames 40 ns late (SYNC_BIAS loads 40 ns and the CM never
-                                  slews), the delay then raised to 100 ns (SYNC_BIAS 1/64 of the
-                                  way per collection, still no slew) and a host step that clears
-                                  SYNC_BIAS, and a random mix; 39 runs on fixed seeds
+                                  across the close, a client in INTEGRATE whose SYNC_PERIOD is
+                                  written in mid-cycle from 10,000 to 20,000 and then to 7,000, with
+                                  INTEG_CYCLE and every close instant against local time and a step
+                                  back across a close at the new period, masters that follow the
+                                  compression master with IN frames 40 ns late (SYNC_BIAS loads
+                                  40 ns and the CM never slews), the delay then raised to 100 ns
+                                  (SYNC_BIAS 1/64 of the way per collection, still no slew) and a
+                                  host step that clears SYNC_BIAS, and a random mix; 41 runs on
+                                  fixed seeds
 test-regs                         ``sw/nk_regs.h`` against ``nk_pkg`` and ``nk_csr_pkg``: every
                                   register, block and table address and size, the port register
                                   offsets and interrupt bits, the port and counter counts, the
