@@ -21,12 +21,13 @@ state with assertions on, and every random test uses a fixed seed.
 The host memory answers the DMA master with a set read and write latency,
 random ready and valid on every channel, and read data and write responses
 reordered across IDs (in order within an ID). Chosen address ranges answer
-SLVERR or DECERR. Its assertions check that every burst is INCR of 16-byte
-beats and stays within 4 KiB, that a valid and its payload are held until
-accepted, that WLAST marks the last beat, that no strobe lies below the
-start address, and that every valid is low while the core is in reset. The
-host driver keeps the rings of the host port in that memory, posts and
-recycles descriptors, answers the interrupt, and checks every written-back
+SLVERR or DECERR, and a chosen pair of write bursts can be answered a set
+number of cycles apart, the first with an error. Its assertions check that
+every burst is INCR of 16-byte beats and stays within 4 KiB, that a valid and
+its payload are held until accepted, that WLAST marks the last beat, that no
+strobe lies below the start address, and that every valid is low while the
+core is in reset. The host driver keeps the rings of the host port in that
+memory, posts and recycles descriptors, answers the interrupt, and checks every written-back
 descriptor (length, ingress port, VL and SFD timestamp against the model).
 The specification does not fix the core cycle in which local time starts
 after a reset, so timestamps are checked to lie within one window of
@@ -267,6 +268,19 @@ test-top-host_ring_stop, -min     receive ring stopped by an AXI write error and
 test-top-host_axi_error, -min     read SLVERR and DECERR (frame data, descriptor) and write DECERR
                                   and SLVERR (frame data, write-back), each stopping its own ring
                                   only, with fault record, interrupt and restart
+test-top-host_wb_error            64-byte frames back to back for one receive ring, the write-back
+                                  of the descriptor at CONS (or of the one after it) answered
+                                  SLVERR and the next write-back OKAY in the following core
+                                  cycle, on the BE, RC and TT rings, with 2 to 4 frames and CONS
+                                  at the first, a middle and the last descriptor: the ring stopped
+                                  alone, CONS on the failed descriptor, the ring's HOST_IRQ_CAUSE
+                                  bit set only if CONS advanced, one FAULT_AXI_ERROR record,
+                                  CNT_TX_FRAMES of port 8 counting no frame from the failed one on
+                                  and CNT_DROP_HOST_RING counting each of them, a frame for the
+                                  stopped ring released and counted, and the restarted ring taking
+                                  frames from the failed descriptor on
+test-top-host_wb_stop             three of those cases with the next write-back answered 40 core
+                                  cycles after the failed one
 test-top-host_reset, -min         core reset with DMA reads and writes open, host block read in the
                                   first cycle after it, no request until HOST_CTRL.ENABLE, and the
                                   host port working again once enabled

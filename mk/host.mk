@@ -7,6 +7,13 @@ HOST_NAMES := host_rings host_rx_drop host_ring_stop host_axi_error host_reset h
 
 $(eval $(call top_targets,$(HOST_NAMES),,$(HOST_NAMES),))
 
+# A receive write-back answered with SLVERR, and the next one answered in
+# the following cycle (host_wb_error) or 40 cycles later (host_wb_stop).
+# Both need the host port, so neither has a -min target.
+HOST_WB_NAMES := host_wb_error host_wb_stop
+
+$(eval $(call top_targets,$(HOST_WB_NAMES),,,))
+
 .PHONY: test-top-host
 test-top-host: $(foreach name,$(HOST_NAMES),test-top-$(name) test-top-$(name)-min)
 

@@ -76,6 +76,20 @@ module nk_tb_axi_mem
 
   error_region_t error_regions[$];
 
+  // Two write bursts answered a set number of cycles apart, the first with
+  // an error. The first is held until the second waits right behind it.
+  bit                    pair_armed;
+  logic [AXI_ADDR_W-1:0] pair_addr[2];
+  logic [1:0]            pair_resp;
+  int unsigned           pair_gap;
+  int unsigned           pair_seen;
+  int                    pair_id;
+  longint unsigned       pair_due;
+  int unsigned           b_role;
+
+  // Cycles of the handshakes of the two responses, 0 until taken
+  longint unsigned       pair_taken[2];
+
   byte unsigned memory[logic [AXI_ADDR_W-1:0]];
 
   // ==========================================================================
@@ -110,6 +124,7 @@ module nk_tb_axi_mem
     int unsigned           beat;
     longint unsigned       due;
     logic [1:0]            resp;
+    int unsigned           pair_role;
   } burst_t;
 
   typedef struct {
@@ -160,6 +175,22 @@ module nk_tb_axi_mem
 
   function automatic void clear_errors();
     error_regions.delete();
+    pair_armed = 0;
+  endfunction
+
+  // The write burst that starts at first is answered with resp, and the
+  // one that starts at second gap cycles after it with OKAY
+  function automatic void pair_error(logic [AXI_ADDR_W-1:0] first, logic [AXI_ADDR_W-1:0] second,
+                                     logic [1:0] resp, int unsigned gap);
+    pair_armed    = 1;
+    pair_addr[0]  = first;
+    pair_addr[1]  = second;
+    pair_resp     = resp;
+    pair_gap      = gap;
+    pair_seen     = 0;
+    pair_id       = -1;
+    pair_taken[0] = 0;
+    pair_taken[1] = 0;
   endfunction
 
   // A burst answers the first matching region that any of its bytes touch
@@ -222,6 +253,8 @@ module nk_tb_axi_mem
     read_current       = -1;
     outstanding_reads  = 0;
     outstanding_writes = 0;
+    pair_id            = -1;
+    b_role             = 0;
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -235,12 +268,20 @@ module nk_tb_axi_mem
       if (is_read && read_queue[id].size() != 0 && read_queue[id][0].due <= cycle) begin
         ready_ids.push_back(id);
       end
-      if (!is_read && write_resp[id].size() != 0 && write_resp[id][0].due <= cycle) begin
+      if (!is_read && write_resp[id].size() != 0 && write_resp[id][0].due <= cycle &&
+          id != pair_id && pair_ready(id)) begin
         ready_ids.push_back(id);
       end
     end
     if (ready_ids.size() == 0) return -1;
     return ready_ids[$urandom_range(0, ready_ids.size() - 1)];
+  endfunction
+
+  // The first burst of a pair waits for the second right behind it
+  function automatic bit pair_ready(int id);
+    if (write_resp[id][0].pair_role != 1) return 1;
+    return write_resp[id].size() > 1 && write_resp[id][1].pair_role == 2 &&
+           write_resp[id][1].due <= cycle;
   endfunction
 
   // Write beats are matched to addresses in order, and may come first
@@ -297,6 +338,7 @@ module nk_tb_axi_mem
     max_outstanding_reads  = 0;
     max_outstanding_writes = 0;
     in_reset  = 1'b1;
+    pair_armed = 0;
     reset_state();
     forever begin
       @(posedge i_clk);
@@ -330,6 +372,12 @@ module nk_tb_axi_mem
         burst.beats = int'(i_awlen) + 1;
         burst.beat  = 0;
         burst.resp  = burst_resp(i_awaddr, burst.beats, 1'b1);
+        burst.pair_role = 0;
+        if (pair_armed && pair_seen < 2 && i_awaddr == pair_addr[pair_seen]) begin
+          if (pair_seen == 0) burst.resp = pair_resp;
+          pair_seen++;
+          burst.pair_role = pair_seen;
+        end
         write_addr.push_back(burst);
         requests++;
         write_requests++;
@@ -368,16 +416,27 @@ module nk_tb_axi_mem
 
       // Write responses, reordered across IDs. Each valid is assigned once
       // per cycle, from its next value.
+      if (o_bvalid && i_bready && b_role != 0) begin
+        pair_taken[b_role-1] = cycle;
+        b_role = 0;
+      end
       bvalid_next = o_bvalid && !i_bready;
       if (!bvalid_next) begin
-        automatic int id = pick_due(1'b0);
-        if (id >= 0 && chance(b_valid_pct)) begin
+        automatic bit forced = pair_id >= 0 && cycle >= pair_due;
+        automatic int id = forced ? pair_id : pick_due(1'b0);
+        if (id >= 0 && (forced || chance(b_valid_pct))) begin
           automatic burst_t burst = write_resp[id].pop_front();
           bvalid_next = 1'b1;
           o_bid    <= burst.id;
           o_bresp  <= burst.resp;
           if (burst.resp != RESP_OKAY) error_responses++;
           outstanding_writes--;
+          b_role = burst.pair_role;
+          if (burst.pair_role == 1) begin
+            pair_id  = id;
+            pair_due = cycle + pair_gap;
+          end
+          if (burst.pair_role == 2) pair_id = -1;
         end
       end
 
