@@ -470,6 +470,18 @@ test-top-step_staged                host steps of +2,500 and -2,500 ns and a hos
                                     at a close with a TT frame staged; 32 steps of 1 ns swept
                                     across the staging instants of eight windows; the frame of
                                     each window one cycle later neither missed nor doubled
+test-top-sync_period                a client in INTEGRATE on a SYNC_PERIOD of 10,000 ns for 30
+                                    to 60 us, then SYNC_PERIOD written to 20,000 ns and later
+                                    to 10,000, 12,500 or 15,000 ns, each write in mid-cycle and
+                                    at least 1.5 us from every close at both periods:
+                                    INTEG_CYCLE 100 core cycles after each write showing the
+                                    collection open at the new period (the first whose close,
+                                    n x SYNC_PERIOD + 2 x MAX_TX_DELAY + COMP_DELAY +
+                                    ACC_WINDOW + 1,000 ns, lies ahead), every close read from
+                                    INTEG_CYCLE within 300 ns after its instant and one period
+                                    after the last, and the client still in INTEGRATE with
+                                    SYNC_OUTSIDE and REINTEGRATIONS at 0. The run on seed 3 is
+                                    listed in section 2.1
 test-top-step_stamp                 TT frames from XGMII port 0 and GMII port 6 to the host
                                     port, each with a step applied from 40 ns before to 40 ns
                                     after its SFD, every 2 ns bin of that span filled for each
@@ -755,6 +767,10 @@ test-top-rc_long_gap-s14     14    A short RC frame reaches an empty queue just 
 test-top-guard_step-min-s15  15    The same case for a 9,216-byte BE frame before a TT
                                    window of XGMII port 1, on the build without the five
                                    features.
+test-top-sync_period-s3      3     The client spends 31 us in INTEGRATE before the write
+                                   of 20,000 ns, at another point of the cycle than on seed
+                                   1, and the shorter period is 15,000 ns, whose numbering
+                                   is neither the old one nor a multiple of it.
 test-top-step_load-s15       15    A step of +39,331 ns lands 229 ns before the start of a
                                    TT window, less than L_STEP, and the window's frame is
                                    committed after the step. The window must send no frame.

@@ -1229,6 +1229,7 @@ module nk_tb_test
 `include "dv/tests/nk_tb_stamp_tests.svh"
 `include "dv/tests/nk_tb_egress_tests.svh"
 `include "dv/tests/nk_tb_host_wb_tests.svh"
+`include "dv/tests/nk_tb_sync_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1278,6 +1279,7 @@ module nk_tb_test
         if (!found) run_stamp_test(test_name, found);
         if (!found) run_egress_test(test_name, found);
         if (!found) run_host_wb_test(test_name, found);
+        if (!found) run_sync_test(test_name, found);
         if (!found) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase
