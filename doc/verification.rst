@@ -21,12 +21,13 @@ state with assertions on, and every random test uses a fixed seed.
 The host memory answers the DMA master with a set read and write latency,
 random ready and valid on every channel, and read data and write responses
 reordered across IDs (in order within an ID). Chosen address ranges answer
-SLVERR or DECERR. Its assertions check that every burst is INCR of 16-byte
-beats and stays within 4 KiB, that a valid and its payload are held until
-accepted, that WLAST marks the last beat, that no strobe lies below the
-start address, and that every valid is low while the core is in reset. The
-host driver keeps the rings of the host port in that memory, posts and
-recycles descriptors, answers the interrupt, and checks every written-back
+SLVERR or DECERR, and a chosen pair of write bursts can be answered a set
+number of cycles apart, the first with an error. Its assertions check that
+every burst is INCR of 16-byte beats and stays within 4 KiB, that a valid and
+its payload are held until accepted, that WLAST marks the last beat, that no
+strobe lies below the start address, and that every valid is low while the
+core is in reset. The host driver keeps the rings of the host port in that
+memory, posts and recycles descriptors, answers the interrupt, and checks every written-back
 descriptor (length, ingress port, VL and SFD timestamp against the model).
 The specification does not fix the core cycle in which local time starts
 after a reset, so timestamps are checked to lie within one window of
@@ -282,6 +283,19 @@ test-top-host_ring_stop, -min     receive ring stopped by an AXI write error and
 test-top-host_axi_error, -min     read SLVERR and DECERR (frame data, descriptor) and write DECERR
                                   and SLVERR (frame data, write-back), each stopping its own ring
                                   only, with fault record, interrupt and restart
+test-top-host_wb_error            64-byte frames back to back for one receive ring, the write-back
+                                  of the descriptor at CONS (or of the one after it) answered
+                                  SLVERR and the next write-back OKAY in the following core
+                                  cycle, on the BE, RC and TT rings, with 2 to 4 frames and CONS
+                                  at the first, a middle and the last descriptor: the ring stopped
+                                  alone, CONS on the failed descriptor, the ring's HOST_IRQ_CAUSE
+                                  bit set only if CONS advanced, one FAULT_AXI_ERROR record,
+                                  CNT_TX_FRAMES of port 8 counting no frame from the failed one on
+                                  and CNT_DROP_HOST_RING counting each of them, a frame for the
+                                  stopped ring released and counted, and the restarted ring taking
+                                  frames from the failed descriptor on
+test-top-host_wb_stop             three of those cases with the next write-back answered 40 core
+                                  cycles after the failed one
 test-top-host_reset, -min         core reset with DMA reads and writes open, host block read in the
                                   first cycle after it, no request until HOST_CTRL.ENABLE, and the
                                   host port working again once enabled
@@ -471,6 +485,18 @@ test-top-step_staged                host steps of +2,500 and -2,500 ns and a hos
                                     at a close with a TT frame staged; 32 steps of 1 ns swept
                                     across the staging instants of eight windows; the frame of
                                     each window one cycle later neither missed nor doubled
+test-top-sync_period                a client in INTEGRATE on a SYNC_PERIOD of 10,000 ns for 30
+                                    to 60 us, then SYNC_PERIOD written to 20,000 ns and later
+                                    to 10,000, 12,500 or 15,000 ns, each write in mid-cycle and
+                                    at least 1.5 us from every close at both periods:
+                                    INTEG_CYCLE 100 core cycles after each write showing the
+                                    collection open at the new period (the first whose close,
+                                    n x SYNC_PERIOD + 2 x MAX_TX_DELAY + COMP_DELAY +
+                                    ACC_WINDOW + 1,000 ns, lies ahead), every close read from
+                                    INTEG_CYCLE within 300 ns after its instant and one period
+                                    after the last, and the client still in INTEGRATE with
+                                    SYNC_OUTSIDE and REINTEGRATIONS at 0. The run on seed 3 is
+                                    listed in section 2.1
 test-top-step_stamp                 TT frames from XGMII port 0 and GMII port 6 to the host
                                     port, each with a step applied from 40 ns before to 40 ns
                                     after its SFD, every 2 ns bin of that span filled for each
@@ -756,6 +782,10 @@ test-top-rc_long_gap-s14     14    A short RC frame reaches an empty queue just 
 test-top-guard_step-min-s15  15    The same case for a 9,216-byte BE frame before a TT
                                    window of XGMII port 1, on the build without the five
                                    features.
+test-top-sync_period-s3      3     The client spends 31 us in INTEGRATE before the write
+                                   of 20,000 ns, at another point of the cycle than on seed
+                                   1, and the shorter period is 15,000 ns, whose numbering
+                                   is neither the old one nor a multiple of it.
 test-top-step_load-s15       15    A step of +39,331 ns lands 229 ns before the start of a
                                    TT window, less than L_STEP, and the window's frame is
                                    committed after the step. The window must send no frame.
