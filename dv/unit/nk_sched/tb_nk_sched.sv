@@ -11,6 +11,11 @@ module tb_nk_sched;
   localparam int NUM_USED = 2;
   localparam int USED_PORT[NUM_USED] = '{0, 6};
 
+  // Bound on the first window after a step, and its length in whole ns with
+  // room for the ns fraction of local time at the step
+  localparam int L_CATCH = 128;
+  localparam longint L_CATCH_NS = (longint'(L_CATCH) * 5 + 2) / 3 + 1;
+
   // ==========================================================================
   // Expected windows of one port
   // ==========================================================================
@@ -35,9 +40,11 @@ module tb_nk_sched;
     longint pending        [$];
     int     pending_vl     [$];
 
+    longint settle_fixed;
+
     int     passed;
     int     failed;
-    int     skipped;
+    longint skipped;
     int     either;
 
     function new(int port_index);
@@ -54,6 +61,23 @@ module tb_nk_sched;
         pointer_index = 0;
         pointer_cycle++;
       end
+    endfunction
+
+    // First window of the schedule that starts at or after t
+    function longint first_from(longint t);
+      longint cycle;
+      cycle = (t <= start) ? 0 : (t - start) / cycle_len;
+      foreach (offset[i]) begin
+        if (start + cycle * cycle_len + offset[i] >= t) return start + cycle * cycle_len + offset[i];
+      end
+      return start + (cycle + 1) * cycle_len + offset[0];
+    endfunction
+
+    function int vl_at(longint at);
+      foreach (offset[i]) begin
+        if ((at - start) % cycle_len == offset[i]) return vl[i];
+      end
+      return -1;
     endfunction
 
     function bit either_way(longint at);
@@ -80,8 +104,15 @@ module tb_nk_sched;
 
     // Forward step or start that local time has passed
     function void jump(longint now);
+      longint cycle;
       free_low.push_back(now);
-      free_high.push_back(now + settle_ns(now));
+      free_high.push_back(now + ((settle_fixed != 0) ? settle_fixed : settle_ns(now)));
+      cycle = (now < start) ? 0 : (now - start) / cycle_len;
+      if (pointer_cycle < cycle) begin
+        skipped += (cycle - pointer_cycle) * offset.size() - longint'(pointer_index);
+        pointer_cycle = cycle;
+        pointer_index = 0;
+      end
       while (pointer_start() <= now) begin
         skipped++;
         advance();
@@ -232,10 +263,17 @@ module tb_nk_sched;
   // Steps first, then fires, then the takes of this cycle. A forward step
   // drops the taken windows that have not started, as the egress does, and
   // a backward step leaves them to fire at their starts.
-  int late_takes;
+  int     late_takes;
+  longint cycles;
+  longint max_now;
+  longint last_take;
 
   always @(posedge clk) begin
+    cycles++;
     if (rst_n) begin
+      if (now > max_now) max_now = now;
+      if (step_valid && step_delta > 0) last_take = 0;
+      if (win_take[USED_PORT[0]]) last_take = longint'(win[USED_PORT[0]].start);
       for (int i = 0; i < NUM_USED; i++) begin
         if (models[i] == null) continue;
         if (step_valid && step_delta > 0) models[i].jump(now);
@@ -395,6 +433,162 @@ module tb_nk_sched;
     run_until(now + 60000);
   endtask
 
+  // Steps of every size against banks of 1 to 4,096 entries and cycles of
+  // 10 us to 1 s on port 0. After each step, the first window that starts at
+  // least L_CATCH core cycles after it, after the latest local time reached
+  // and after every window taken before a backward step, must be at the head
+  // of the stream by then.
+  int     bound_passed;
+  int     bound_failed;
+  int     bound_steps;
+  int     bound_late;
+  longint bound_worst;
+
+  task automatic bound_check(longint step_ns, longint floor_ns);
+    longint step_cycle;
+    longint expect_start;
+    port_model model;
+
+    model = models[0];
+    step_cycle = cycles;
+    bound_steps++;
+    expect_start = model.first_from((step_ns + L_CATCH_NS > floor_ns + 1) ? step_ns + L_CATCH_NS :
+                                    floor_ns + 1);
+    forever begin
+      if (win_valid[USED_PORT[0]] && longint'(win[USED_PORT[0]].start) == expect_start) begin
+        if (int'(win[USED_PORT[0]].vl) != model.vl_at(expect_start)) begin
+          bound_failed++;
+          $display("FAIL window %0d offered with VL %03h", expect_start, win[USED_PORT[0]].vl);
+        end else begin
+          bound_passed++;
+        end
+        if (cycles - step_cycle > bound_worst) bound_worst = cycles - step_cycle;
+        return;
+      end
+      if (cycles - step_cycle >= longint'(L_CATCH)) begin
+        bound_failed++;
+        bound_late++;
+        if (bound_failed <= 10) begin
+          $display("FAIL step to %0d (cycle %0d of %0d ns): window %0d not offered within %0d cycles",
+                   step_ns, (step_ns - model.start) / model.cycle_len, model.cycle_len,
+                   expect_start, L_CATCH);
+        end
+        // A late catch-up ends before the next step, so each step is judged alone
+        while (!win_known[USED_PORT[0]] && cycles - step_cycle < 4_000_000) @(negedge clk);
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic bound_schedule(longint cycle_len, int count, longint first, longint spacing,
+                                int steps);
+    port_model model;
+    int        port;
+    longint    cycle;
+    longint    target;
+    longint    delta;
+    longint    pre_floor;
+    longint    boundaries;
+    int        kind;
+    int        entry;
+    int        land;
+
+    port = USED_PORT[0];
+    model = new(port);
+    model.cycle_len = cycle_len;
+    model.settle_fixed = L_CATCH_NS;
+    for (int i = 0; i < count; i++) begin
+      model.offset.push_back(first + longint'(i) * spacing);
+      model.vl.push_back(i % 4096);
+    end
+
+    // Stopped, bank 0 written and started ahead of local time
+    access (1'b1, port_reg(port, 'h00), 32'd0);
+    access (1'b1, entry_addr(port, 0, 0, 1), 32'd150);
+    for (int i = 0; i < count; i++) begin
+      access (1'b1, entry_addr(port, 0, i, 0), 32'(model.offset[i]));
+      access (1'b1, entry_addr(port, 0, i, 2), 32'(model.vl[i]));
+      access (1'b1, entry_addr(port, 0, i, 3), 32'd0);
+    end
+    access (1'b1, port_reg(port, 'h14), 32'(cycle_len));
+    access (1'b1, port_reg(port, 'h1C), 32'(count));
+    model.start = now + 20000;
+    access (1'b1, port_reg(port, 'h0C), model.start[31:0]);
+    access (1'b1, port_reg(port, 'h10), model.start[63:32]);
+    max_now = now;
+    last_take = 0;
+    models[0] = model;
+    access (1'b1, port_reg(port, 'h00), 32'd1);
+    run_until(model.start + 3000);
+
+    for (int s = 0; s < steps; s++) begin
+      kind = s % 8;
+      cycle = (now - model.start) / cycle_len;
+      case (kind)
+        0:       boundaries = 0;
+        1:       boundaries = 1;
+        2:       boundaries = 400 + longint'($urandom_range(0, 20));
+        3:       boundaries = 2000 + longint'($urandom_range(0, 50));
+        4:       boundaries = 5000 + longint'($urandom_range(0, 100));
+        5:       boundaries = 1_000_000 + longint'($urandom_range(0, 1000));
+        default: boundaries = -1;
+      endcase
+
+      if (boundaries >= 0) begin
+        // Land a little before a window or a boundary, or anywhere in the
+        // cycle. A boundary passed during the catch-up takes longest.
+        entry = $urandom_range(0, count - 1);
+        land = $urandom_range(0, 3);
+        if (land < 2) begin
+          target = model.start + (cycle + boundaries) * cycle_len + model.offset[entry]
+                 - L_CATCH_NS - longint'($urandom_range(0, 4000));
+        end else if (land == 2) begin
+          target = model.start + (cycle + boundaries + 1) * cycle_len
+                 - longint'($urandom_range(1, 200));
+        end else begin
+          target = model.start + (cycle + boundaries) * cycle_len
+                 + longint'($urandom_range(0, int'(cycle_len - 1)));
+        end
+        delta = target - now;
+        if (delta < 100) delta = cycle_len + longint'($urandom_range(100, 2000));
+      end else if (kind == 6) begin
+        // Back within the cycle, or by up to one cycle
+        delta = -longint'($urandom_range(1, 20000));
+      end else begin
+        delta = -cycle_len - longint'($urandom_range(0, 5000));
+      end
+      if (now + delta < model.start) delta = -delta;
+
+      step(delta);
+      pre_floor = (delta < 0 && last_take > max_now) ? last_take : max_now;
+      bound_check(now, pre_floor);
+      run_until(now + 1000 + longint'($urandom_range(0, 6000)));
+    end
+    run_until(now + 3000);
+
+    model.finish(now);
+    $display("cycle %0d ns, %0d entries: %0d fired as expected, %0d skipped by steps, %0d either way",
+             cycle_len, count, model.passed, model.skipped, model.either);
+    bound_passed += model.passed;
+    bound_failed += model.failed;
+    models[0] = null;
+    access (1'b1, port_reg(port, 'h00), 32'd0);
+  endtask
+
+  task automatic test_bound();
+    run_until(100_000);
+    bound_schedule(10_000, 1, 9_000, 0, 48);
+    bound_schedule(10_000, 32, 200, 300, 24);
+    bound_schedule(1_000_000, 2_500, 100_000, 300, 48);
+    bound_schedule(1_000_000, 4_096, 10_000, 240, 48);
+    bound_schedule(1_000_000_000, 1, 500_000_000, 0, 24);
+    bound_schedule(1_000_000_000, 2_500, 1_000, 300_000, 24);
+    bound_schedule(1_000_000_000, 4_096, 100_000, 244_000, 48);
+    $display("%0d of %0d steps late, the others offered the window at the latest %0d core cycles after the step",
+             bound_late, bound_steps, bound_worst);
+  endtask
+
   // ==========================================================================
   // Summary
   // ==========================================================================
@@ -420,10 +614,11 @@ module tb_nk_sched;
     repeat (10) @(negedge clk);
 
     if (test == "case") test_case();
+    else if (test == "bound") test_bound();
     else test_random();
 
-    passed = 0;
-    failed = csr_errors;
+    passed = bound_passed;
+    failed = csr_errors + bound_failed;
     for (int i = 0; i < NUM_USED; i++) begin
       if (models[i] == null) continue;
       models[i].finish(now);
