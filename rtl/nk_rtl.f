@@ -62,6 +62,8 @@ rtl/nk_mac_tx_count.sv
 rtl/nk_mac.sv
 rtl/nk_time.sv
 rtl/nk_sched_gap.sv
+rtl/nk_sched_div.sv
+rtl/nk_sched_seek.sv
 rtl/nk_sched_walk.sv
 rtl/nk_sched_banks.sv
 rtl/nk_sched_port.sv

@@ -33,8 +33,9 @@ module nk_sched_banks
     input logic [SCHED_BANKS-1:0][SCHED_CNT_W-1:0] i_entries,
     input logic [SCHED_BANKS-1:0][           31:0] i_cycle_len,
 
-    // Longest gap per bank and the bank being scanned
+    // Longest gap and order per bank, and the bank being scanned
     output logic [SCHED_BANKS-1:0][31:0] o_gap,
+    output logic [SCHED_BANKS-1:0]       o_sorted,
     output logic                         o_gap_busy,
     output logic                         o_scan_valid,
     output logic                         o_scan_bank
@@ -141,6 +142,7 @@ module nk_sched_banks
       .i_rd_grant (scan_grant),
       .i_rd_data  (scan_rdata),
       .o_gap      (o_gap),
+      .o_sorted   (o_sorted),
       .o_busy     (o_gap_busy)
   );
 

@@ -27,8 +27,10 @@ module nk_sched_gap
     input  nk_sched_entry_t             i_rd_data,
     // verilator lint_on UNUSEDSIGNAL
 
-    // Longest gap per bank, all ones for a bank without a usable entry
+    // Longest gap per bank, all ones for a bank without a usable entry, and
+    // whether every entry lies above the one before it
     output logic [SCHED_BANKS-1:0][31:0] o_gap,
+    output logic [SCHED_BANKS-1:0]       o_sorted,
     output logic                         o_busy
 );
 
@@ -184,14 +186,45 @@ module nk_sched_gap
     end
   end
 
+  // Raw order of the offsets, for the search of the walk's first entry
+  logic        raw_first_r;
+  logic        sorted_r;
+  logic [31:0] raw_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      raw_first_r <= 1'b1;
+      sorted_r    <= 1'b1;
+    end else begin
+      if (data_r) begin
+        raw_first_r <= 1'b0;
+        if (!raw_first_r && (i_rd_data.offset <= raw_last_r)) begin
+          sorted_r <= 1'b0;
+        end
+      end
+      if (start) begin
+        raw_first_r <= 1'b1;
+        sorted_r    <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (data_r) begin
+      raw_last_r <= i_rd_data.offset;
+    end
+  end
+
   // ==========================================================================
   // Results
   // ==========================================================================
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_gap <= {SCHED_BANKS{NO_LIMIT}};
+      o_gap    <= {SCHED_BANKS{NO_LIMIT}};
+      o_sorted <= '0;
     end else if ((final_r == 2'd2) && !pend_r[bank_r]) begin
+      o_sorted[bank_r] <= sorted_r;
       if (!any_r) begin
         o_gap[bank_r] <= NO_LIMIT;
       end else begin

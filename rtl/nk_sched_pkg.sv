@@ -17,6 +17,10 @@ package nk_sched_pkg;
   localparam logic [31:0] CYCLE_LEN_MAX = 32'd1_000_000_000;
   localparam logic [31:0] CYCLE_LEN_RESET = 32'd10_000;
 
+  // Leading bits of a catch-up distance lie below the shortest cycle
+  localparam int CATCH_LEAD_W = $clog2(CYCLE_LEN_MIN + 1) - 1;
+  localparam int CATCH_QUOT_W = TIME_NS_W - CATCH_LEAD_W;
+
   // One schedule window as stored, offset and length in ns
   typedef struct packed {
     logic            sync;

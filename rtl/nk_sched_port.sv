@@ -67,7 +67,8 @@ module nk_sched_port
     TRACK_CATCH,
     TRACK_NEXT,
     TRACK_RUN,
-    TRACK_WAIT
+    TRACK_WAIT,
+    TRACK_DIV
   } track_state_e;
 
   // ==========================================================================
@@ -231,12 +232,14 @@ module nk_sched_port
   // Cycle tracking
   // ==========================================================================
 
-  // A catch-up walks whole cycles forward on shadow copies of the cycle start
-  // and count. The remaining distance and the start are each kept as two
-  // halves whose borrow or carry reaches the upper half one cycle later. A
-  // backward step measures again too but leaves the cycle where it is, and
-  // the current and previous cycles stay known unless a boundary passes
-  // meanwhile.
+  // A catch-up of two cycles or more divides the distance from a reference
+  // cycle start to now by the cycle length and moves shadow copies of the
+  // start and count by the quotient, then measures again. A single cycle, or
+  // a boundary passed during the division, is walked in one core cycle. The
+  // remaining distance and the start are each kept as two halves whose
+  // borrow or carry reaches the upper half one cycle later. A backward step
+  // measures again too but leaves the cycle where it is, and the current and
+  // previous cycles stay known unless a boundary passes meanwhile.
   logic        from_enable_r;
   logic [ 1:0] diff_step_r;
   logic [32:0] diff_lo_r;
@@ -253,6 +256,10 @@ module nk_sched_port
   logic [32:0] next_lo_r;
   logic [31:0] next_hi_r;
   logic [31:0] next_hi_inc_r;
+  logic [31:0] snap_lo_r;
+  logic [31:0] snap_hi_r;
+  logic [31:0] snap_hi_m1_r;
+  logic        divided_r;
 
   logic        rem_hi_zero;
   logic        rem_hi_pos;
@@ -261,7 +268,12 @@ module nk_sched_port
   logic [32:0] shadow_lo_add;
   logic        diff_neg;
   logic        diff_ge_len;
+  logic        diff_lt_two;
   logic        diff_done;
+  logic        div_start;
+  logic        div_done;
+  logic [31:0] div_remainder;
+  logic [32:0] div_start_lo;
 
   logic        start_run;
   logic        stop_run;
@@ -285,14 +297,21 @@ module nk_sched_port
 
   assign diff_neg = rem_hi_r[31];
   assign diff_ge_len = (rem_hi_r != '0) || (rem_lo_r >= cur_len_r);
+  assign diff_lt_two = (rem_hi_r == '0) && ({1'b0, rem_lo_r} < {cur_len_r, 1'b0});
   assign diff_done = (state_r == TRACK_DIFF) && (diff_step_r == 2'd2) && !step_in;
 
   assign commit_catch = diff_done && !(from_enable_r && diff_neg) && (diff_neg || !diff_ge_len);
+  assign div_start = diff_done && !diff_neg && diff_ge_len && !divided_r && !diff_lt_two;
   assign advance       = reached && (state_r == TRACK_RUN || state_r == TRACK_WAIT) && !step_in
                       && !stop_run;
   assign swap_now = write_swap && !enable_r;
   // A backward step that leaves the cycle known keeps the request time
   assign swap_retime = commit_catch && swap_pend_r && !cyc_known_r;
+
+  // The count wraps at 32 bits
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CATCH_QUOT_W-1:0] div_quotient;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -312,6 +331,7 @@ module nk_sched_port
       diff_step_r      <= '0;
       rem_pend_r       <= 1'b0;
       shadow_pend_r    <= 1'b0;
+      divided_r        <= 1'b0;
       next_step_r      <= 1'b0;
       swap_pend_r      <= 1'b0;
       swap_min_valid_r <= 1'b0;
@@ -341,6 +361,7 @@ module nk_sched_port
             shadow_pend_r  <= 1'b0;
             shadow_count_r <= '0;
             cur_len_r      <= cycle_len_r[active_bank_r];
+            divided_r      <= 1'b0;
             diff_step_r    <= '0;
             state_r        <= TRACK_DIFF;
           end
@@ -362,7 +383,9 @@ module nk_sched_port
             end else if (!diff_neg && diff_ge_len) begin
               from_enable_r <= 1'b0;
               rem_pend_r    <= 1'b0;
-              state_r       <= TRACK_CATCH;
+              cyc_known_r   <= 1'b0;
+              prev_valid_r  <= 1'b0;
+              state_r       <= (divided_r || diff_lt_two) ? TRACK_CATCH : TRACK_DIV;
             end else begin
               // A start ahead of local time follows a backward step, and it
               // is kept with the windows already spent
@@ -395,6 +418,18 @@ module nk_sched_port
             rem_pend_r <= 1'b0;
             diff_step_r <= '0;
             state_r <= TRACK_DIFF;
+          end
+        end
+
+        // Whole cycles by division, then measure again
+        TRACK_DIV: begin
+          if (div_done) begin
+            shadow_lo_r    <= div_start_lo[31:0];
+            shadow_hi_r    <= div_start_lo[32] ? snap_hi_m1_r : snap_hi_r;
+            shadow_count_r <= shadow_count_r + div_quotient[31:0];
+            divided_r      <= 1'b1;
+            diff_step_r    <= '0;
+            state_r        <= TRACK_DIFF;
           end
         end
 
@@ -439,6 +474,7 @@ module nk_sched_port
           prev_valid_r <= 1'b0;
         end
         diff_step_r <= '0;
+        divided_r   <= 1'b0;
         state_r     <= TRACK_DIFF;
         case (state_r)
           TRACK_CATCH: begin
@@ -501,6 +537,11 @@ module nk_sched_port
       diff_lo_r    <= {1'b0, i_now.ns[31:0]} - {1'b0, shadow_lo_r};
       diff_hi_r    <= i_now.ns[63:32] - shadow_hi_r;
       diff_hi_m1_r <= i_now.ns[63:32] - shadow_hi_r - 32'd1;
+      snap_lo_r    <= i_now.ns[31:0];
+      snap_hi_r    <= i_now.ns[63:32];
+    end
+    if (state_r == TRACK_DIFF && diff_step_r == 2'd1) begin
+      snap_hi_m1_r <= snap_hi_r - 32'd1;
     end
 
     if (state_r == TRACK_NEXT && !next_step_r) begin
@@ -522,6 +563,23 @@ module nk_sched_port
       default: ;
     endcase
   end
+
+  // The reached start is now as measured less the remainder
+  nk_sched_div u_div (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (div_start),
+      .i_dividend ({rem_hi_r, rem_lo_r}),
+      .i_divisor  (cur_len_r),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_busy     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .o_done     (div_done),
+      .o_quotient (div_quotient),
+      .o_remainder(div_remainder)
+  );
+
+  assign div_start_lo = {1'b0, snap_lo_r} - {1'b0, div_remainder};
 
   // ==========================================================================
   // Spent windows
@@ -650,6 +708,13 @@ module nk_sched_port
   nk_sched_entry_t                         ram_rdata;
   logic            [SCHED_BANKS-1:0]       reg_changed;
   logic            [SCHED_BANKS-1:0][31:0] gap;
+  logic            [SCHED_BANKS-1:0]       sorted;
+  logic                                    walk_issue;
+  logic                                    walk_rd_bank;
+  logic            [      IDX_W-1:0]       walk_rd_idx;
+  logic                                    seek_issue;
+  logic                                    seek_rd_bank;
+  logic            [      IDX_W-1:0]       seek_rd_idx;
   logic                                    scan_valid;
   logic                                    scan_bank;
 
@@ -664,6 +729,11 @@ module nk_sched_port
       endcase
     end
   end
+
+  // The search and the walk share the walk's read port and never overlap
+  assign gen_issue   = walk_issue || seek_issue;
+  assign gen_rd_bank = seek_issue ? seek_rd_bank : walk_rd_bank;
+  assign gen_rd_idx  = seek_issue ? seek_rd_idx : walk_rd_idx;
 
   nk_sched_banks #(
       .SCHED_DEPTH(SCHED_DEPTH)
@@ -686,6 +756,7 @@ module nk_sched_port
       .i_entries   (entries_r),
       .i_cycle_len (cycle_len_r),
       .o_gap       (gap),
+      .o_sorted    (sorted),
       .o_gap_busy  (o_gap_busy),
       .o_scan_valid(scan_valid),
       .o_scan_bank (scan_bank)
@@ -710,6 +781,10 @@ module nk_sched_port
   logic gen_keep;
   logic gen_load;
   logic commit_walk_r;
+  logic walk_idle;
+  logic seek_busy;
+  logic seek_done;
+  logic [SCHED_CNT_W-1:0] seek_first;
 
   assign gen_on   = (state_r == TRACK_NEXT || state_r == TRACK_RUN || state_r == TRACK_WAIT);
 
@@ -738,7 +813,8 @@ module nk_sched_port
     end
   end
 
-  // The first walk after a catch-up starts on the current cycle
+  // The first walk after a catch-up starts on the current cycle, from the
+  // entry that the search finds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       commit_walk_r <= 1'b0;
@@ -747,7 +823,33 @@ module nk_sched_port
     end
   end
 
-  assign gen_load = (commit_walk_r && !gen_flush) || gen_restart_cur || gen_restart_next;
+  assign gen_load = (seek_done && !gen_flush) || gen_restart_cur || gen_restart_next;
+  assign gen_idle = walk_idle && !seek_busy;
+
+  nk_sched_seek #(
+      .SCHED_DEPTH(SCHED_DEPTH)
+  ) u_seek (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (commit_walk_r && !gen_flush),
+      .i_abort     (gen_flush),
+      .i_sorted    (sorted[active_bank_r]),
+      .i_bank      (active_bank_r),
+      .i_count     (entries_r[active_bank_r]),
+      .i_cycle_len (cur_len_r),
+      .i_base      (cur_start_r),
+      .i_floor     (floor_r),
+      .i_now_valid (!rem_hi_r[31]),
+      .i_now_offset(rem_lo_r),
+      .i_host_read (i_tbl_re),
+      .o_busy      (seek_busy),
+      .o_done      (seek_done),
+      .o_first     (seek_first),
+      .o_rd_valid  (seek_issue),
+      .o_rd_bank   (seek_rd_bank),
+      .o_rd_idx    (seek_rd_idx),
+      .i_rd_offset (ram_rdata.offset)
+  );
 
   // The stream head is the next window, or the walk has found none through
   // the look-ahead cycle. During a catch-up and at a boundary it is not yet
@@ -764,20 +866,21 @@ module nk_sched_port
       .i_flush       (gen_flush),
       .i_load        (gen_load),
       .i_load_ahead  (gen_restart_next),
-      .i_load_bank   (commit_walk_r ? active_bank_r : next_bank),
-      .i_load_base   (commit_walk_r ? cur_start_r : next_start_r),
-      .i_load_len    (commit_walk_r ? cur_len_r : cycle_len_r[next_bank]),
-      .i_load_count  (commit_walk_r ? entries_r[active_bank_r] : entries_r[next_bank]),
+      .i_load_bank   (seek_done ? active_bank_r : next_bank),
+      .i_load_base   (seek_done ? cur_start_r : next_start_r),
+      .i_load_len    (seek_done ? cur_len_r : cycle_len_r[next_bank]),
+      .i_load_count  (seek_done ? entries_r[active_bank_r] : entries_r[next_bank]),
+      .i_load_first  (seek_done ? seek_first : '0),
       .i_keep        (advance && gen_keep),
       .i_floor       (floor_r),
       .i_host_read   (i_tbl_re),
       .o_active      (gen_active),
       .o_ahead       (gen_ahead),
       .o_bank        (gen_bank),
-      .o_idle        (gen_idle),
-      .o_rd_valid    (gen_issue),
-      .o_rd_bank     (gen_rd_bank),
-      .o_rd_idx      (gen_rd_idx),
+      .o_idle        (walk_idle),
+      .o_rd_valid    (walk_issue),
+      .o_rd_bank     (walk_rd_bank),
+      .o_rd_idx      (walk_rd_idx),
       .i_rd_data     (ram_rdata),
       .o_win_valid   (o_win_valid),
       .o_win         (o_win),
@@ -809,6 +912,9 @@ module nk_sched_port
   a_stopped_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == TRACK_STOP |-> !o_win_valid && !cyc_known_r && !swap_pend_r);
+
+  a_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_issue && seek_issue));
 
   a_scan_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

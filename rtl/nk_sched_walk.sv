@@ -21,6 +21,7 @@ module nk_sched_walk
     input  logic [  TIME_NS_W-1:0] i_load_base,
     input  logic [           31:0] i_load_len,
     input  logic [SCHED_CNT_W-1:0] i_load_count,
+    input  logic [SCHED_CNT_W-1:0] i_load_first,
     input  logic                   i_keep,
     input  logic [  TIME_NS_W-1:0] i_floor,
     input  logic                   i_host_read,
@@ -99,7 +100,7 @@ module nk_sched_walk
         active_r <= 1'b1;
         ahead_r  <= i_load_ahead;
         bank_r   <= i_load_bank;
-        idx_r    <= '0;
+        idx_r    <= i_load_first;
         count_r  <= i_load_count;
       end else if (i_keep) begin
         ahead_r <= 1'b0;
