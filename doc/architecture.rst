@@ -137,14 +137,14 @@ boundary before its start is requested, and when the cycle it belongs to
 ends before it is taken. The swap rule keeps every withdrawn window at least
 T_LOOKAHEAD + W_max after the request, so no frame admitted against it can
 reach the window that replaces it. After a step the reached cycle is walked
-from its first entry, so a window whose start has passed can be offered.
-The walk drops every window at or before a floor. At a forward step the floor
-is the latest local time reached before it, and the windows taken ahead of
-the step are offered again, because the egress drops them. At a backward step
-the floor is the latest of that mark, the local time just before the step
-and the start of the last window taken, because the egress keeps the windows
-it has taken and the schedule must not offer them twice. The
-scheduler also tells the egress when its stream head is current
+from the last entry that has started, so a window whose start has passed can
+be offered. The walk drops every window at or before a floor. At a forward
+step the floor is the latest local time reached before it, and the windows
+taken ahead of the step are offered again, because the egress drops them. At
+a backward step the floor is the latest of that mark, the local time just
+before the step and the start of the last window taken, because the egress
+keeps the windows it has taken and the schedule must not offer them twice.
+The scheduler also tells the egress when its stream head is current
 (o_win_known), that is when it shows the next window or the walk has found
 none through the look-ahead cycle. From a step until the head has been
 current for five cycles, the egress chooses no untimed frame, because during
@@ -157,11 +157,30 @@ two windows in the output register and one stage behind it. It walks at most
 one cycle ahead of the current one. Register reads of the table take the
 RAM read port for one cycle. The gap scanner (nk_sched_gap) reads a bank
 again after every write to it, one entry per cycle, and holds the longest gap
-of each bank. Writes reach only a bank that the walk does not read, and a
-start or swap waits for the scans, so the walk and the scanner never share a
-RAM. The cycle start is tracked with split 32-bit adds and compares, and a
-catch-up walks whole cycles on shadow copies of the start and count, one per
-core cycle, before it measures the distance to the new time again.
+of each bank and whether its offsets rise from entry to entry. Writes reach
+only a bank that the walk does not read, and a start or swap waits for the
+scans, so the walk and the scanner never share a RAM.
+
+The cycle start is tracked with split 32-bit adds and compares. A catch-up
+measures the distance from a reference cycle start to local time in halves.
+A distance of two cycles or more goes to a restoring division
+(nk_sched_div), one quotient bit per core cycle. The 13 leading bits of the
+64-bit distance lie below the shortest cycle, so 51 steps give the quotient
+and remainder of any distance. The reference start becomes the measured time
+less the remainder, the count moves by the quotient, and the distance is
+measured again. A single cycle, or a boundary passed during the division, is
+walked on the shadow copies in one core cycle. The catch-up ends within 64
+core cycles of the step.
+
+Once the cycle is found, a binary search (nk_sched_seek) finds the last
+entry at or before the later of the floor and the measured local time, both
+relative to the cycle start, and the walk is loaded there. The search decides
+one index bit per step from the top, with a RAM read and a registered
+compare in three core cycles, so a bank of 4,096 entries takes 12 steps and
+the first window leaves the walk about 110 core cycles after the step at
+worst. The search shares the walk's read port and yields to register reads.
+A bank whose offsets do not rise is walked from entry 0, because the order
+rule would then skip entries that a search could not see.
 
 The egress keeps every taken window until its end. A TT window stages the
 head of its VL queue at once and launches it at the window start. The wire

@@ -1832,9 +1832,33 @@ a pending swap, also sets IRQ_CAUSE.SCHED.
 10.4 After a step
 -----------------
 
-After a step the scheduler catches up one cycle per core cycle and
-dispatches nothing until it reaches the cycle that contains the new local
-time. Windows in the skipped cycles are not sent.
+After a step the scheduler dispatches nothing until it has found the cycle
+that contains the new local time. It measures the distance from the start of
+its current cycle (or from START) to local time. A distance of two cycle
+lengths or more is divided by the cycle length, one quotient bit per core
+cycle and 51 in all, and the cycle start and CYCLE_COUNT move by the
+quotient. A distance of less than two cycle lengths, and a boundary that
+local time passes during the division, is caught up one cycle per core
+cycle. Windows in the skipped cycles are not sent.
+
+The walk of the reached cycle then starts at the last window that has
+started when the catch-up ends, found by a binary search of the active bank
+with one entry read per step (12 reads for SCHED_DEPTH = 4,096). The earlier
+windows of the cycle have ended and are not offered. That window is offered
+when the step passed its start, so that the egress keeps the wire reserved
+to its end (section 6.4). The windows after it are offered in start order,
+apart from those that a backward step must not repeat (see below).
+
+The first window after a step is offered no later than L_CATCH = 128 core
+cycles after the core cycle in which the step is applied, plus one core
+cycle for each table read of the port meanwhile, whatever the size of the
+step, the cycle length and the number of entries. When the windows of the
+bank start at least 100 ns apart and each is taken in the core cycle in
+which it is offered, the first window that starts L_CATCH core cycles or
+more after the step is also offered by then. These bounds hold for a bank in
+which no entry is skipped (section 10.1). A bank whose offsets do not
+increase from entry to entry is walked from its first entry, one entry per
+core cycle, and its first window can come later.
 
 A forward step that moves local time past the start of a window skips that
 window, also when the window lies in the cycle that contains the new local
@@ -1854,12 +1878,6 @@ correct for a window that starts in the 12 ns between. The head staged is the
 head when the egress examines the window, which can be a frame committed after
 the step, as section 6.2 allows for every frame committed less than L_TT
 before the window start.
-
-These outcomes hold while C + N is at most 32, where C is the number of cycle
-boundaries that the step passes and N the number of entries of the active
-bank. A longer catch-up and walk can bring the egress to a window less than
-L_STAGE before its start, so either outcome is then correct for every TT
-window that starts less than L_TT after t_s.
 
 A backward step does not repeat a window that has already fired, and it does
 not offer again a window that the egress has taken, which stays reserved there

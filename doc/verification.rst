@@ -142,7 +142,15 @@ test-nk_sched                     the window stream of ports 0 and 6 across forw
                                   windows taken before it have not started, which then fire once
                                   at their starts, and while the windows passed by the catch-up
                                   after ENABLE are still being offered; a directed run and eight
-                                  random seeds
+                                  random seeds. Two bound runs step port 0 within a cycle and
+                                  across 1, ~400, ~2,000, ~5,000 and ~1,000,000 boundaries, and
+                                  back, with cycles of 10 us, 1 ms and 1 s and banks of 1, 32,
+                                  2,500 and 4,096 entries at least 240 ns apart, landing before
+                                  a window, just before a boundary or anywhere. After each step
+                                  the first window that starts L_CATCH core cycles or more after
+                                  it, found in the unrolled schedule, must be at the head of the
+                                  stream with its VL within L_CATCH core cycles (section 10.4),
+                                  and every later window must fire
 test-nk_csr                       stand-in units answering at random delays, a unit answering in
                                   the last cycle before the time-out and one cycle later, a unit
                                   that takes a request and never answers, one that never takes it,
