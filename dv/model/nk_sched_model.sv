@@ -85,6 +85,8 @@ package nk_sched_model_pkg;
     bit      either;
     bit      open;
     real     commit_local;
+    bit      launched;
+    realtime t_first;
   endclass
 
   // A TT copy waiting in the queue of its VL on one egress port
@@ -104,6 +106,11 @@ package nk_sched_model_pkg;
     longint    cycle_len[2];
     nk_entry_s table_entries[2][int];
     int        count[2];
+
+    // Usable entries of each bank, rebuilt after the bank is written, so
+    // that a bank of thousands of entries is not walked at every core edge
+    nk_entry_s usable[2][$];
+    bit        usable_known[2];
     int        active;
     bit        enabled;
     bit        running;
@@ -136,8 +143,9 @@ package nk_sched_model_pkg;
       this.port = port;
       gmii      = (gmii_flag != 0);
       for (int b = 0; b < 2; b++) begin
-        cycle_len[b] = 10000;
-        count[b]     = 0;
+        cycle_len[b]    = 10000;
+        count[b]        = 0;
+        usable_known[b] = 0;
       end
       active = 0;
     endfunction
@@ -153,6 +161,14 @@ package nk_sched_model_pkg;
         list.push_back(entry);
         last = entry.offset;
       end
+    endfunction
+
+    function void refresh(int bank);
+      nk_entry_s list[$];
+      if (usable_known[bank]) return;
+      valid_entries(bank, list);
+      usable[bank]       = list;
+      usable_known[bank] = 1;
     endfunction
 
     function int order_errors(int bank);
@@ -249,11 +265,10 @@ package nk_sched_model_pkg;
 
     // Windows up to local time horizon
     function void generate_to(real horizon);
-      nk_entry_s list[$];
       if (!running) return;
       forever begin
-        valid_entries(gen_bank, list);
-        if (gen_entry >= list.size()) begin
+        refresh(gen_bank);
+        if (gen_entry >= usable[gen_bank].size()) begin
           real next = gen_cycle + real'(cycle_len[gen_bank]);
           int  bank = gen_bank;
           if (next > horizon) return;
@@ -269,10 +284,10 @@ package nk_sched_model_pkg;
         begin
           nk_window window = new();
           window.port   = port;
-          window.start  = gen_cycle + real'(list[gen_entry].offset);
-          window.length = real'(list[gen_entry].length);
-          window.vl     = list[gen_entry].vl;
-          window.sync   = list[gen_entry].sync;
+          window.start  = gen_cycle + real'(usable[gen_bank][gen_entry].offset);
+          window.length = real'(usable[gen_bank][gen_entry].length);
+          window.vl     = usable[gen_bank][gen_entry].vl;
+          window.sync   = usable[gen_bank][gen_entry].sync;
           if (window.start > horizon) return;
           upcoming.push_back(window);
           gen_entry++;
@@ -425,11 +440,13 @@ package nk_sched_model_pkg;
 
     function void write_entry(int port, int bank, int index, nk_entry_s entry);
       ports[port].table_entries[bank][index] = entry;
+      ports[port].usable_known[bank]          = 0;
     endfunction
 
     function void set_cycle(int port, int bank, longint cycle_len, int entries);
       ports[port].cycle_len[bank] = cycle_len;
       ports[port].count[bank]     = entries;
+      ports[port].usable_known[bank] = 0;
     endfunction
 
     // Schedule start, caught up to the current cycle when START has passed
@@ -943,6 +960,8 @@ package nk_sched_model_pkg;
         check(window.frame != null || window.maybe,
               $sformatf("port %0d: TT frame of VL %03h launched in its window %.1f, which had no frame committed before its start",
                         port, vl, window.start));
+        window.launched = 1;
+        window.t_first  = t_first;
         offset = (t_first - window.t_start) / 1ns;
         error  = offset - t_fix(port);
         if (window.late) begin
