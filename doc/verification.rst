@@ -470,6 +470,30 @@ test-top-step_stamp                 TT frames from XGMII port 0 and GMII port 6 
                                     absence, against that rule and against the model. Lead,
                                     expected and seen stamp and egress outcome of every frame
                                     go to ``results.txt``
+test-top-step_cycles                XGMII port 1 and GMII port 7, each with one bank of a 10 us
+                                    cycle and one TT window at 9,000 ns a little longer than a
+                                    64-byte frame, FREE_RUN set; host steps of 400, 1,200,
+                                    2,000 and 5,000 whole cycles, each landing 4,000 and then
+                                    3,400 ns before the window, with a 64-byte frame of the
+                                    window's VL received from XGMII ports 0 and 2 just after
+                                    the step. By the rule of section 10.4 of the Interface
+                                    Specification for a window L_TT or more after the step,
+                                    which the model applies with no other outcome, every frame
+                                    leaves at its window start plus T_FIX within one port clock,
+                                    and CNT_DROP_TT_LATE and the fault log stay empty; before
+                                    each step, CYCLE_COUNT and CYCLE_START as the model gives
+                                    them. The lead, first-word offset and error of every frame
+                                    go to ``results.txt``
+test-top-step_walk                  XGMII port 1 with a 1 ms cycle in which the window of one
+                                    VL at 800 us follows 2,400 empty TT windows 300 ns apart
+                                    (written through the shared staging registers, words 1
+                                    and 2 once). Local time is placed by steps, so no whole
+                                    cycle is simulated: steps within the cycle and across one
+                                    boundary land 3,400 and 3,800 ns before the window, a
+                                    64-byte frame of its VL is received just after each, and
+                                    each frame leaves at the window start plus T_FIX with
+                                    CNT_DROP_TT_LATE and the fault log empty, as in
+                                    test-top-step_cycles
 test-top-tt_link_mc                 link down in the middle of a multicast RC frame while TT
                                     runs on three ports
 test-top-be_overload                BE at three times line rate into one port with TT and RC,

@@ -1226,6 +1226,7 @@ module nk_tb_test
 `include "dv/tests/nk_tb_mac_tests.svh"
 `include "dv/tests/nk_tb_mutant_tests.svh"
 `include "dv/tests/nk_tb_step_tests.svh"
+`include "dv/tests/nk_tb_step_walk.svh"
 `include "dv/tests/nk_tb_stamp_tests.svh"
 `include "dv/tests/nk_tb_egress_tests.svh"
 
@@ -1274,6 +1275,7 @@ module nk_tb_test
         if (!found) run_mutant_test(test_name, found);
         if (!found) run_guard_test(test_name, found);
         if (!found) run_step_test(test_name, found);
+        if (!found) run_step_walk_test(test_name, found);
         if (!found) run_stamp_test(test_name, found);
         if (!found) run_egress_test(test_name, found);
         if (!found) check(0, $sformatf("unknown test %s", test_name));
