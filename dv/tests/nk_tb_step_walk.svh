@@ -7,11 +7,11 @@
   // ==========================================================================
 
   // A forward step lands a few us before a TT window, and a 64-byte frame of
-  // the window's VL starts on its ingress wire in the core cycle after the
-  // step. The window starts L_TT or more after the step and the frame ends
-  // its reception over 2 us before the staging instant, so by section 10.4 of
-  // the Interface Specification the window must send it, at its start plus
-  // T_FIX, whatever the step size, cycle length and bank size.
+  // the window's VL starts on its ingress wire just after the step. The
+  // window starts L_TT or more after the step and the frame ends its
+  // reception over 2 us before the staging instant, so by section 10.4 of the
+  // Interface Specification the window must send it, at its start plus T_FIX,
+  // whatever the step size, cycle length and bank size.
   class step_walk_bench extends sched_bench;
 
     localparam int  FRAME_BYTES = 64;
