@@ -1227,6 +1227,7 @@ module nk_tb_test
 `include "dv/tests/nk_tb_mac_tests.svh"
 `include "dv/tests/nk_tb_mutant_tests.svh"
 `include "dv/tests/nk_tb_step_tests.svh"
+`include "dv/tests/nk_tb_step_walk.svh"
 `include "dv/tests/nk_tb_stamp_tests.svh"
 `include "dv/tests/nk_tb_egress_tests.svh"
 `include "dv/tests/nk_tb_host_wb_tests.svh"
@@ -1277,6 +1278,7 @@ module nk_tb_test
         if (!found) run_mutant_test(test_name, found);
         if (!found) run_guard_test(test_name, found);
         if (!found) run_step_test(test_name, found);
+        if (!found) run_step_walk_test(test_name, found);
         if (!found) run_stamp_test(test_name, found);
         if (!found) run_egress_test(test_name, found);
         if (!found) run_host_wb_test(test_name, found);
