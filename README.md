@@ -174,4 +174,3 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 18 | At the test network's sizes INIT_DONE comes after the 4,096-entry VLAN sweep. | Section 12.1 of the Interface Specification gives max(2 x NUM_CELLS, 4,096) + 1,024 core cycles. |
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
-| 21 | A TT window that starts L_TT or more after a long forward step can send nothing, against section 10.4 of the Interface Specification (`test-top-step_cycles`, `test-top-step_walk`). | Steps over 400 and 1,200 cycle boundaries keep windows 3.4 and 4.0 us after them, and a step over 2,000 keeps the one at 4.0 us. The window 3.4 us after a step over 2,000 boundaries, both after a step over 5,000, and windows 3.4 and 3.8 us after a step into a bank in which 2,400 entries precede the window are lost. |
