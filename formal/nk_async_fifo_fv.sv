@@ -22,6 +22,8 @@ module nk_async_fifo_fv #(
   logic             rd_valid;
   logic [WIDTH-1:0] rd_data;
   logic [PTR_W-1:0] rd_count;
+  logic             wr_alive;
+  logic             rd_alive;
 
   nk_async_fifo #(
       .WIDTH (WIDTH),
@@ -33,12 +35,14 @@ module nk_async_fifo_fv #(
       .i_wr_data (i_wr_data),
       .o_wr_ready(wr_ready),
       .o_wr_count(wr_count),
+      .o_wr_alive(wr_alive),
       .i_rd_clk  (i_rd_clk),
       .i_rd_rst_n(i_rd_rst_n),
       .o_rd_valid(rd_valid),
       .o_rd_data (rd_data),
       .i_rd_ready(i_rd_ready),
-      .o_rd_count(rd_count)
+      .o_rd_count(rd_count),
+      .o_rd_alive(rd_alive)
   );
 
   // ==========================================================================
@@ -50,8 +54,9 @@ module nk_async_fifo_fv #(
 
   assign both_rst_n = i_wr_rst_n && i_rd_rst_n;
 
-  // Both resets are low in the first step. Either may fall again at any
-  // time, so a reset of one side alone in mid-traffic is covered.
+  // Both resets are low in the first step, as at power-up. Either may fall
+  // again at any time, so a reset of one side alone in mid-traffic is
+  // covered.
   initial start_r = 1'b1;
 
   always_ff @(posedge i_wr_clk) begin
@@ -60,7 +65,7 @@ module nk_async_fifo_fv #(
 
   always_comb begin
     if (start_r) begin
-      assume (!both_rst_n);
+      assume (!i_wr_rst_n && !i_rd_rst_n);
     end
   end
 
@@ -99,15 +104,36 @@ module nk_async_fifo_fv #(
   assign rd_last       = gray_to_bin(u_fifo.rd_gray_last_r);
 
   always_comb begin
-    a_wr_release_step : assert (!u_fifo.u_wr_rst_sync.sync_r || u_fifo.u_wr_rst_sync.meta_r);
-    a_rd_release_step : assert (!u_fifo.u_rd_rst_sync.sync_r || u_fifo.u_rd_rst_sync.meta_r);
-
-    if (both_rst_n) begin
-      a_held_step : assert (u_fifo.held <= PTR_W'(DEPTH));
+    // Each pointer is cleared with its shadow count, from the first edge on
+    if (!start_r) begin
+      a_clear_release_step :
+      assert (!u_fifo.u_free_clear_sync.sync_r || u_fifo.u_free_clear_sync.meta_r);
       a_wr_pointer_step : assert (u_fifo.wr_bin_r == pushed);
       a_rd_pointer_step : assert (u_fifo.rd_bin_r == popped);
       a_wr_gray_step : assert (u_fifo.wr_gray_r == (pushed ^ (pushed >> 1)));
       a_rd_gray_step : assert (u_fifo.rd_gray_r == (popped ^ (popped >> 1)));
+    end
+
+    // A read stalled at the last edge was not cleared since
+    if (!start_r && u_fifo.free_clear_n && u_fifo.rd_stall_last_r) begin
+      a_stall_run_step : assert (u_fifo.rd_run_r && (wr_in_rd_sync != popped));
+      a_stall_data_step :
+      assert (u_fifo.rd_data_last_r == u_fifo.g_flop.mem_r[u_fifo.rd_bin_r[ADDR_W-1:0]]);
+    end
+
+    // The free side is cleared in the first cycle of a hold, and the FIFO
+    // stays empty until the hold ends, because the write side is held
+    if (!start_r && u_fifo.run_clear_r) begin
+      a_free_clear_step : assert (!u_fifo.free_clear_n && (popped == '0) && u_fifo.run_hold_r);
+    end
+    if (!start_r && u_fifo.run_hold_r && !u_fifo.run_clear_r) begin
+      a_hold_empty_step : assert ((pushed == '0) && (popped == '0));
+    end
+
+    // A running reset that spans no running edge changes nothing, so the
+    // invariants need only the clear, unlike the unit's own checks
+    if (!start_r && !u_fifo.run_clear_r) begin
+      a_held_step : assert (u_fifo.held <= PTR_W'(DEPTH));
 
       a_rd_meta_step : assert ((popped - rd_in_wr_meta) <= (popped - rd_in_wr_sync));
       a_rd_sync_step : assert ((popped - rd_in_wr_sync) <= (pushed - rd_in_wr_sync));
@@ -122,16 +148,16 @@ module nk_async_fifo_fv #(
       end
     end
 
-    if (u_fifo.wr_active) begin
+    // The running side's last value is stale for an edge after its hold,
+    // the free side's until its clear is released
+    if (!start_r && !u_fifo.run_clear_r && !u_fifo.run_clear_last_r) begin
       a_wr_last_step : assert ((wr_last == pushed) || (wr_last == pushed - 1'b1));
     end
 
-    if (u_fifo.rd_active) begin
+    if (!start_r && !u_fifo.run_clear_r && u_fifo.free_clear_n) begin
       a_rd_last_step : assert ((rd_last == popped) || (rd_last == popped - 1'b1));
-      if (u_fifo.rd_stall_last_r) begin
+      if (u_fifo.rd_stall_last_r && u_fifo.rd_open) begin
         a_stall_step : assert (u_fifo.o_rd_valid && (u_fifo.held != '0));
-        a_stall_data_step :
-        assert (u_fifo.rd_data_last_r == u_fifo.g_flop.mem_r[u_fifo.rd_bin_r[ADDR_W-1:0]]);
       end
     end
   end

@@ -79,29 +79,23 @@ module nk_mac
   logic rx_alive_tx;
   logic core_alive_tx;
   logic rx_pack_rst_n;
+  logic tx_side_rst_n;
 
-  nk_reset_sync u_rx_alive_core (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rx_rst_n),
-      .o_rst_n(rx_alive_core)
-  );
-
-  nk_reset_sync u_tx_alive_core (
-      .i_clk  (i_clk),
-      .i_rst_n(i_tx_rst_n),
-      .o_rst_n(tx_alive_core)
-  );
-
+  // The core sees each port reset only through the crossings, which hold
+  // their core side on it at core edges (rx_alive_core, tx_alive_core)
   nk_reset_sync u_core_alive_rx (
       .i_clk  (i_rx_clk),
       .i_rst_n(i_rst_n),
       .o_rst_n(core_alive_rx)
   );
 
-  nk_reset_sync u_rx_alive_tx (
+  nk_sync_level #(
+      .WIDTH(1)
+  ) u_rx_alive_tx (
       .i_clk  (i_tx_clk),
-      .i_rst_n(i_rx_rst_n),
-      .o_rst_n(rx_alive_tx)
+      .i_rst_n(i_tx_rst_n),
+      .i_d    (i_rx_rst_n),
+      .o_q    (rx_alive_tx)
   );
 
   nk_reset_sync u_core_alive_tx (
@@ -110,8 +104,11 @@ module nk_mac
       .o_rst_n(core_alive_tx)
   );
 
-  // Frames that start while the core is in reset are not taken
+  // A core reset clears the port side of every crossing at once, so the
+  // logic that reads it there is held in reset with it. Frames that start
+  // while the core is in reset are not taken.
   assign rx_pack_rst_n = i_rx_rst_n && core_alive_rx;
+  assign tx_side_rst_n = i_tx_rst_n && core_alive_tx;
 
   // ==========================================================================
   // Receive front end
@@ -176,8 +173,9 @@ module nk_mac
   nk_word_t                rx_rd_word;
   logic                    rx_rd_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read-side occupancy is not needed
+  // Read-side occupancy and the port side's state are not needed
   logic     [RX_FIFO_AW:0] rx_rd_count;
+  logic                    rx_wr_alive;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    sfd_lane0_rx;
   logic                    sfd_lane4_rx;
@@ -204,8 +202,9 @@ module nk_mac
   );
 
   nk_async_fifo #(
-      .WIDTH (WORD_BITS),
-      .ADDR_W(RX_FIFO_AW)
+      .WIDTH      (WORD_BITS),
+      .ADDR_W     (RX_FIFO_AW),
+      .WR_CLK_RUNS(1'b0)
   ) u_rx_fifo (
       .i_wr_clk  (i_rx_clk),
       .i_wr_rst_n(i_rx_rst_n),
@@ -213,12 +212,14 @@ module nk_mac
       .i_wr_data (rx_wr_word),
       .o_wr_ready(rx_wr_ready),
       .o_wr_count(rx_wr_count),
+      .o_wr_alive(rx_wr_alive),
       .i_rd_clk  (i_clk),
       .i_rd_rst_n(i_rst_n),
       .o_rd_valid(rx_rd_valid),
       .o_rd_data (rx_rd_word),
       .i_rd_ready(rx_rd_ready),
-      .o_rd_count(rx_rd_count)
+      .o_rd_count(rx_rd_count),
+      .o_rd_alive(rx_alive_core)
   );
 
   // One toggle per SFD lane, so the core knows the lane offset at capture
@@ -389,12 +390,17 @@ module nk_mac
   nk_word_t                timed_rd_word;
   logic                    timed_rd_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Occupancy is not needed on either side of the transmit crossings
+  // Occupancy is not needed on either side of the transmit crossings, and
+  // the port side's state is not needed here
   logic     [TX_FIFO_AW:0] untimed_wr_count;
   logic     [TX_FIFO_AW:0] timed_wr_count;
   logic     [TX_FIFO_AW:0] untimed_rd_count;
   logic     [TX_FIFO_AW:0] timed_rd_count;
+  logic                    untimed_rd_alive;
+  logic                    timed_rd_alive;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                    untimed_alive;
+  logic                    timed_alive;
   logic                    launch_tx;
 
   logic                    untimed_room;
@@ -402,10 +408,12 @@ module nk_mac
   logic                    untimed_take;
   logic                    timed_take;
 
-  assign o_tx_ready   = !o_link_up || (untimed_wr_ready && untimed_room);
-  assign o_ttx_ready  = !o_link_up || (timed_wr_ready && timed_room);
+  assign tx_alive_core = untimed_alive && timed_alive;
+
+  assign o_tx_ready = !o_link_up || (untimed_wr_ready && untimed_room);
+  assign o_ttx_ready = !o_link_up || (timed_wr_ready && timed_room);
   assign untimed_take = i_tx_valid && o_link_up && untimed_wr_ready && untimed_room;
-  assign timed_take   = i_ttx_valid && o_link_up && timed_wr_ready && timed_room;
+  assign timed_take = i_ttx_valid && o_link_up && timed_wr_ready && timed_room;
 
   nk_async_fifo #(
       .WIDTH (WORD_BITS),
@@ -417,12 +425,14 @@ module nk_mac
       .i_wr_data (i_tx_word),
       .o_wr_ready(untimed_wr_ready),
       .o_wr_count(untimed_wr_count),
+      .o_wr_alive(untimed_alive),
       .i_rd_clk  (i_tx_clk),
       .i_rd_rst_n(i_tx_rst_n),
       .o_rd_valid(untimed_rd_valid),
       .o_rd_data (untimed_rd_word),
       .i_rd_ready(untimed_rd_ready),
-      .o_rd_count(untimed_rd_count)
+      .o_rd_count(untimed_rd_count),
+      .o_rd_alive(untimed_rd_alive)
   );
 
   nk_async_fifo #(
@@ -435,12 +445,14 @@ module nk_mac
       .i_wr_data (i_ttx_word),
       .o_wr_ready(timed_wr_ready),
       .o_wr_count(timed_wr_count),
+      .o_wr_alive(timed_alive),
       .i_rd_clk  (i_tx_clk),
       .i_rd_rst_n(i_tx_rst_n),
       .o_rd_valid(timed_rd_valid),
       .o_rd_data (timed_rd_word),
       .i_rd_ready(timed_rd_ready),
-      .o_rd_count(timed_rd_count)
+      .o_rd_count(timed_rd_count),
+      .o_rd_alive(timed_rd_alive)
   );
 
   nk_sync_pulse u_launch_sync (
@@ -474,7 +486,7 @@ module nk_mac
       .GMII(GMII)
   ) u_tx_frame (
       .i_clk          (i_tx_clk),
-      .i_rst_n        (i_tx_rst_n),
+      .i_rst_n        (tx_side_rst_n),
       .i_adv          (col_adv),
       .i_link         (link_tx_r),
       .i_launch       (launch_tx),
@@ -494,7 +506,7 @@ module nk_mac
   if (GMII) begin : g_tx_gmii
     nk_mac_tx_gmii u_tx_gmii (
         .i_clk      (i_tx_clk),
-        .i_rst_n    (i_tx_rst_n),
+        .i_rst_n    (tx_side_rst_n),
         .i_col_data (col_data),
         .i_col_ctrl (col_ctrl),
         .i_col_start(col_start),
@@ -515,7 +527,7 @@ module nk_mac
 
     nk_mac_tx_xgmii u_tx_xgmii (
         .i_clk      (i_tx_clk),
-        .i_rst_n    (i_tx_rst_n),
+        .i_rst_n    (tx_side_rst_n),
         .i_col_data (col_data),
         .i_col_ctrl (col_ctrl),
         .i_col_shift(col_shift),
@@ -585,6 +597,19 @@ module nk_mac
   a_link_down_accepts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !o_link_up |-> o_tx_ready && o_ttx_ready);
+
+  // A port reset takes the link down no later than it closes the crossings
+  a_tx_ready_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_link_up && untimed_room && (32'(untimed_wr_count) < (1 << TX_FIFO_AW))
+                   |-> o_tx_ready)
+  else $error("nk_mac: transmit ready low with the link up and room in the crossing");
+
+  a_ttx_ready_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_link_up && timed_room && (32'(timed_wr_count) < (1 << TX_FIFO_AW))
+                   |-> o_ttx_ready)
+  else $error("nk_mac: timed transmit ready low with the link up and room in the crossing");
 `endif
 
 endmodule

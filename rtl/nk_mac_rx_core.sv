@@ -309,13 +309,16 @@ module nk_mac_rx_core
   logic     drop_word;
   nk_word_t close_word;
 
-  assign load         = !o_rx_valid || i_rx_ready;
-  assign close_frame  = in_frame_r && (!i_port_alive || (i_fifo_valid && i_fifo_word.sof));
-  assign take_word    = load && !close_frame && i_fifo_valid && (in_frame_r || i_fifo_word.sof);
-  assign drop_word    = !in_frame_r && i_fifo_valid && !i_fifo_word.sof;
+  // The crossing drops its alive flag a cycle before its valid, and no word
+  // is taken from then on
+  assign load = !o_rx_valid || i_rx_ready;
+  assign close_frame = in_frame_r && (!i_port_alive || (i_fifo_valid && i_fifo_word.sof));
+  assign take_word    = load && !close_frame && i_port_alive && i_fifo_valid
+                     && (in_frame_r || i_fifo_word.sof);
+  assign drop_word = !in_frame_r && i_port_alive && i_fifo_valid && !i_fifo_word.sof;
 
   assign o_fifo_ready = take_word || drop_word;
-  assign meta_pop     = take_word && i_fifo_word.sof && meta_valid;
+  assign meta_pop = take_word && i_fifo_word.sof && meta_valid;
 
   // A frame cut off by a receive reset ends here as a code error
   always_comb begin
@@ -415,6 +418,18 @@ module nk_mac_rx_core
   a_eof_err_code_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_rx_valid && o_rx_word.err |-> o_rx_word.eof);
+
+  // A frame cut by a receive reset ends in an error word, and nothing is
+  // taken from the crossing while the port is held
+  a_cut_frame_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_frame_r && !i_port_alive && load |=> o_rx_valid && o_rx_word.eof
+                   && o_rx_word.err && (o_rx_word.err_code == RXERR_CODE))
+  else $error("nk_mac_rx_core: frame cut by a receive reset not ended in error");
+
+  a_no_take_while_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_port_alive |-> !o_fifo_ready)
+  else $error("nk_mac_rx_core: word taken while the port is held");
 
   a_nbytes_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,9 +5,12 @@
 module nk_async_fifo
   import nk_ram_pkg::*;
 #(
-    parameter  int WIDTH  = 32,
-    parameter  int ADDR_W = 4,
-    localparam int PTR_W  = ADDR_W + 1
+    parameter  int WIDTH       = 32,
+    parameter  int ADDR_W      = 4,
+    // 1 when the write clock is known to run (the core clock), 0 when the
+    // read clock is. The other clock may be slow or stopped.
+    parameter  bit WR_CLK_RUNS = 1'b1,
+    localparam int PTR_W       = ADDR_W + 1
 ) (
     // Write side
     input  logic             i_wr_clk,
@@ -16,6 +19,7 @@ module nk_async_fifo
     input  logic [WIDTH-1:0] i_wr_data,
     output logic             o_wr_ready,
     output logic [PTR_W-1:0] o_wr_count,
+    output logic             o_wr_alive,
 
     // Read side
     input  logic             i_rd_clk,
@@ -23,7 +27,8 @@ module nk_async_fifo
     output logic             o_rd_valid,
     output logic [WIDTH-1:0] o_rd_data,
     input  logic             i_rd_ready,
-    output logic [PTR_W-1:0] o_rd_count
+    output logic [PTR_W-1:0] o_rd_count,
+    output logic             o_rd_alive
 );
 
   localparam int DEPTH = 1 << ADDR_W;
@@ -46,27 +51,96 @@ module nk_async_fifo
   // Resets
   // ==========================================================================
 
-  // Either reset clears both sides. Pointers and their synchronizers use the
-  // asynchronous assertion of the local reset synchronizer, so a reset on one
-  // side clears the other side at once even if that clock is slow or stopped,
-  // and neither side can come out of reset against a stale pointer.
-  logic both_rst_n;
-  logic wr_rst_n;
-  logic rd_rst_n;
+  // Either reset empties both sides. The side whose clock runs (the running
+  // side) takes the other reset through a two-flop synchronizer and is then
+  // held, with synchronous assertion. The first cycle of its hold clears the
+  // other side (the free side) through a reset synchronizer of the free
+  // clock, with asynchronous assertion, so a stopped free clock is cleared
+  // too. The free side's own reset therefore clears its pointer only after
+  // the running side has stopped using it. A free reset too short for the
+  // synchronizer is still seen through the free side's pend flag. The free
+  // side opens again once it sees the running side's pointer at its reset
+  // value, which it keeps until the hold ends.
+  logic run_clk;
+  logic free_clk;
+  logic run_rst_n;
+  logic free_rst_n;
+  logic free_alive_run;
+  logic free_pend_run;
+  logic run_hold_nxt;
+  logic run_hold_r;
+  logic run_clear_r;
+  logic free_clear_n;
+  logic free_rst_last_r;
+  logic free_pend_r;
+  logic free_keep_n;
 
-  assign both_rst_n = i_wr_rst_n && i_rd_rst_n;
+  assign run_clk    = WR_CLK_RUNS ? i_wr_clk : i_rd_clk;
+  assign free_clk   = WR_CLK_RUNS ? i_rd_clk : i_wr_clk;
+  assign run_rst_n  = WR_CLK_RUNS ? i_wr_rst_n : i_rd_rst_n;
+  assign free_rst_n = WR_CLK_RUNS ? i_rd_rst_n : i_wr_rst_n;
 
-  nk_reset_sync u_wr_rst_sync (
-      .i_clk  (i_wr_clk),
-      .i_rst_n(both_rst_n),
-      .o_rst_n(wr_rst_n)
+  nk_sync_level #(
+      .WIDTH(2)
+  ) u_free_rst_sync (
+      .i_clk  (run_clk),
+      .i_rst_n(run_rst_n),
+      .i_d    ({free_rst_n, free_pend_r}),
+      .o_q    ({free_alive_run, free_pend_run})
   );
 
-  nk_reset_sync u_rd_rst_sync (
-      .i_clk  (i_rd_clk),
-      .i_rst_n(both_rst_n),
-      .o_rst_n(rd_rst_n)
+  assign run_hold_nxt = !free_alive_run || free_pend_run;
+
+  always_ff @(posedge run_clk) begin
+    if (!run_rst_n) begin
+      run_hold_r  <= 1'b1;
+      run_clear_r <= 1'b1;
+    end else begin
+      run_hold_r  <= run_hold_nxt;
+      run_clear_r <= run_hold_nxt && !run_hold_r;
+    end
+  end
+
+  assign free_keep_n = !run_clear_r;
+
+  nk_reset_sync u_free_clear_sync (
+      .i_clk  (free_clk),
+      .i_rst_n(free_keep_n),
+      .o_rst_n(free_clear_n)
   );
+
+  // Set at the first free edge of each free reset, and cleared by the clear.
+  // The free side opens at the edge after its own reset ends, so its ready or
+  // valid changes only at its own edges.
+  always_ff @(posedge free_clk or negedge free_clear_n) begin
+    if (!free_clear_n) begin
+      free_rst_last_r <= 1'b0;
+      free_pend_r     <= 1'b0;
+    end else begin
+      free_rst_last_r <= free_rst_n;
+      if (free_rst_last_r && !free_rst_n) begin
+        free_pend_r <= 1'b1;
+      end
+    end
+  end
+
+  // Per side: asynchronous clear, synchronous hold, and the gate of the
+  // side's ready or valid. A hold leaves ready and valid as they are for its
+  // first cycle, because the free pointer it clears reaches the running side
+  // a cycle later. The alive outputs fall a cycle ahead of ready and valid.
+  logic wr_clear_n;
+  logic rd_clear_n;
+  logic wr_hold;
+  logic rd_hold;
+  logic wr_open;
+  logic rd_open;
+
+  assign wr_clear_n = WR_CLK_RUNS ? 1'b1 : free_clear_n;
+  assign rd_clear_n = WR_CLK_RUNS ? free_clear_n : 1'b1;
+  assign wr_hold    = WR_CLK_RUNS && (run_hold_r || !run_rst_n);
+  assign rd_hold    = !WR_CLK_RUNS && (run_hold_r || !run_rst_n);
+  assign wr_open    = i_wr_rst_n && (WR_CLK_RUNS || (free_rst_last_r && !free_pend_r));
+  assign rd_open    = i_rd_rst_n && (!WR_CLK_RUNS || (free_rst_last_r && !free_pend_r));
 
   // ==========================================================================
   // Storage
@@ -127,8 +201,13 @@ module nk_async_fifo
   assign push       = i_wr_valid && o_wr_ready;
   assign wr_bin_nxt = wr_bin_r + PTR_W'(push);
 
-  always_ff @(posedge i_wr_clk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+  always_ff @(posedge i_wr_clk or negedge wr_clear_n) begin
+    if (!wr_clear_n) begin
+      wr_bin_r       <= '0;
+      wr_gray_r      <= '0;
+      rd_gray_meta_r <= '0;
+      rd_gray_sync_r <= '0;
+    end else if (wr_hold) begin
       wr_bin_r       <= '0;
       wr_gray_r      <= '0;
       rd_gray_meta_r <= '0;
@@ -141,18 +220,22 @@ module nk_async_fifo
     end
   end
 
-  // Writes open once the read pointer seen here agrees with the reset value
-  always_ff @(posedge i_wr_clk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+  // The free side opens once the running pointer seen here agrees with the
+  // reset value, and the running side as soon as its hold ends
+  always_ff @(posedge i_wr_clk or negedge wr_clear_n) begin
+    if (!wr_clear_n) begin
       wr_run_r <= 1'b0;
-    end else if (rd_gray_sync_r == wr_gray_r) begin
+    end else if (wr_hold) begin
+      wr_run_r <= 1'b0;
+    end else if (WR_CLK_RUNS || (rd_gray_sync_r == wr_gray_r)) begin
       wr_run_r <= 1'b1;
     end
   end
 
   assign full = (wr_gray_r == {~rd_gray_sync_r[PTR_W-1-:2], rd_gray_sync_r[PTR_W-3:0]});
 
-  assign o_wr_ready = wr_run_r && !full;
+  assign o_wr_ready = wr_run_r && wr_open && !full;
+  assign o_wr_alive = wr_run_r && wr_open && !wr_hold;
   assign rd_bin_in_wr = gray_to_bin(rd_gray_sync_r);
   assign o_wr_count = wr_bin_r - rd_bin_in_wr;
 
@@ -169,8 +252,13 @@ module nk_async_fifo
   assign pop        = o_rd_valid && i_rd_ready;
   assign rd_bin_nxt = rd_bin_r + PTR_W'(pop);
 
-  always_ff @(posedge i_rd_clk or negedge rd_rst_n) begin
-    if (!rd_rst_n) begin
+  always_ff @(posedge i_rd_clk or negedge rd_clear_n) begin
+    if (!rd_clear_n) begin
+      rd_bin_r       <= '0;
+      rd_gray_r      <= '0;
+      wr_gray_meta_r <= '0;
+      wr_gray_sync_r <= '0;
+    end else if (rd_hold) begin
       rd_bin_r       <= '0;
       rd_gray_r      <= '0;
       wr_gray_meta_r <= '0;
@@ -183,17 +271,20 @@ module nk_async_fifo
     end
   end
 
-  always_ff @(posedge i_rd_clk or negedge rd_rst_n) begin
-    if (!rd_rst_n) begin
+  always_ff @(posedge i_rd_clk or negedge rd_clear_n) begin
+    if (!rd_clear_n) begin
       rd_run_r <= 1'b0;
-    end else if (wr_gray_sync_r == rd_gray_r) begin
+    end else if (rd_hold) begin
+      rd_run_r <= 1'b0;
+    end else if (!WR_CLK_RUNS || (wr_gray_sync_r == rd_gray_r)) begin
       rd_run_r <= 1'b1;
     end
   end
 
   assign empty = (wr_gray_sync_r == rd_gray_r);
 
-  assign o_rd_valid = rd_run_r && !empty;
+  assign o_rd_valid = rd_run_r && rd_open && !empty;
+  assign o_rd_alive = rd_run_r && rd_open && !rd_hold;
   assign wr_bin_in_rd = gray_to_bin(wr_gray_sync_r);
   assign o_rd_count = wr_bin_in_rd - rd_bin_r;
 
@@ -202,14 +293,25 @@ module nk_async_fifo
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // The raw resets also disable the checks, because an edge-triggered model of
-  // the reset synchronizer is not cleared before its first clock edge when the
-  // reset is low from time zero
+  // The checks hold while no clear is in progress. A reset of the free side
+  // alone leaves every pointer as it is until the running side holds. The
+  // running side's raw reset also disables them, because an edge-triggered
+  // model of the reset synchronizer is not cleared before its first clock
+  // edge when the reset is low from time zero.
   logic wr_active;
   logic rd_active;
+  logic run_clear_last_r;
 
-  assign wr_active = wr_rst_n && both_rst_n;
-  assign rd_active = rd_rst_n && both_rst_n;
+  always_ff @(posedge run_clk) begin
+    run_clear_last_r <= run_clear_r || !run_rst_n;
+  end
+
+  // Values kept from the previous edge are stale for an edge after a clear
+  logic last_active;
+
+  assign wr_active   = run_rst_n && !run_clear_r;
+  assign rd_active   = wr_active;
+  assign last_active = wr_active && !run_clear_last_r && free_clear_n;
 
   // --------------------------------------------------------------------------
   // Shadow counts and the tracked word
@@ -237,8 +339,8 @@ module nk_async_fifo
   // sequence is not disturbed
   logic [15:0] track_lfsr_r;
 
-  always_ff @(posedge i_wr_clk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+  always_ff @(posedge i_wr_clk or negedge wr_clear_n) begin
+    if (!wr_clear_n) begin
       track_lfsr_r <= 16'hACE1;
     end else begin
       track_lfsr_r <= {track_lfsr_r[14:0], ^(track_lfsr_r & 16'hB400)};
@@ -250,8 +352,11 @@ module nk_async_fifo
 
   assign held = pushed_r - popped_r;
 
-  always_ff @(posedge i_wr_clk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+  always_ff @(posedge i_wr_clk or negedge wr_clear_n) begin
+    if (!wr_clear_n) begin
+      pushed_r    <= '0;
+      track_set_r <= 1'b0;
+    end else if (wr_hold) begin
       pushed_r    <= '0;
       track_set_r <= 1'b0;
     end else begin
@@ -269,8 +374,11 @@ module nk_async_fifo
     end
   end
 
-  always_ff @(posedge i_rd_clk or negedge rd_rst_n) begin
-    if (!rd_rst_n) begin
+  always_ff @(posedge i_rd_clk or negedge rd_clear_n) begin
+    if (!rd_clear_n) begin
+      popped_r     <= '0;
+      track_done_r <= 1'b0;
+    end else if (rd_hold) begin
       popped_r     <= '0;
       track_done_r <= 1'b0;
     end else begin
@@ -376,17 +484,17 @@ module nk_async_fifo
   end
 
   a_rd_stable :
-  assert property (@(posedge i_rd_clk) disable iff (!rd_active)
+  assert property (@(posedge i_rd_clk) disable iff (!last_active || !rd_open)
                    !rd_stall_last_r || (o_rd_valid && (o_rd_data == rd_data_last_r)))
   else $error("nk_async_fifo: read data changed while stalled");
 
   a_wr_gray_one_bit :
-  assert property (@(posedge i_wr_clk) disable iff (!wr_active)
+  assert property (@(posedge i_wr_clk) disable iff (!last_active)
                    ((wr_gray_r ^ wr_gray_last_r) & ((wr_gray_r ^ wr_gray_last_r) - 1'b1)) == '0)
   else $error("nk_async_fifo: write Gray pointer moved more than one bit");
 
   a_rd_gray_one_bit :
-  assert property (@(posedge i_rd_clk) disable iff (!rd_active)
+  assert property (@(posedge i_rd_clk) disable iff (!last_active)
                    ((rd_gray_r ^ rd_gray_last_r) & ((rd_gray_r ^ rd_gray_last_r) - 1'b1)) == '0)
   else $error("nk_async_fifo: read Gray pointer moved more than one bit");
 `endif

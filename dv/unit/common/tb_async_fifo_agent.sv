@@ -18,6 +18,9 @@ module tb_async_fifo_agent #(
   localparam int DEPTH = 1 << ADDR_W;
   localparam int PTR_W = ADDR_W + 1;
 
+  // The faster clock stands for the core clock, which always runs
+  localparam bit WR_CLK_RUNS = WR_PERIOD <= RD_PERIOD;
+
   // Cycles from the later reset release to o_wr_ready, and from a write to
   // o_rd_valid on an empty FIFO
   localparam int MAX_WAKE_CYCLES = 5;
@@ -37,6 +40,10 @@ module tb_async_fifo_agent #(
   logic [WIDTH-1:0] rd_data;
   logic             rd_ready;
   logic [PTR_W-1:0] rd_count;
+  logic             wr_alive;
+  logic             rd_alive;
+  logic             run_rst_n;
+  logic             free_rst_n;
 
   int               passed;
   int               failed;
@@ -50,8 +57,9 @@ module tb_async_fifo_agent #(
   bit               stop_reading;
 
   nk_async_fifo #(
-      .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
+      .WIDTH      (WIDTH),
+      .ADDR_W     (ADDR_W),
+      .WR_CLK_RUNS(WR_CLK_RUNS)
   ) u_dut (
       .i_wr_clk  (wr_clk),
       .i_wr_rst_n(wr_rst_n),
@@ -59,12 +67,14 @@ module tb_async_fifo_agent #(
       .i_wr_data (wr_data),
       .o_wr_ready(wr_ready),
       .o_wr_count(wr_count),
+      .o_wr_alive(wr_alive),
       .i_rd_clk  (rd_clk),
       .i_rd_rst_n(rd_rst_n),
       .o_rd_valid(rd_valid),
       .o_rd_data (rd_data),
       .i_rd_ready(rd_ready),
-      .o_rd_count(rd_count)
+      .o_rd_count(rd_count),
+      .o_rd_alive(rd_alive)
   );
 
   task automatic check(input bit condition, input string what);
@@ -95,31 +105,53 @@ module tb_async_fifo_agent #(
   // Reference model
   // ==========================================================================
 
-  // Either reset empties the FIFO at the moment it is asserted. Resets are
-  // driven away from both clock edges, so no transfer can race the flush.
-  initial
-    forever begin
-      @(negedge wr_rst_n or negedge rd_rst_n);
+  // Either reset empties the FIFO after the transfer of the first edge of
+  // the running side (the faster clock) that sees its hold. A reset closes
+  // its own side at once, and the free side is closed from that edge until
+  // its clear is released, which may come before the hold ends. Resets are driven away from both clock edges, so
+  // no transfer can race the flush.
+  assign run_rst_n  = WR_CLK_RUNS ? wr_rst_n : rd_rst_n;
+  assign free_rst_n = WR_CLK_RUNS ? rd_rst_n : wr_rst_n;
+
+  // The running side's hold, as sampled at its edge
+  function automatic bit run_held();
+    return u_dut.run_hold_r || !run_rst_n;
+  endfunction
+
+  bit held_last = 1'b0;
+
+  function automatic void hold_flush(input bit held);
+    if (held && !held_last) begin
       model.delete();
       flushes++;
     end
+    held_last = held;
+  endfunction
+
+  function automatic bit free_closed();
+    return !free_rst_n || !u_dut.free_clear_n;
+  endfunction
 
   // Write side
   initial
     forever begin
       @(posedge wr_clk);
-      if (!wr_rst_n || !rd_rst_n) begin
+      check(!wr_alive || (wr_rst_n && !(WR_CLK_RUNS && run_held())), "write side alive in reset");
+      if (!wr_rst_n || (WR_CLK_RUNS ? (run_held() && !wr_ready) : free_closed())) begin
         check(!wr_ready, "write ready during reset");
+        if (WR_CLK_RUNS) hold_flush(run_held());
         wake_cycles = 0;
       end else begin
+        automatic bit held = WR_CLK_RUNS && run_held();
         check(32'(wr_count) <= DEPTH, "write count above depth");
-        check(32'(wr_count) >= model.size(), "write count below occupancy");
+        check(held || 32'(wr_count) >= model.size(), "write count below occupancy");
         if (wr_valid && wr_ready) begin
           check(model.size() < DEPTH, "write accepted while full");
           model.push_back(wr_data);
           pushes++;
         end
-        wake_cycles = (!wr_ready && model.size() < DEPTH) ? wake_cycles + 1 : 0;
+        if (WR_CLK_RUNS) hold_flush(held);
+        wake_cycles = (!wr_ready && !held && model.size() < DEPTH) ? wake_cycles + 1 : 0;
         check(wake_cycles <= MAX_WAKE_CYCLES + int'(RD_PERIOD / WR_PERIOD) + 1,
               "write side not ready with room");
       end
@@ -129,11 +161,14 @@ module tb_async_fifo_agent #(
   initial
     forever begin
       @(posedge rd_clk);
-      if (!wr_rst_n || !rd_rst_n) begin
+      check(!rd_alive || (rd_rst_n && !(!WR_CLK_RUNS && run_held())), "read side alive in reset");
+      if (!rd_rst_n || (WR_CLK_RUNS ? free_closed() : (run_held() && !rd_valid))) begin
         check(!rd_valid, "read valid during reset");
+        if (!WR_CLK_RUNS) hold_flush(run_held());
         pass_cycles = 0;
       end else begin
-        check(32'(rd_count) <= model.size(), "read count above occupancy");
+        automatic bit held = !WR_CLK_RUNS && run_held();
+        check(held || 32'(rd_count) <= model.size(), "read count above occupancy");
         if (rd_valid) begin
           check(model.size() != 0, "read valid while empty");
           if (model.size() != 0) begin
@@ -144,7 +179,8 @@ module tb_async_fifo_agent #(
             pops++;
           end
         end
-        pass_cycles = (model.size() != 0 && !rd_valid) ? pass_cycles + 1 : 0;
+        if (!WR_CLK_RUNS) hold_flush(held);
+        pass_cycles = (model.size() != 0 && !rd_valid && !held && free_rst_n) ? pass_cycles + 1 : 0;
         check(pass_cycles <= MAX_PASS_CYCLES + int'(WR_PERIOD / RD_PERIOD) + 1,
               "written entry not shown");
       end
