@@ -13,6 +13,7 @@ TOP_TB_FILES := dv/model/nk_model_pkg.sv \
                 dv/tb/nk_tb_pkg.sv \
                 dv/model/nk_sched_model.sv \
                 dv/tb/nk_tb_sched_mon.sv \
+                dv/tb/nk_tb_edge_check.sv \
                 dv/tb/nk_tb_clock.sv \
                 dv/tb/nk_tb_xgmii_phy.sv \
                 dv/tb/nk_tb_gmii_phy.sv \

@@ -331,6 +331,56 @@ module nk_tb_top
   );
 
   // ==========================================================================
+  // Crossing inputs sampled between edges
+  // ==========================================================================
+
+  for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_edge
+
+    nk_tb_edge_check #(
+      .WIDTH (2),
+      .PORT  (p),
+      .NAME  ("transmit ready at the core")
+    ) u_tx_ready (
+      .i_clk   (core_clk),
+      .i_rst_n (core_rst_n),
+      .i_sig   ({u_dut.g_mac[p].u_mac.o_tx_ready, u_dut.g_mac[p].u_mac.o_ttx_ready})
+    );
+
+    nk_tb_edge_check #(
+      .WIDTH (3),
+      .PORT  (p),
+      .NAME  ("receive crossing or link at the core")
+    ) u_rx_core (
+      .i_clk   (core_clk),
+      .i_rst_n (core_rst_n),
+      .i_sig   ({u_dut.g_mac[p].u_mac.u_rx_core.i_port_alive,
+                 u_dut.g_mac[p].u_mac.u_rx_core.i_fifo_valid,
+                 u_dut.g_mac[p].u_mac.u_tx_count.i_link})
+    );
+
+    nk_tb_edge_check #(
+      .WIDTH (2),
+      .PORT  (p),
+      .NAME  ("transmit crossing valid at the port")
+    ) u_tx_frame (
+      .i_clk   (tx_clk[p]),
+      .i_rst_n (u_dut.g_mac[p].u_mac.u_tx_frame.i_rst_n),
+      .i_sig   ({u_dut.g_mac[p].u_mac.u_tx_frame.i_untimed_valid,
+                 u_dut.g_mac[p].u_mac.u_tx_frame.i_timed_valid})
+    );
+
+    nk_tb_edge_check #(
+      .WIDTH (1),
+      .PORT  (p),
+      .NAME  ("receive crossing ready at the port")
+    ) u_rx_pack (
+      .i_clk   (rx_clk[p]),
+      .i_rst_n (u_dut.g_mac[p].u_mac.u_rx_pack.i_rst_n),
+      .i_sig   (u_dut.g_mac[p].u_mac.u_rx_pack.i_wr_ready)
+    );
+  end
+
+  // ==========================================================================
   // Resets
   // ==========================================================================
 
@@ -363,6 +413,32 @@ module nk_tb_top
       if (tx_clk[port] !== previous && tx_clk[port] === rising) break;
       previous = tx_clk[port];
     end
+  endtask
+
+  // Waits for a falling edge of a port clock that lies offset_ns before the
+  // next core edge. The tolerance widens every 32 port edges, because a
+  // GMII clock meets only five phases of an exact core clock.
+  realtime core_edge_time = 0.0;
+
+  always @(posedge core_clk) core_edge_time = $realtime;
+
+  task automatic wait_port_phase(int port, bit transmit, real offset_ns, output real seen_ns);
+    real tolerance = 0.04;
+    for (int edge_count = 1; ; edge_count++) begin
+      if (transmit) wait_tx_edge(port, 1'b0);
+      else wait_rx_edge(port, 1'b0);
+      seen_ns = (core_edge_time - $realtime) / 1ns + CORE_PERIOD_NS;
+      if (seen_ns > 0.05 && seen_ns < CORE_PERIOD_NS - 0.05
+          && seen_ns > offset_ns - tolerance && seen_ns < offset_ns + tolerance) break;
+      if (edge_count % 32 == 0) tolerance *= 2.0;
+    end
+  endtask
+
+  task automatic reset_tx_phase(int port, int unsigned cycles, real offset_ns, output real seen_ns);
+    wait_port_phase(port, 1'b1, offset_ns, seen_ns);
+    tx_rst_n[port] = 1'b0;
+    repeat (cycles) wait_tx_edge(port, 1'b0);
+    tx_rst_n[port] = 1'b1;
   endtask
 
   task automatic reset_rx(int port, int unsigned cycles);

@@ -553,7 +553,9 @@ module nk_tb_test
     // frame between the last two reset edges, so its /S/ is driven at the release
     // and sampled in the first cycle after it. That frame and the ones waiting
     // behind it must be received, so the port stops being lossy at the release.
-    static task reset_rx_then_frame(int port, int cycles, output nk_frame frame);
+    // The reset falls offset_ns before a core edge (seen_ns as placed).
+    static task reset_rx_then_frame(int port, int cycles, real offset_ns, output real seen_ns,
+                                    output nk_frame frame);
       nk_frame waiting[$];
       nk_frame held;
       realtime limit = $realtime + 50us;
@@ -566,7 +568,7 @@ module nk_tb_test
       while (frames_taken[port] == frames_sent[port] && $realtime < limit) #(10ns);
       check(frames_taken[port] != frames_sent[port], "receive reset starts inside a frame");
 
-      nk_tb_top.wait_rx_edge(port, 1'b0);
+      nk_tb_top.wait_port_phase(port, 1'b0, offset_ns, seen_ns);
       nk_tb_top.rx_rst_n[port] = 1'b0;
       while (frames_taken[port] != frames_sent[port]) nk_tb_top.wait_rx_edge(port, 1'b0);
       repeat (cycles) nk_tb_top.wait_rx_edge(port, 1'b0);
@@ -755,12 +757,20 @@ module nk_tb_test
 
   class reset_test extends bench;
 
+    // A point of the core cycle, 0.1 to 1.567 ns before its edge
+    static function real phase_draw();
+      return 0.1 + real'($urandom_range(1000)) * 1.467e-3;
+    endfunction
+
     // Reset of one clock domain at a time in the middle of traffic
     static task run();
       logic [31:0] data;
       logic [1:0]  resp;
       nk_frame     early;
       nk_frame     first;
+      real         offset_ns;
+      real         seen_ns;
+      int          placed = 0;
 
       load_case("reset");
       start();
@@ -822,7 +832,10 @@ module nk_tb_test
       #(1us);
       ref_model.set_link(0, 1'b0, $realtime);
       scoreboard.link_down(0);
-      reset_rx_then_frame(0, 40, first);
+      offset_ns = phase_draw();
+      reset_rx_then_frame(0, 40, offset_ns, seen_ns, first);
+      note($sformatf("receive reset of port 0 placed %0.3f ns before a core edge", seen_ns));
+      placed += (seen_ns > 0.05 && seen_ns < 1.6167) ? 1 : 0;
       ref_model.set_link(0, 1'b1, $realtime);
       wait_done();
       check(first.predicted && !first.dropped && !first.may_drop && first.mask != 0 &&
@@ -830,17 +843,25 @@ module nk_tb_test
             $sformatf("frame started in the first cycle after the receive reset %s (%0d of %0d)",
                       "forwarded", first.arrived_copies, $countones(first.mask)));
 
-      // Transmit domain of port 2 while port 3 sends to it, then more frames
+      // Transmit domain of port 2 while port 3 sends to it, then more frames.
+      // Each reset falls at a drawn point of the core cycle.
       send_phase(3);
-      #(3us);
-      tx_lossy[2] = 1'b1;
-      ref_model.set_link(2, 1'b0, $realtime);
-      scoreboard.link_down(2);
-      nk_tb_top.reset_tx(2, 40);
-      ref_model.set_link(2, 1'b1, $realtime);
-      #(2us);
-      tx_lossy[2] = 1'b0;
+      for (int round = 0; round < 3; round++) begin
+        if (round == 0) #(3us);
+        else #(1us);
+        tx_lossy[2] = 1'b1;
+        ref_model.set_link(2, 1'b0, $realtime);
+        scoreboard.link_down(2);
+        offset_ns = phase_draw();
+        nk_tb_top.reset_tx_phase(2, 40, offset_ns, seen_ns);
+        note($sformatf("transmit reset of port 2 placed %0.3f ns before a core edge", seen_ns));
+        placed += (seen_ns > 0.05 && seen_ns < 1.6167) ? 1 : 0;
+        ref_model.set_link(2, 1'b1, $realtime);
+        #(2us);
+        tx_lossy[2] = 1'b0;
+      end
       wait_done();
+      check(placed == 4, $sformatf("%0d of 4 port resets placed between core edges", placed));
     endtask
 
   endclass
