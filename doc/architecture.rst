@@ -276,6 +276,20 @@ timed frame waiting for its launch never blocks untimed traffic. The SFD event
 and the launch event cross as toggles. Every clock domain has its own reset,
 and a port domain in reset is link down to the core.
 
+The core clock is the one clock known to run, so each crossing FIFO has a
+running side on the core and a free side on the port. The running side takes
+the port reset through a two-flop synchronizer of the core clock and holds
+itself until it sees the reset end. The first cycle of the hold clears the
+free side through a reset synchronizer of the port clock with asynchronous
+assertion, so a port with a stopped clock is cleared as well, and a port
+pointer is never cleared while the core still reads it. A port reset too
+short for the synchronizer is seen through a pend flag of the free side,
+which keeps that side closed until the clear arrives. The core logic of the MAC (receive
+delivery, link state) takes the port resets only from the running sides'
+alive outputs, which fall one core cycle ahead of their ready and valid. On
+a core reset the transmit framing and line coder, and the receive packer,
+are held in reset together with the port sides of the crossings.
+
 The core side of the MAC samples local time when the SFD toggle arrives,
 about 13 to 19 ns after the SFD instant by port type and lane, and
 subtracts the mean crossing delay. A step that nk_time applies in that

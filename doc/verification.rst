@@ -210,8 +210,14 @@ test-top-link_mc, -min            link of port 2 down 100 to 400 bytes into a mu
 test-top-reset, -min              core, port receive and port transmit resets alone in
                                   mid-traffic: a register read in the first cycle after the core
                                   reset and a frame before INIT_DONE, a frame in the first cycle
-                                  after the receive reset of port 0, and more frames after the
-                                  transmit reset of port 2 while port 3 sends to it
+                                  after the receive reset of port 0, and more frames after three
+                                  transmit resets of port 2 while port 3 sends to it. Each port
+                                  reset falls at a drawn point 0.1 to 1.57 ns before a core edge,
+                                  and the edge checkers of the testbench fail any crossing input
+                                  of the MAC (transmit ready, receive valid and alive, link,
+                                  transmit valid at the port, receive ready at the port) that
+                                  changes between edges of the clock that samples it while the
+                                  logic behind it is out of reset
 test-top-regmap, -min             reset values of the global, lookup and port blocks, read and
                                   write registers with reserved bits reading zero, port CTRL,
                                   read-only registers ignoring writes, SLVERR on unmapped
@@ -1108,7 +1114,9 @@ The environment rules each harness assumes are listed below.
 =============== ==================================================================
 Harness         Assumptions
 =============== ==================================================================
-nk_async_fifo   both resets low in the first step
+nk_async_fifo   both resets low in the first step; the write clock is the running
+                clock (the transmit crossings), so the receive crossings' order
+                of sides is covered by test-common only
 nk_sync_pulse   each reset a flop of its own clock, both low at first; a pulse
                 only after the last one was delivered
 nk_queue        a head cell not enqueued again before this port dequeued, popped
