@@ -2402,18 +2402,23 @@ idle. A frame being sent when the reset starts is cut short on the wire.
 
 The core reset reaches every unit through a flop of that unit's own, which
 clears as soon as i_core_rst_n falls and sets at the first rising core clock
-edge at which i_core_rst_n is high. The units therefore enter the reset
-together with the pin and leave it one core cycle later, and that edge is the
-end of the reset in what follows. The AXI4-Lite slave accepts a transfer
-from the second rising core clock edge at which i_core_rst_n is high, and
-local time and the monotonic count advance from the same edge. The AXI4
-master issues nothing until HOST_CTRL.ENABLE and a ring are enabled. Read data and write responses to transfers issued before the
-reset are accepted and ignored. Accesses to a table whose initial sweep is still running are held
-until its sweep ends. The VL, VLAN, BE, policing, per-VL statistics and queue
-tables are swept, and the free list is built, before STATUS.INIT_DONE is set.
-INIT_DONE is set within max(2 x NUM_CELLS, 4,096) + 1,024 core cycles of the
-end of the reset, because the VLAN table always holds 4,096 entries. Frames that reach the ingress before INIT_DONE are dropped (E25). The
-schedule table is not swept, because ENTRIES0 and ENTRIES1 reset to 0.
+edge at which i_core_rst_n is high. That edge is the end of the reset in what
+follows. i_core_rst_n must stay low across at least two rising core clock
+edges. The AXI4-Lite AWREADY, WREADY, BVALID, ARREADY and RVALID, the AXI4
+AWVALID, WVALID and ARVALID, and o_irq are also held low by the pin itself,
+in every cycle in which i_core_rst_n is low. The AXI4-Lite slave
+accepts a transfer from the second rising core clock edge at which
+i_core_rst_n is high, and local time and the monotonic count advance from the
+same edge. The AXI4 master issues nothing until HOST_CTRL.ENABLE and a ring
+are enabled. Read data and write responses to transfers issued before the
+reset are accepted and ignored. Accesses to a table whose initial sweep is
+still running are held until its sweep ends. The VL, VLAN, BE, policing,
+per-VL statistics and queue tables are swept, and the free list is built,
+before STATUS.INIT_DONE is set. INIT_DONE is set within max(2 x NUM_CELLS,
+4,096) + 1,024 core cycles of the end of the reset, because the VLAN table
+always holds 4,096 entries. Frames that reach the ingress before INIT_DONE are
+dropped (E25). The schedule table is not swept, because ENTRIES0 and ENTRIES1
+reset to 0.
 
 12.2 Port receive reset
 -----------------------

@@ -109,6 +109,15 @@ module nk_top
   logic signed    [     INC_DEV_W-1:0]                 now_dev;
   logic signed    [     INC_DEV_W-1:0]                 mono_dev;
   nk_time_cmd_t                                        time_cmd;
+  logic                                                csr_axil_awready;
+  logic                                                csr_axil_wready;
+  logic                                                csr_axil_bvalid;
+  logic                                                csr_axil_arready;
+  logic                                                csr_axil_rvalid;
+  logic                                                csr_irq;
+  logic                                                host_axi_awvalid;
+  logic                                                host_axi_wvalid;
+  logic                                                host_axi_arvalid;
   logic                                                time_step_valid;
   logic signed    [     TIME_NS_W-1:0]                 time_step_delta;
 
@@ -381,12 +390,12 @@ module nk_top
         .o_axi_awlen  (o_axi_awlen),
         .o_axi_awsize (o_axi_awsize),
         .o_axi_awburst(o_axi_awburst),
-        .o_axi_awvalid(o_axi_awvalid),
+        .o_axi_awvalid(host_axi_awvalid),
         .i_axi_awready(i_axi_awready),
         .o_axi_wdata  (o_axi_wdata),
         .o_axi_wstrb  (o_axi_wstrb),
         .o_axi_wlast  (o_axi_wlast),
-        .o_axi_wvalid (o_axi_wvalid),
+        .o_axi_wvalid (host_axi_wvalid),
         .i_axi_wready (i_axi_wready),
         .i_axi_bid    (i_axi_bid),
         .i_axi_bresp  (i_axi_bresp),
@@ -397,7 +406,7 @@ module nk_top
         .o_axi_arlen  (o_axi_arlen),
         .o_axi_arsize (o_axi_arsize),
         .o_axi_arburst(o_axi_arburst),
-        .o_axi_arvalid(o_axi_arvalid),
+        .o_axi_arvalid(host_axi_arvalid),
         .i_axi_arready(i_axi_arready),
         .i_axi_rid    (i_axi_rid),
         .i_axi_rdata  (i_axi_rdata),
@@ -437,18 +446,18 @@ module nk_top
     assign o_axi_awlen = '0;
     assign o_axi_awsize = '0;
     assign o_axi_awburst = '0;
-    assign o_axi_awvalid = 1'b0;
+    assign host_axi_awvalid = 1'b0;
     assign o_axi_wdata = '0;
     assign o_axi_wstrb = '0;
     assign o_axi_wlast = 1'b0;
-    assign o_axi_wvalid = 1'b0;
+    assign host_axi_wvalid = 1'b0;
     assign o_axi_bready = 1'b1;
     assign o_axi_arid = '0;
     assign o_axi_araddr = '0;
     assign o_axi_arlen = '0;
     assign o_axi_arsize = '0;
     assign o_axi_arburst = '0;
-    assign o_axi_arvalid = 1'b0;
+    assign host_axi_arvalid = 1'b0;
     assign o_axi_rready = 1'b1;
   end
 
@@ -857,21 +866,21 @@ module nk_top
       .i_clk           (i_core_clk),
       .i_rst_n         (csr_rst_n),
       .i_axil_awvalid  (i_axil_awvalid),
-      .o_axil_awready  (o_axil_awready),
+      .o_axil_awready  (csr_axil_awready),
       .i_axil_awaddr   (i_axil_awaddr),
       .i_axil_awprot   (i_axil_awprot),
       .i_axil_wvalid   (i_axil_wvalid),
-      .o_axil_wready   (o_axil_wready),
+      .o_axil_wready   (csr_axil_wready),
       .i_axil_wdata    (i_axil_wdata),
       .i_axil_wstrb    (i_axil_wstrb),
-      .o_axil_bvalid   (o_axil_bvalid),
+      .o_axil_bvalid   (csr_axil_bvalid),
       .i_axil_bready   (i_axil_bready),
       .o_axil_bresp    (o_axil_bresp),
       .i_axil_arvalid  (i_axil_arvalid),
-      .o_axil_arready  (o_axil_arready),
+      .o_axil_arready  (csr_axil_arready),
       .i_axil_araddr   (i_axil_araddr),
       .i_axil_arprot   (i_axil_arprot),
-      .o_axil_rvalid   (o_axil_rvalid),
+      .o_axil_rvalid   (csr_axil_rvalid),
       .i_axil_rready   (i_axil_rready),
       .o_axil_rdata    (o_axil_rdata),
       .o_axil_rresp    (o_axil_rresp),
@@ -897,7 +906,24 @@ module nk_top
       .i_sync_state    (sync_state),
       .i_sched_irq     (sched_irq),
       .i_host_irq      (host_irq),
-      .o_irq           (o_irq)
+      .o_irq           (csr_irq)
   );
+
+  // ==========================================================================
+  // Handshake pins in reset
+  // ==========================================================================
+
+  // The units leave and enter reset one core cycle after the pin, so the
+  // handshake pins of both AXI interfaces and the interrupt are also held low
+  // by the pin itself, in every cycle in which it is low
+  assign o_axil_awready = i_core_rst_n && csr_axil_awready;
+  assign o_axil_wready  = i_core_rst_n && csr_axil_wready;
+  assign o_axil_bvalid  = i_core_rst_n && csr_axil_bvalid;
+  assign o_axil_arready = i_core_rst_n && csr_axil_arready;
+  assign o_axil_rvalid  = i_core_rst_n && csr_axil_rvalid;
+  assign o_irq          = i_core_rst_n && csr_irq;
+  assign o_axi_awvalid  = i_core_rst_n && host_axi_awvalid;
+  assign o_axi_wvalid   = i_core_rst_n && host_axi_wvalid;
+  assign o_axi_arvalid  = i_core_rst_n && host_axi_arvalid;
 
 endmodule

@@ -246,3 +246,22 @@ if {[llength $reset_ports] > 0} {
     set_false_path -from $reset_ports -to $resampled_clears
   }
 }
+
+# The clear of a unit's reset stage only starts that unit's reset early. The
+# pin stays low across two core edges, so the stage output is steady by the
+# second, and the chip's handshake pins are held low by the pin itself. Only
+# the release, from the clock edge through the stage flop, needs its timing.
+set stage_outputs {}
+foreach cell [get_cells -quiet -hierarchical {*u_reset_*}] {
+  if {[string match DFF* [get_property $cell ref_name]]} {
+    foreach pin [get_pins -quiet -of_objects $cell] {
+      if {[get_property $pin direction] eq "output"} {
+        lappend stage_outputs $pin
+      }
+    }
+  }
+}
+set core_reset_port [get_ports -quiet i_core_rst_n]
+if {[llength $stage_outputs] > 0 && [llength $core_reset_port] > 0} {
+  set_false_path -from $core_reset_port -through $stage_outputs
+}

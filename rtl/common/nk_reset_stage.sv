@@ -11,7 +11,8 @@ module nk_reset_stage (
   // Each unit keeps its own flop, so synthesis must not merge the copies
   (* keep *) logic rst_n_r;
 
-  // Clear asynchronously, so every ready drops in the cycle the pin falls as before
+  // Clear asynchronously, so that the unit is in reset from the moment the
+  // pin falls, before any core clock edge. Only the release is timed.
   always_ff @(posedge i_clk or negedge i_rst_n) begin
     if (!i_rst_n) begin
       rst_n_r <= 1'b0;
