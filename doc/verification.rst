@@ -21,12 +21,13 @@ state with assertions on, and every random test uses a fixed seed.
 The host memory answers the DMA master with a set read and write latency,
 random ready and valid on every channel, and read data and write responses
 reordered across IDs (in order within an ID). Chosen address ranges answer
-SLVERR or DECERR. Its assertions check that every burst is INCR of 16-byte
-beats and stays within 4 KiB, that a valid and its payload are held until
-accepted, that WLAST marks the last beat, that no strobe lies below the
-start address, and that every valid is low while the core is in reset. The
-host driver keeps the rings of the host port in that memory, posts and
-recycles descriptors, answers the interrupt, and checks every written-back
+SLVERR or DECERR, and a chosen pair of write bursts can be answered a set
+number of cycles apart, the first with an error. Its assertions check that
+every burst is INCR of 16-byte beats and stays within 4 KiB, that a valid and
+its payload are held until accepted, that WLAST marks the last beat, that no
+strobe lies below the start address, and that every valid is low while the
+core is in reset. The host driver keeps the rings of the host port in that
+memory, posts and recycles descriptors, answers the interrupt, and checks every written-back
 descriptor (length, ingress port, VL and SFD timestamp against the model).
 The specification does not fix the core cycle in which local time starts
 after a reset, so timestamps are checked to lie within one window of
@@ -38,7 +39,9 @@ nk_buffer, nk_queue (with nk_egress selection), nk_lookup, nk_sync, nk_sched
 and nk_csr, beside the wrapper benches of ``rtl/common``. Each checks its
 unit against results worked out in the testbench, for most of them by an
 independent model of the unit. The other units are verified at the top
-level.
+level. nk_hostport also has a small directed bench for AXI responses whose
+timing to the cycle the chip testbench cannot set, with host memory and an
+AXI slave of its own that holds and releases answers on command.
 
 The nk_sync testbench closes the loop through a model of nk_time, which
 applies the unit's rate, slew and step commands as the time base section
@@ -142,7 +145,15 @@ test-nk_sched                     the window stream of ports 0 and 6 across forw
                                   windows taken before it have not started, which then fire once
                                   at their starts, and while the windows passed by the catch-up
                                   after ENABLE are still being offered; a directed run and eight
-                                  random seeds
+                                  random seeds. Two bound runs step port 0 within a cycle and
+                                  across 1, ~400, ~2,000, ~5,000 and ~1,000,000 boundaries, and
+                                  back, with cycles of 10 us, 1 ms and 1 s and banks of 1, 32,
+                                  2,500 and 4,096 entries at least 240 ns apart, landing before
+                                  a window, just before a boundary or anywhere. After each step
+                                  the first window that starts L_CATCH core cycles or more after
+                                  it, found in the unrolled schedule, must be at the head of the
+                                  stream with its VL within L_CATCH core cycles (section 10.4),
+                                  and every later window must fire
 test-nk_csr                       stand-in units answering at random delays, a unit answering in
                                   the last cycle before the time-out and one cycle later, a unit
                                   that takes a request and never answers, one that never takes it,
@@ -153,6 +164,14 @@ test-nk_csr                       stand-in units answering at random delays, a u
                                   answer and sees none until the late answer has come, events
                                   of a core unit and of a port's own MAC or host port on one
                                   counter in one cycle
+test-nk_host                      a receive write-back answered SLVERR and the write-backs of the
+                                  next one to three frames answered OKAY in the following cycles,
+                                  one per cycle (CONS stays at the failed descriptor, no
+                                  CNT_TX_FRAMES, every frame counted CNT_DROP_HOST_RING, one
+                                  FAULT_AXI_ERROR), and a transmit frame read failing at its last
+                                  beat in the cycle that frees the next frame's start (the frames
+                                  already started end with an error, the next descriptor is not
+                                  read); 4 runs on fixed seeds
 test-nk_time                      host steps (STEP_LO then STEP_HI) and steps of the synchronization
                                   command: 20 edge sizes (every step whose low 16 ns bits are all
                                   ones, their neighbours, 0 and both extremes) from both sources at
@@ -179,11 +198,15 @@ test-nk_sync                      register rules and refusals (SYNC_K of 3, thre
                                   a host step at the CM and at a client, a client whose
                                   collections close in the next cycle with INTEG_CYCLE read after
                                   a SYNC_PERIOD write and after steps short of, past and back
-                                  across the close, masters that follow the compression master with
-                                  IN frames 40 ns late (SYNC_BIAS loads 40 ns and the CM never
-                                  slews), the delay then raised to 100 ns (SYNC_BIAS 1/64 of the
-                                  way per collection, still no slew) and a host step that clears
-                                  SYNC_BIAS, and a random mix; 39 runs on fixed seeds
+                                  across the close, a client in INTEGRATE whose SYNC_PERIOD is
+                                  written in mid-cycle from 10,000 to 20,000 and then to 7,000, with
+                                  INTEG_CYCLE and every close instant against local time and a step
+                                  back across a close at the new period, masters that follow the
+                                  compression master with IN frames 40 ns late (SYNC_BIAS loads
+                                  40 ns and the CM never slews), the delay then raised to 100 ns
+                                  (SYNC_BIAS 1/64 of the way per collection, still no slew) and a
+                                  host step that clears SYNC_BIAS, and a random mix; 41 runs on
+                                  fixed seeds
 test-regs                         ``sw/nk_regs.h`` against ``nk_pkg`` and ``nk_csr_pkg``: every
                                   register, block and table address and size, the port register
                                   offsets and interrupt bits, the port and counter counts, the
@@ -268,6 +291,19 @@ test-top-host_ring_stop, -min     receive ring stopped by an AXI write error and
 test-top-host_axi_error, -min     read SLVERR and DECERR (frame data, descriptor) and write DECERR
                                   and SLVERR (frame data, write-back), each stopping its own ring
                                   only, with fault record, interrupt and restart
+test-top-host_wb_error            64-byte frames back to back for one receive ring, the write-back
+                                  of the descriptor at CONS (or of the one after it) answered
+                                  SLVERR and the next write-back OKAY in the following core
+                                  cycle, on the BE, RC and TT rings, with 2 to 4 frames and CONS
+                                  at the first, a middle and the last descriptor: the ring stopped
+                                  alone, CONS on the failed descriptor, the ring's HOST_IRQ_CAUSE
+                                  bit set only if CONS advanced, one FAULT_AXI_ERROR record,
+                                  CNT_TX_FRAMES of port 8 counting no frame from the failed one on
+                                  and CNT_DROP_HOST_RING counting each of them, a frame for the
+                                  stopped ring released and counted, and the restarted ring taking
+                                  frames from the failed descriptor on
+test-top-host_wb_stop             three of those cases with the next write-back answered 40 core
+                                  cycles after the failed one
 test-top-host_reset, -min         core reset with DMA reads and writes open, host block read in the
                                   first cycle after it, no request until HOST_CTRL.ENABLE, and the
                                   host port working again once enabled
@@ -457,6 +493,18 @@ test-top-step_staged                host steps of +2,500 and -2,500 ns and a hos
                                     at a close with a TT frame staged; 32 steps of 1 ns swept
                                     across the staging instants of eight windows; the frame of
                                     each window one cycle later neither missed nor doubled
+test-top-sync_period                a client in INTEGRATE on a SYNC_PERIOD of 10,000 ns for 30
+                                    to 60 us, then SYNC_PERIOD written to 20,000 ns and later
+                                    to 10,000, 12,500 or 15,000 ns, each write in mid-cycle and
+                                    at least 1.5 us from every close at both periods:
+                                    INTEG_CYCLE 100 core cycles after each write showing the
+                                    collection open at the new period (the first whose close,
+                                    n x SYNC_PERIOD + 2 x MAX_TX_DELAY + COMP_DELAY +
+                                    ACC_WINDOW + 1,000 ns, lies ahead), every close read from
+                                    INTEG_CYCLE within 300 ns after its instant and one period
+                                    after the last, and the client still in INTEGRATE with
+                                    SYNC_OUTSIDE and REINTEGRATIONS at 0. The run on seed 3 is
+                                    listed in section 2.1
 test-top-step_stamp                 TT frames from XGMII port 0 and GMII port 6 to the host
                                     port, each with a step applied from 40 ns before to 40 ns
                                     after its SFD, every 2 ns bin of that span filled for each
@@ -742,6 +790,10 @@ test-top-rc_long_gap-s14     14    A short RC frame reaches an empty queue just 
 test-top-guard_step-min-s15  15    The same case for a 9,216-byte BE frame before a TT
                                    window of XGMII port 1, on the build without the five
                                    features.
+test-top-sync_period-s3      3     The client spends 31 us in INTEGRATE before the write
+                                   of 20,000 ns, at another point of the cycle than on seed
+                                   1, and the shorter period is 15,000 ns, whose numbering
+                                   is neither the old one nor a multiple of it.
 test-top-step_load-s15       15    A step of +39,331 ns lands 229 ns before the start of a
                                    TT window, less than L_STEP, and the window's frame is
                                    committed after the step. The window must send no frame.
