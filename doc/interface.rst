@@ -2419,10 +2419,10 @@ returns to its reset value), the time base and monotonic count (both 0), the
 synchronization state (INTEGRATE), and the schedule state (stopped). All
 crossing FIFOs of every port empty as a whole, and their port sides are
 cleared within one core cycle of the start of the reset whether or not the
-port clocks run. During the core reset the
-AXI4-Lite ready signals are low, the AXI4 master issues nothing, the receive
-MACs drop incoming frames without counting them and the transmit MACs send
-idle. A frame being sent when the reset starts is cut short on the wire.
+port clocks run. During the core reset the AXI4-Lite ready signals are low,
+the AXI4 master issues nothing, the receive MACs drop incoming frames without
+counting them and the transmit MACs send idle. A frame being sent when the
+reset starts is cut short on the wire.
 
 The core reset reaches every unit through a flop of that unit's own, which
 clears as soon as i_core_rst_n falls and sets at the first rising core clock
