@@ -2450,19 +2450,18 @@ reset to 0.
 A reset of one port's receive domain alone makes the port link down to the
 core, and its egress drains as in section 6.6. The core takes the reset
 through a two-flop synchronizer and a hold flop, so from the fourth core edge
-after the reset is asserted (the fifth when a synchronizer flop resolves
-late) no word is read from the receive crossing and the port is link down to
-the core. Words read before then are delivered as usual. The crossing FIFO then empties as a whole. A frame partly
-through the crossing is ended with an error and counted CNT_RX_CODE_ERR, and
-frames that already reached the core are not affected. The receive side of
-the port takes no word into the crossing from the start of the reset until
-the core has emptied it. After the reset ends, the port is link up again once
-the reset has passed the synchronizers (a few port and core cycles, as in
-section 3.2).
-Reception does not wait for that. A frame whose start column (XGMII) or first
-preamble byte (GMII) is sampled in the first receive clock cycle after the
-reset ends, or later, is received. A frame whose start fell inside the reset
-is ignored and counted nowhere.
+after the reset is asserted (the fifth when a synchronizer flop resolves late)
+no word is read from the receive crossing and the port is link down to the
+core. Words read before then are delivered as usual. The crossing FIFO then
+empties as a whole. A frame partly through the crossing is ended with an error
+and counted CNT_RX_CODE_ERR, and frames that already reached the core are not
+affected. The receive side of the port takes no word into the crossing from
+the start of the reset until the core has emptied it. After the reset ends,
+the port is link up again once the reset has passed the synchronizers (a few
+port and core cycles, as in section 3.2). Reception does not wait for that. A
+frame whose start column (XGMII) or first preamble byte (GMII) is sampled in
+the first receive clock cycle after the reset ends, or later, is received. A
+frame whose start fell inside the reset is ignored and counted nowhere.
 
 12.3 Port transmit reset
 ------------------------
@@ -2471,12 +2470,12 @@ A reset of one port's transmit domain alone makes the port link down to the
 core from the fourth core edge after it is asserted (the fifth when a
 synchronizer flop resolves late), through a two-flop synchronizer and a hold
 flop of the core clock. Both transmit crossings take words until that edge,
-and the words are lost with the frame they belong to. Its egress
-then aborts the frame in flight, flushes both transmit FIFOs and drains every
-queue (section 6.6). The pins send idle during the reset, which cuts short a
-frame on the wire. The receive side of the port keeps receiving.
-After the reset ends, the port is link up again once the reset has passed the
-synchronizers, and frames committed from then on are sent.
+and the words are lost with the frame they belong to. Its egress then aborts
+the frame in flight, flushes both transmit FIFOs and drains every queue
+(section 6.6). The pins send idle during the reset, which cuts short a frame
+on the wire. The receive side of the port keeps receiving. After the reset
+ends, the port is link up again once the reset has passed the synchronizers,
+and frames committed from then on are sent.
 
 13 Concurrent requests
 ======================
