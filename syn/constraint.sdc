@@ -249,9 +249,10 @@ if {[llength $reset_ports] > 0} {
 
 # A port reset also reaches the core side of each crossing of its port, as
 # the D pin of a two-flop synchronizer of the core clock (u_free_rst_sync).
-# Its first flop may go metastable, and the core sees the reset at one of two
-# core edges, as sections 12.2 and 12.3 of the Interface Specification allow. The
-# crossing bound would count the port delay of the PHY reset against it.
+# Its first flop may go metastable, and the core sees the reset at one of
+# two core edges, as sections 12.2 and 12.3 of the Interface Specification
+# allow. The crossing bound would count the port delay of the PHY reset
+# against it.
 set port_resets [get_ports -quiet {i_rx_rst_n* i_tx_rst_n*}]
 set free_reset_syncs [get_cells -hierarchical -quiet {*u_free_rst_sync*meta_r*}]
 if {[llength $port_resets] > 0 && [llength $free_reset_syncs] > 0} {
