@@ -225,6 +225,7 @@ package nk_model_pkg;
 
     // Margins for outcomes that depend on timing
     real                  link_settle_ns = 3000.0;
+    real                  commit_lag_ns = 1000.0;
     real                  police_margin_ns = 100.0;
 
     // Buffer occupancy of each quota class, as bounds from the frames seen
@@ -1286,11 +1287,19 @@ package nk_model_pkg;
       model.hold_add(frame);
     endfunction
 
-    // Link down drains the port, so every copy still waiting there may be lost
+    // Link down drains the port, so every copy still waiting there may be
+    // lost. A frame that ended shortly before may not be committed yet, and
+    // may then be pruned from the port, which leaves its ingress no
+    // destination.
     function void link_down(int port);
       foreach (pending[port][i]) begin
+        nk_frame frame = pending[port][i].frame;
         pending[port][i].may = 1;
-        model.copy_drained(pending[port][i].frame, port);
+        model.copy_drained(frame, port);
+        if (!pending[port][i].arrived && $realtime - frame.t_end <= model.commit_lag_ns * 1ns) begin
+          frame.may_mask[port] = 1;
+          if ((frame.mask & ~frame.may_mask) == '0) frame.may_prune = 1;
+        end
       end
     endfunction
 

@@ -625,20 +625,27 @@ package nk_sched_model_pkg;
       return boundary;
     endfunction
 
+    // A frame that may have been committed after the link went down, and so
+    // after the drain, stays in its queue as one that may be sent or lost
     function void drain_tt(int port);
       foreach (ports[port].queue[vl]) begin
         nk_tt_queue list = ports[port].queue[vl];
+        nk_tt_wait  kept[$];
         for (int i = 0; i < list.items.size(); i++) begin
           nk_tt_wait waiting = list.items[i];
-          if (waiting.maybe) begin
+          if (waiting.frame.may_mask[port]) begin
+            waiting.maybe = 1;
+            kept.push_back(waiting);
+            may_lose(waiting.frame, port);
+          end else if (waiting.maybe) begin
             may_lose(waiting.frame, port);
           end else begin
             model.count(port, CNT_DROP_DRAIN);
             retract(waiting.frame, port);
           end
         end
+        list.items = kept;
       end
-      ports[port].queue.delete();
     endfunction
 
     // ------------------------------------------------------------------------
@@ -940,6 +947,14 @@ package nk_sched_model_pkg;
                                         port, window.vl, window.start));
           continue;
         end
+
+        // A window of the same VL that passed without its frame, which link
+        // down may have drained, cannot take a launch a cycle later
+        if (!window.late && (window.maybe || window.either) &&
+            (t_first - window.t_start) / 1ns > t_fix(port) + port_clock(port) + L_TT_NS) begin
+          if (window.either && !window.maybe) give_back(window);
+          continue;
+        end
         check(window.frame != null || window.maybe,
               $sformatf("port %0d: TT frame of VL %03h launched in its window %.1f, which had no frame committed before its start",
                         port, vl, window.start));
@@ -976,7 +991,10 @@ package nk_sched_model_pkg;
     endfunction
 
     // Every frame on the wire against the TT windows of its port
-    function void wire_frame(int port, int vl, bit tt, realtime t_first, realtime t_last);
+    // A frame cut before its DA may be the window's own TT frame when it
+    // starts at the window's launch instant
+    function void wire_frame(int port, int vl, bit tt, realtime t_first, realtime t_last,
+                             bit headless = 0);
       nk_sched_port sched = ports[port];
       for (int i = sched.past.size() - 1; i >= 0; i--) begin
         nk_window window = sched.past[i];
@@ -986,6 +1004,10 @@ package nk_sched_model_pkg;
         close = open + window.length * 1ns;
         if (close < t_first) break;
         if (window.sync || tt && vl == window.vl) continue;
+        if (headless && t_first > open - port_clock(port) * 1ns &&
+            t_first < open + port_clock(port) * 1ns) begin
+          continue;
+        end
         if (t_last > open && t_first < close) begin
           window_violations++;
           port_violations[port]++;

@@ -92,6 +92,18 @@ module nk_tb_gmii_phy
   realtime   tx_start;
   int        trace_bytes;
 
+  // GMII has no end delimiter, so a frame cut by idle is told from a whole
+  // one by its length and FCS
+  function automatic bit whole();
+    nk_bytes_t   data;
+    logic [31:0] fcs;
+    if (tx_bytes.size() < MIN_FRAME_BYTES) return 0;
+    data = tx_bytes[0:tx_bytes.size()-5];
+    fcs  = {tx_bytes[tx_bytes.size()-1], tx_bytes[tx_bytes.size()-2], tx_bytes[tx_bytes.size()-3],
+            tx_bytes[tx_bytes.size()-4]};
+    return fcs == crc32(data);
+  endfunction
+
   initial begin
     tx_active     = 0;
     tx_gap        = 0;
@@ -132,7 +144,8 @@ module nk_tb_gmii_phy
           tx_seen_frame = 1;
           tx_gap        = 0;
           if (tx_error) error_marked[PORT]++;
-          frame_seen(PORT, tx_bytes, tx_error || tx_link_lost, tx_start, $realtime);
+          frame_seen(PORT, tx_bytes, tx_error || tx_link_lost || (tx_cut_ok[PORT] && !whole()),
+                     tx_start, $realtime);
         end
         if (i_tx_er && link_cmd[PORT] && !tx_lossy[PORT]) wire_error(PORT, "TX_ER outside a frame");
         tx_gap++;

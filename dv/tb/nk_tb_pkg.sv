@@ -26,6 +26,10 @@ package nk_tb_pkg;
   bit                 rx_lossy[NUM_NET_PORTS];
   bit                 tx_lossy[NUM_NET_PORTS];
 
+  // While a port's transmit domain is in reset its pins may cut a frame with
+  // idle. A frame that still ends whole is checked as usual.
+  bit                 tx_cut_ok[NUM_NET_PORTS];
+
   // Frames that end while the core is in reset are dropped without a count
   bit                 core_in_reset;
 
@@ -59,6 +63,7 @@ package nk_tb_pkg;
       cable_delay_ns[p] = 5.0;
       rx_lossy[p]       = 0;
       tx_lossy[p]       = 0;
+      tx_cut_ok[p]      = 0;
       core_in_reset     = 0;
       pcap_fd[p]        = 0;
       pcap_frames[p]    = 0;

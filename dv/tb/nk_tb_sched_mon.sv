@@ -130,7 +130,7 @@ module nk_tb_sched_mon
 
     function automatic void frame_end();
       tx_active = 0;
-      sched_model.wire_frame(p, tx_vl, tx_tt, tx_first, tx_rise);
+      sched_model.wire_frame(p, tx_vl, tx_tt, tx_first, tx_rise, tx_count <= 14);
     endfunction
 
     always @(negedge i_tx_clk[p]) begin

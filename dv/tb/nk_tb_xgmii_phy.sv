@@ -145,9 +145,11 @@ module nk_tb_xgmii_phy
   int        tx_deficit;
   realtime   tx_start;
   bit        tx_seen_frame;
+  bit        tx_after_error;
 
   function automatic void end_frame(bit aborted);
     if (aborted && tx_error) error_marked[PORT]++;
+    tx_after_error = aborted && tx_error;
     tx_active     = 0;
     tx_gap        = 1;
     tx_seen_frame = 1;
@@ -162,6 +164,7 @@ module nk_tb_xgmii_phy
     tx_gap        = 0;
     tx_deficit    = 0;
     tx_seen_frame = 0;
+    tx_after_error = 0;
     trace_words   = 0;
     if ($value$plusargs($sformatf("TRACE_PORT%0d=%%d", PORT), trace_words)) ;
     forever begin
@@ -215,12 +218,18 @@ module nk_tb_xgmii_phy
             tx_link_lost      = !link_cmd[PORT];
             tx_bytes.delete();
             tx_start          = $realtime;
+          end else if (ctrl && value == XG_ERROR && tx_after_error) begin
+            // Rest of the /E/ column that ended the frame
           end else if (!(ctrl && value == XG_IDLE) && link_cmd[PORT] && !tx_lossy[PORT]) begin
             wire_error(PORT, $sformatf("character %02h (control %0d) between frames", value, ctrl));
           end else begin
+            tx_after_error = 0;
             tx_gap++;
           end
-        end else if (tx_preamble && ctrl && (tx_lossy[PORT] || !link_cmd[PORT])) begin
+        end else if (tx_preamble && ctrl && value == XG_ERROR) begin
+          tx_error = 1;
+          end_frame(1'b1);
+        end else if (tx_preamble && ctrl && (tx_lossy[PORT] || tx_cut_ok[PORT] || !link_cmd[PORT])) begin
           end_frame(1'b1);
         end else if (tx_preamble) begin
           tx_preamble_count++;
@@ -236,7 +245,7 @@ module nk_tb_xgmii_phy
             end_frame(tx_link_lost || tx_error);
           end else if (value == XG_ERROR) begin
             tx_error = 1;
-          end else if (tx_error || tx_link_lost) begin
+          end else if (tx_error || tx_link_lost || tx_cut_ok[PORT]) begin
             end_frame(1'b1);
           end else begin
             wire_error(PORT, $sformatf("control %02h inside a frame", value));
