@@ -584,6 +584,28 @@ test-top-link_fault_load            local fault on a port in the middle of a fra
                                     rate: the frame cut by a column of /E/ in every lane and
                                     remote fault sent from the next column, no loss elsewhere,
                                     held frames delivered after the fault
+test-top-reset_phase, -min, -s3     BE, RC and TT both ways on every port while the receive
+                                    reset and the transmit reset of each port are asserted
+                                    alone, one at a time, in mid-frame, in the second half of
+                                    the port's own cycle and at a drawn offset from the
+                                    nearest rising core edge (on it in a tenth of the draws,
+                                    within 5 ps in a third), held for 1 to 1,000 port cycles
+                                    and released the same way. A frame overlapping a receive
+                                    reset is sorted by the sampling edges of its start, SFD
+                                    and end: started after the reset, forwarded and counted
+                                    CNT_RX_FRAMES; started inside it, neither forwarded nor
+                                    counted; cut after its SFD, counted CNT_RX_CODE_ERR and
+                                    never forwarded; cut with its SFD inside the reset,
+                                    counted CNT_RX_CODE_ERR or nowhere; whole on the pins in
+                                    the last 1,000 ns before it, forwarded and counted
+                                    CNT_RX_FRAMES or counted CNT_RX_CODE_ERR. A transmit reset
+                                    cuts exactly the frame on the pins and leaves them idle,
+                                    a receive reset ends it with an error or lets it finish,
+                                    no other frame is cut, LINK_STATUS is clear in a long
+                                    reset and set within 3 us of the release, the port sends
+                                    again, every frame sent whole matches the model, the
+                                    counters of every port match the model, and the buffer
+                                    empties
 test-top-csr_sweep, -min            reads of every unit and of tables under their sweep from
                                     the first cycle after a core reset, answered OKAY with reset
                                     values inside half the register time-out, no fault record
@@ -748,6 +770,9 @@ test-top-step_load-s17       17    A host step of -1 ns, whose low 16 ns bits ar
                                    must move local time by -1 ns, and a TT frame whose SFD
                                    lies 5.1 ns after a step of -28,094 ns must be dropped
                                    as stale.
+test-top-reset_phase-s3      3     Other resets, offsets, hold times and port clocks: the
+                                   receive reset of port 5 is asserted 2 ps after a core
+                                   edge and held 3 port cycles.
 test-top-step_load-s20       20    A step of +14,825 ns passes the staging instants of five
                                    windows of every XGMII port, each of which sends its
                                    frame or leaves it for the VL's next window by the

@@ -1228,6 +1228,7 @@ module nk_tb_test
 `include "dv/tests/nk_tb_step_tests.svh"
 `include "dv/tests/nk_tb_stamp_tests.svh"
 `include "dv/tests/nk_tb_egress_tests.svh"
+`include "dv/tests/nk_tb_reset_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1276,6 +1277,7 @@ module nk_tb_test
         if (!found) run_step_test(test_name, found);
         if (!found) run_stamp_test(test_name, found);
         if (!found) run_egress_test(test_name, found);
+        if (!found) run_reset_test(test_name, found);
         if (!found) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase

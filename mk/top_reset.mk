@@ -1,0 +1,10 @@
+# ============================================================================
+# top_reset.mk : port resets at any phase of the core clock
+# ============================================================================
+
+RESET_NAMES := reset_phase
+
+$(eval $(call top_targets,$(RESET_NAMES),,$(RESET_NAMES),))
+
+# Seed 3 draws other resets, phases, holds and port clock offsets
+$(eval $(call top_target,reset_phase,default,-s3,3))
