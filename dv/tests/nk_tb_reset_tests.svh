@@ -359,7 +359,7 @@
     endfunction
 
     // Forwarded: counted as a good frame, and every copy whose egress link
-    // stayed up must be sent
+    // stayed up and did not drain it must be sent
     static function void forwarded(nk_frame frame);
       int port = frame.in_port;
       frame.rx_lossy = 0;
@@ -368,7 +368,7 @@
       if (frame.quota_may || frame.quota_pending || frame.other_may) return;
       frame.may_drop = 0;
       for (int q = 0; q < NUM_PORTS; q++) begin
-        if (!frame.mask[q] || frame.may_mask[q]) continue;
+        if (!frame.mask[q] || frame.may_mask[q] || frame.hold_drained[q]) continue;
         foreach (scoreboard.pending[q][i]) begin
           if (scoreboard.pending[q][i].frame == frame) scoreboard.pending[q][i].may = 0;
         end
@@ -406,7 +406,7 @@
       case (kind)
         // Start sampled in the first cycle after the reset or later
         0, 4: begin
-          check(frame.arrived_copies >= $countones(frame.mask & ~frame.may_mask),
+          check(frame.arrived_copies >= $countones(frame.mask & ~frame.may_mask & ~frame.hold_drained),
                 $sformatf("%s, %s, forwarded (%0d copies)", what,
                           (kind == 0) ? "started after it" : "ended before it",
                           frame.arrived_copies));
@@ -473,7 +473,6 @@
 
     static function void progress(string what);
       note(what);
-      $fwrite(32'h8000_0002, "[%0t] %s\n", $realtime, what);
     endfunction
 
     static task run();
