@@ -174,4 +174,4 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 18 | At the test network's sizes INIT_DONE comes after the 4,096-entry VLAN sweep. | Section 12.1 of the Interface Specification gives max(2 x NUM_CELLS, 4,096) + 1,024 core cycles. |
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
-| 21 | `test-top-reset_phase` and its `-s3` run fail. A receive reset that cuts a frame 37 to 56 ns (XGMII) or 277 ns (GMII) after its start sample counts it in no counter, where section 4.1 of the Interface Specification gives CNT_RX_CODE_ERR. A TT frame queued 2.6 us before a transmit reset of one port cycle is sent in its window after the reset, where section 6.6 drains it. With seed 3 the chip's assertion a_good_end_held of nk_mac_tx_count fires 714 ns into a receive reset of port 2, that port cuts two frames in the one reset, and its CNT_TX_FRAMES ends one below the frames it sent whole. | 3 frames of 8 receive resets counted nowhere and 1 TT frame sent after a reset, 25,374 checks passed and 7 failed on seed 1. The port resets reach core logic without passing a synchronizer, which a zero-delay simulation does not show, and that cause is not shown to be behind these failures. |
+| 21 | `test-top-reset_phase` and its `-s3` and `-min` runs fail. A receive reset that cuts a frame 37 to 56 ns (XGMII) or 277 ns (GMII) after its start sample counts it in no counter, where section 4.1 of the Interface Specification gives CNT_RX_CODE_ERR. A TT frame queued 2.6 us before a transmit reset of one port cycle is sent in its window after the reset, where section 6.6 drains it. With seed 3 the chip's assertion a_good_end_held of nk_mac_tx_count fires 714 ns into a receive reset of port 2, that port cuts two frames in the one reset, and its CNT_TX_FRAMES ends one below the frames it sent whole. | 3 frames of 8 receive resets counted nowhere and 1 TT frame sent after a reset, 25,374 checks passed and 7 failed on seed 1. The port resets reach core logic without passing a synchronizer, which a zero-delay simulation does not show, and that cause is not shown to be behind these failures. |
