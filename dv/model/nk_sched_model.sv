@@ -15,7 +15,6 @@ package nk_sched_model_pkg;
   localparam real T_LOOKAHEAD_NS = 1000.0;
   localparam real L_STEP_NS      = 400.0;
   localparam real L_STEP_SPAN_NS = 12.0;
-  localparam int  STEP_WALK_MAX  = 32;
   localparam real XGMII_NS_BYTE  = 0.8;
   localparam real GMII_NS_BYTE   = 8.0;
   localparam int  XGMII_GAP      = 15;
@@ -78,7 +77,6 @@ package nk_sched_model_pkg;
     bit      staged;
     bit      started;
     bit      skipped;
-    bit      late;
     realtime t_start;
     nk_frame frame;
     bit      maybe;
@@ -341,11 +339,6 @@ package nk_sched_model_pkg;
     int unsigned  either_waited;
     real          last_step_ns;
 
-    // After a step whose catch-up passes more cycles and entries than the
-    // egress allows for, a window may be taken too late for its frame to
-    // reach the MAC in time. Such launches are measured apart.
-    int unsigned  late_launches_step;
-    real          late_error_worst;
     real          tolerance_scale = 1.0;
 
     // A change of local time per core cycle this far from the nominal
@@ -864,19 +857,10 @@ package nk_sched_model_pkg;
           nk_window window = sched.upcoming[i];
           if (window.start - L_TT_NS > local_now) break;
           if (window.staged) continue;
-          if (jumped && last_step_ns > 0.0) stage_after_step(window, long_walk(sched));
+          if (jumped && last_step_ns > 0.0) stage_after_step(window);
           else stage(window);
         end
       end
-    endfunction
-
-    // Cycle boundaries passed by the last step and entries of the active bank
-    // beyond which the egress may reach a window too late for any lead
-    function bit long_walk(nk_sched_port sched);
-      real len = real'(sched.cycle_len[sched.active]);
-      int  boundaries = int'($floor((local_now - sched.gen_cycle) / len)) -
-                        int'($floor((local_prev - sched.gen_cycle) / len));
-      return boundaries + sched.count[sched.active] > STEP_WALK_MAX;
     endfunction
 
     function void retake(nk_window window);
@@ -890,16 +874,16 @@ package nk_sched_model_pkg;
       window.open         = 0;
       window.either       = 0;
       window.maybe        = 0;
-      window.late         = 0;
       window.commit_local = 0.0;
     endfunction
 
     // A window whose staging instant the step passed sends no frame when it
     // starts less than L_STEP after the step, and its heads wait for the VL's
-    // next window. From L_STEP plus the span on it is staged as any other.
-    function void stage_after_step(nk_window window, bit long_catch_up);
+    // next window. From L_STEP plus the span on it is staged as any other,
+    // whatever the size of the step, the cycle length and the bank.
+    function void stage_after_step(nk_window window);
       real lead = window.start - local_now;
-      if (!long_catch_up && !window.sync && lead < L_STEP_NS) begin
+      if (!window.sync && lead < L_STEP_NS) begin
         window.staged = 1;
         note($sformatf("port %0d: window %.1f of VL %03h starts %.1f ns after the step and sends no frame",
                        window.port, window.start, window.vl, lead));
@@ -907,12 +891,7 @@ package nk_sched_model_pkg;
       end
       stage(window, 1);
       if (window.frame == null || window.maybe) return;
-      if (long_catch_up) begin
-        window.either = 1;
-        window.late   = 1;
-      end else if (lead < L_STEP_NS + L_STEP_SPAN_NS) begin
-        window.either = 1;
-      end
+      if (lead < L_STEP_NS + L_STEP_SPAN_NS) window.either = 1;
     endfunction
 
     // A skipped or dropped window's frame goes back to the head of its queue
@@ -964,12 +943,6 @@ package nk_sched_model_pkg;
         window.t_first  = t_first;
         offset = (t_first - window.t_start) / 1ns;
         error  = offset - t_fix(port);
-        if (window.late) begin
-          late_launches_step++;
-          if (error > late_error_worst) late_error_worst = error;
-          if (-error > late_error_worst) late_error_worst = -error;
-          return;
-        end
         launches[kind]++;
         offset_sum[kind] += offset;
         if (offset < offset_min[kind]) offset_min[kind] = offset;
@@ -1069,10 +1042,6 @@ package nk_sched_model_pkg;
                 model.cnt[p][CNT_DROP_TT_LATE]);
       end
       $fwrite(fd, "\n");
-      if (late_launches_step != 0) begin
-        $fwrite(fd, "TT frames of windows taken after a long catch-up %0d, worst error %.3f ns (not in the figures above)\n",
-                late_launches_step, late_error_worst);
-      end
       if (either_waited != 0) begin
         $fwrite(fd, "TT frames committed less than L_TT before their window that waited for the next %0d\n",
                 either_waited);

@@ -264,11 +264,9 @@
 
     static task check_dispatch(int min_launches);
       check(T_FIX_SPECIFIED, "T_FIX of both port types taken from the specification");
-      // Windows staged late by a forward step are launched too, and are only
-      // left out of the latency figures
-      check(sm.launches[0] + sm.launches[1] + sm.late_launches_step >= min_launches,
+      check(sm.launches[0] + sm.launches[1] >= min_launches,
             $sformatf("%0d TT frames launched, at least %0d expected",
-                      sm.launches[0] + sm.launches[1] + sm.late_launches_step, min_launches));
+                      sm.launches[0] + sm.launches[1], min_launches));
       check(sm.window_violations == 0, $sformatf("%0d TT window violations",
                                                   sm.window_violations));
       sm.finish();
