@@ -80,9 +80,12 @@ Every test of the chip testbench ends with the same checks, which the table
 does not repeat. Every copy that the model predicts must have arrived, every
 counter of every port (the byte counters included) must equal the model's or,
 where the model leaves an outcome to timing, lie within its bounds, and every
-fault log record must match one that the model expects. No port may show a
-wire error or cut a frame on the wire unless the test allows it, and the DMA
-master must stay idle where the host port is absent or unused.
+fault log record must match one that the model expects. The time of each
+record must be non-zero and no later than the latest local time the chip has
+reached since its core reset, because a backward step can leave it ahead of
+local time now. No port may show a wire error or cut a frame on the wire
+unless the test allows it, and the DMA master must stay idle where the host
+port is absent or unused.
 
 ================================= ==================================================================
 Target                            Covers
@@ -477,11 +480,10 @@ test-top-step_load                  the schedules and full load of the dispatch 
                                     replacing request is written just after a frame starts on
                                     a GMII wire, once every port has had a window after the
                                     step before, and the test checks that this frame is still
-                                    on the wire at the second request. The launches of windows
-                                    reached after a catch-up longer than section 10.4 bounds
-                                    are counted apart, because either outcome is correct for
-                                    them. The runs on seeds 15, 17 and 20 are listed in
-                                    section 2.1
+                                    on the wire at the second request. The L_STEP rule and
+                                    the T_FIX bound apply after every forward step, whatever
+                                    the cycles passed and the entries of the bank. The runs
+                                    on seeds 15, 17 and 20 are listed in section 2.1
 test-top-step_sizes                 16 host steps on an idle chip, among them every step whose
                                     low 16 ns bits are all ones (65,535, 0xFFFF_FFFF, -1,
                                     -65,537 and -0x1_0000_0001 ns) and their neighbours: each
