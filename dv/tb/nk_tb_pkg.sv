@@ -18,6 +18,11 @@ package nk_tb_pkg;
   real                cable_delay_ns[NUM_NET_PORTS];
   realtime            time_origin;
 
+  // Highest whole ns of local time that the chip has reached since its core
+  // reset. A backward step moves local time below a fault record stamped
+  // before it, so records are bounded by this and not by local time now.
+  longint unsigned    local_ns_max;
+
   // Core cycles from the release of i_core_rst_n to the release of the units
   localparam int unsigned CORE_RESET_CYCLES = 1;
   int unsigned        next_seq;

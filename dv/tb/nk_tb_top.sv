@@ -252,6 +252,12 @@ module nk_tb_top
   // Schedule monitor
   // ==========================================================================
 
+  // Latest local time since core reset
+  always @(negedge core_clk) begin
+    if (!core_rst_n) local_ns_max = 0;
+    else if (64'(u_dut.now.ns) > local_ns_max) local_ns_max = 64'(u_dut.now.ns);
+  end
+
   nk_tb_sched_mon #(
     .PORT_GMII (PORT_GMII)
   ) u_sched_mon (

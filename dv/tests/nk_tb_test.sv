@@ -476,9 +476,10 @@ module nk_tb_test
                 $sformatf("unexpected fault record: code %02h port %0d VL %03h", fault.code,
                           fault.port, fault.vl));
         end
-        check({time_high, time_low} != 0 && real'({time_high, time_low}) <
-              ($realtime - time_origin) / 1ns + 1.0,
-              $sformatf("fault time %0d ns is in the past", {time_high, time_low}));
+        // Stamped with local time when its unit reported it
+        check({time_high, time_low} != 0 && {time_high, time_low} <= local_ns_max,
+              $sformatf("fault time %0d ns is zero or later than the latest local time %0d ns",
+                        {time_high, time_low}, local_ns_max));
         wr(REG_FAULT_POP, 32'd1);
       end
       if (total <= 16) begin
