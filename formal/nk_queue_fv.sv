@@ -90,7 +90,7 @@ module nk_queue_fv
   assign enq       = i_enq_valid && i_enq.mask[PORT_ID];
   assign req_index = (TT_QUEUES > 1) ? TT_INDEX_W'(i_tt_req.vl) : '0;
   assign rsp_index = (TT_QUEUES > 1) ? TT_INDEX_W'(tt_rsp.vl) : '0;
-  assign take      = i_tt_req_valid && tt_req_ready;
+  assign take      = i_tt_req_valid && tt_req_ready && !i_deq_valid;
 
   always_comb begin
     // The table indexes are not reset before the first edge, and a spare

@@ -326,6 +326,7 @@ module nk_egress
 
   logic                        tt_busy;
   logic                        st_tt_req_valid;
+  logic                        tt_req_ready;
   nk_tt_req_t                  st_tt_req;
   logic                        t_rd_valid;
   nk_rd_req_t                  t_rd_req;
@@ -407,7 +408,7 @@ module nk_egress
         .o_busy          (tt_busy),
         .o_tt_req_valid  (st_tt_req_valid),
         .o_tt_req        (st_tt_req),
-        .i_tt_req_ready  (i_tt_req_ready),
+        .i_tt_req_ready  (tt_req_ready),
         .i_tt_rsp_valid  (i_tt_rsp_valid),
         .i_tt_rsp        (i_tt_rsp),
         .o_rd_req_valid  (t_rd_valid),
@@ -518,7 +519,7 @@ module nk_egress
       .i_ring_ok    (i_ring_ok[0]),
       .o_req_valid  (sweep_req_valid),
       .o_req        (sweep_req),
-      .i_req_ready  (i_tt_req_ready),
+      .i_req_ready  (tt_req_ready),
       .i_rsp_valid  (i_tt_rsp_valid),
       .i_rsp        (i_tt_rsp),
       .o_idle       (sweep_idle),
@@ -529,6 +530,8 @@ module nk_egress
       .i_out_take   (tt_take)
   );
 
+  // The queue takes no TT request in a cycle of a register dequeue
+  assign tt_req_ready   = i_tt_req_ready && !o_deq_valid;
   assign o_tt_req_valid = sweep_idle ? st_tt_req_valid : sweep_req_valid;
   assign o_tt_req       = sweep_idle ? st_tt_req : sweep_req;
 
@@ -649,7 +652,7 @@ module nk_egress
 
   a_tt_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_tt_req_valid && !i_tt_req_ready |=> o_tt_req_valid && $stable(
+                   o_tt_req_valid && !tt_req_ready |=> o_tt_req_valid && $stable(
       o_tt_req
   ))
   else $error("nk_egress: TT request withdrawn");
@@ -662,10 +665,6 @@ module nk_egress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_rsp_valid || owner_valid)
   else $error("nk_egress: read response with no grant");
 
-  a_deq_one_channel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(o_deq_valid && o_tt_req_valid && i_tt_req_ready))
-  else $error("nk_egress: register and TT dequeue in one cycle");
 `endif
 
 endmodule

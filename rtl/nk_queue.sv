@@ -274,9 +274,12 @@ module nk_queue
   logic   [TT_INDEX_W-1:0] s0_index;
   logic                    egress_take;
 
-  // Enqueues own the slot, then the sweep, then the egress
-  assign egress_take    = i_tt_req_valid && o_tt_req_ready;
-  assign o_tt_req_ready = init_done_r && !(e0_valid_r && e0_tt) && !i_deq_valid;
+  // Enqueues own the slot, then the sweep, then the egress. A register
+  // dequeue also holds the TT request, but the egress applies that term
+  // itself, because it drives both and the ready must not depend on its
+  // own dequeue within the cycle.
+  assign egress_take    = i_tt_req_valid && o_tt_req_ready && !i_deq_valid;
+  assign o_tt_req_ready = init_done_r && !(e0_valid_r && e0_tt);
 
   always_comb begin
     s0_valid = 1'b1;

@@ -318,7 +318,7 @@ module tb_queue_env
     nk_refuse_t refuse_data;
 
     // Handshake of this cycle, sampled after the inputs settled
-    tt_accept   = tt_req_valid && tt_req_ready && !in_reset;
+    tt_accept   = tt_req_valid && tt_req_ready && !deq_valid && !in_reset;
     rsp_next    = '{valid: 0, rsp: '0};
     refuse_next = 0;
     refuse_data = '0;
