@@ -946,7 +946,7 @@ package nk_sched_model_pkg;
 
         // A window of the same VL that passed without its frame, which link
         // down may have drained, cannot take a launch a cycle later
-        if (!window.late && (window.maybe || window.either) &&
+        if ((window.maybe || window.either) &&
             (t_first - window.t_start) / 1ns > t_fix(port) + port_clock(port) + L_TT_NS) begin
           if (window.either && !window.maybe) give_back(window);
           continue;
