@@ -995,9 +995,6 @@ M20    test-top-drops             sends a GMII code error, which
 M23    test-top-mac_tx_short      the fault counts every word that enters the
                                   transmit prefetch as an end of frame, and the
                                   test steps that count through every value
-M26    test-top-policing          the fault pops every SFD timestamp as soon as
-                                  it is queued, which only the policing state
-                                  shows
 M40    test-top-sched_readback    the fault reads every schedule entry as zero
 M45    test-top-rc_long_gap       the fault makes the longest gap of a bank
                                   shorter than the long RC frames need

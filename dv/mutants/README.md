@@ -59,7 +59,6 @@ live row, with the line at which the fault was applied in that run.
 | M21 | `nk_mac_rx_pack.sv` | 245 | other | stuck-at 0 | `test-top-full_load` | waived: The fault only changes the start flag of the overflow marker that closes a frame when the receive crossing is full. The ingress never holds its ready low on a network port (asserted in nk_ingress_port), and a reset of either clock domain clears both sides of the crossing, so the crossing does not fill and the marker is not written in operation. This is reasoned from the RTL, not proved. |
 | M23 | `nk_mac_tx_frame.sv` | 87 | other | drop a term | `test-top-mac_tx_short` | killed, check |
 | M24 | `nk_mac_tx_frame.sv` | 166 | other | stuck-at 0 | `test-top-smoke` | killed, check |
-| M26 | `nk_mac_rx_core.sv` | 318 | other | stuck-at 1 | `test-top-policing` | killed, check |
 | M31 | `nk_mac_tx_frame.sv` | 272 | other | stuck-at 0 | `test-top-full_load` | killed, check |
 | M35 | `nk_sync_cycle.sv` | 115 | control | swap ==/!= | `test-nk_sync` | killed, check |
 | M36 | `nk_time.sv` | 148 | control | invert condition | `test-top-slew_dispatch` | killed, check |
@@ -73,8 +72,10 @@ live row, with the line at which the fault was applied in that run.
 | M48 | `nk_lookup.sv` | 346 | control | stuck-at 0 | `test-nk_lookup` | killed, check |
 | M49 | `nk_ingress_pipe.sv` | 349 | other | stuck-at 1 | `test-top-window_edge` | killed, check |
 | M50 | `nk_sched_port.sv` | 168 | other | stuck-at 1 | `test-top-sched_swap` | killed, check |
+| M51 | `nk_sync_mid.sv` | 308 | other | stuck-at 0 | `test-nk_sync` | killed, check |
 
-Of the 30 rows, 28 were killed. The two waived rows (M09 and M21) survived,
+Row M51 replaced M26, whose line was rewritten after that run, and its verdict
+comes from a run of that row alone (`scripts/mutants.py run M51`). Of the 30 rows, 28 were killed. The two waived rows (M09 and M21) survived,
 which their waivers allow for. The rows took 15.0 minutes of wall time and 41.9
 CPU-minutes, three at a time, after 7 minutes for the tests on the unmodified
 tree.
