@@ -2424,9 +2424,9 @@ the AXI4 master issues nothing, the receive MACs drop incoming frames without
 counting them and the transmit MACs send idle. A frame being sent when the
 reset starts is cut short on the wire.
 
-The core reset reaches every unit through a flop of that unit's own, which
-clears as soon as i_core_rst_n falls and sets at the first rising core clock
-edge at which i_core_rst_n is high. That edge is the end of the reset in what
+The core reset reaches every unit through a stage of that unit's own, which
+takes the unit into reset as soon as i_core_rst_n falls and releases it at
+the first rising core clock edge at which i_core_rst_n is high. That edge is the end of the reset in what
 follows. i_core_rst_n must stay low across at least two rising core clock
 edges. The AXI4-Lite AWREADY, WREADY, BVALID, ARREADY and RVALID, the AXI4
 AWVALID, WVALID and ARVALID, and o_irq are also held low by the pin itself,

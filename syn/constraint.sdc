@@ -230,21 +230,10 @@ if {[llength $pointer_sync] > 0} {
 # port are cut. Otherwise the port delay of a PHY reset (40 percent of its
 # 6.4 ns period) is counted against the 1.667 ns crossing bound into
 # core_clk, which no placement can meet. The synchronous uses of the same
-# ports keep their port delays. The core reset stage flops of nk_top are not
-# resampled, and their clear keeps its recovery and removal checks against
-# the core pin's own delays.
+# ports keep their port delays.
 set reset_ports [get_ports -quiet {i_core_rst_n i_rx_rst_n* i_tx_rst_n* i_rst_n}]
 if {[llength $reset_ports] > 0} {
-  set reset_stage_pins {}
-  foreach cell [get_cells -quiet -hierarchical {*u_reset_*}] {
-    if {[string match DFF* [get_property $cell ref_name]]} {
-      lappend reset_stage_pins {*}[get_pins -of_objects $cell]
-    }
-  }
-  set resampled_clears [delete_from_list [all_registers -async_pins] $reset_stage_pins]
-  if {[llength $resampled_clears] > 0} {
-    set_false_path -from $reset_ports -to $resampled_clears
-  }
+  set_false_path -from $reset_ports -to [all_registers -async_pins]
 }
 
 # A port reset also reaches the core side of each crossing of its port, as
@@ -259,21 +248,20 @@ if {[llength $port_resets] > 0 && [llength $free_reset_syncs] > 0} {
   set_false_path -from $port_resets -to $free_reset_syncs
 }
 
-# The clear of a unit's reset stage only starts that unit's reset early. The
-# pin stays low across two core edges, so the stage output is steady by the
-# second, and the chip's handshake pins are held low by the pin itself. Only
-# the release, from the clock edge through the stage flop, needs its timing.
-set stage_outputs {}
+# The core reset pin reaches a unit through its stage in nk_top, as the
+# flop that releases it and as the gate that takes it into reset at once.
+# That gate only starts the unit's reset early. The pin stays low across two
+# core edges, so the stage output is steady by the second, and the chip's
+# handshake pins are held low by the pin itself. Only the path into the stage
+# flops, and the release from them, need timing.
+set core_reset_port [get_ports -quiet i_core_rst_n]
+set stage_flops {}
 foreach cell [get_cells -quiet -hierarchical {*u_reset_*}] {
   if {[string match DFF* [get_property $cell ref_name]]} {
-    foreach pin [get_pins -quiet -of_objects $cell] {
-      if {[get_property $pin direction] eq "output"} {
-        lappend stage_outputs $pin
-      }
-    }
+    lappend stage_flops $cell
   }
 }
-set core_reset_port [get_ports -quiet i_core_rst_n]
-if {[llength $stage_outputs] > 0 && [llength $core_reset_port] > 0} {
-  set_false_path -from $core_reset_port -through $stage_outputs
+if {[llength $core_reset_port] > 0 && [llength $stage_flops] > 0} {
+  set_false_path -from $core_reset_port \
+    -to [delete_from_list [all_registers -edge_triggered] $stage_flops]
 }

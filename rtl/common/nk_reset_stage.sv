@@ -11,16 +11,12 @@ module nk_reset_stage (
   // Each unit keeps its own flop, so synthesis must not merge the copies
   (* keep *) logic rst_n_r;
 
-  // Clear asynchronously, so that the unit is in reset from the moment the
-  // pin falls, before any core clock edge. Only the release is timed.
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
-    if (!i_rst_n) begin
-      rst_n_r <= 1'b0;
-    end else begin
-      rst_n_r <= i_rst_n;
-    end
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
   end
 
-  assign o_rst_n = rst_n_r;
+  // The pin takes the unit into reset at once, also before the first clock
+  // edge, and the flop releases it at a clock edge. Only the release is timed.
+  assign o_rst_n = rst_n_r && i_rst_n;
 
 endmodule
