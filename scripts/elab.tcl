@@ -56,9 +56,10 @@ if {[llength $undriven] > 0} {
   error "undriven nets, see $out_dir/undriven.txt:\n[join [lrange $undriven 0 19] "\n"]"
 }
 
-# Unit resets. The reset port of every unit of nk_top must be reached from
-# the output of a flop through nothing but port connections, so that the
-# path from the chip pin ends at that flop.
+# Unit resets. The reset port of every unit of nk_top must be reached
+# through nothing but port connections from the output of a flop, or from a
+# gate of such a flop with the core reset pin itself, so that every release
+# from the chip pin ends at that flop.
 set unit_resets {}
 set drivers [dict create]
 set block_type ""
@@ -81,6 +82,10 @@ while {[gets $rtlil line] >= 0} {
       dict set drivers [dict get $block_ports Y] [list buffer [dict get $block_ports A]]
     } elseif {[regexp {^\$(a|al|s)?dff} $block_type] && [dict exists $block_ports Q]} {
       dict set drivers [dict get $block_ports Q] [list flop $block_name]
+    } elseif {$block_type in {$and $logic_and} && [dict exists $block_ports Y]
+              && [dict exists $block_ports A] && [dict exists $block_ports B]} {
+      dict set drivers [dict get $block_ports Y] \
+        [list gate [list [dict get $block_ports A] [dict get $block_ports B]]]
     }
     set block_type ""
   } elseif {$block_type eq "" && [regexp {^connect (\S+) (\S+)$} $line -> target source]} {
@@ -89,20 +94,35 @@ while {[gets $rtlil line] >= 0} {
 }
 close $rtlil
 
+# Follows buffers and port connections back from a signal, to a flop or to
+# the last signal reached
+proc reset_source {drivers signal} {
+  for {set step 0} {$step < 16 && [dict exists $drivers $signal]} {incr step} {
+    lassign [dict get $drivers $signal] kind from
+    if {$kind ne "buffer"} {
+      return [list $kind $from]
+    }
+    set signal $from
+  }
+  return [list signal $signal]
+}
+
 set report [open $out_dir/resets.txt w]
 set stages {}
 set unstaged {}
 foreach unit_reset [lsort $unit_resets] {
-  set signal $unit_reset
-  set source "nothing"
-  for {set step 0} {$step < 16 && [dict exists $drivers $signal]} {incr step} {
-    lassign [dict get $drivers $signal] kind from
-    if {$kind eq "flop"} {
-      set source "flop $from"
-      break
+  lassign [reset_source $drivers $unit_reset] kind from
+  set source "$from"
+  if {$kind eq "flop"} {
+    set source "flop $from"
+  } elseif {$kind eq "gate"} {
+    set inputs [lsort [lmap input $from {reset_source $drivers $input}]]
+    if {[llength $inputs] == 2 && [lindex $inputs 0 0] eq "flop"
+        && [lindex $inputs 1] eq [list signal "\\i_core_rst_n"]} {
+      set source "flop [lindex $inputs 0 1]"
+    } else {
+      set source "gate of $inputs"
     }
-    set signal $from
-    set source "$signal"
   }
   if {[string match "flop *" $source]} {
     lappend stages [lindex $source 1]
