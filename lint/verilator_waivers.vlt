@@ -13,8 +13,8 @@ lint_off -rule SYMRSVDWORD -file "*" -match "*'queue'"
 
 // Each domain reset is a synchronous reset in its own domain and also the
 // asynchronous input of the reset synchronizers that carry it into the
-// other domains (nk_reset_sync). The core reset does so from the stage flop
-// of each unit.
-lint_off -rule SYNCASYNCNET -file "*" -match "*.u_reset_*.rst_n_r'"
+// other domains (nk_reset_sync). The core reset does so from the stage of
+// each unit, which the crossings name run_rst_n.
+lint_off -rule SYNCASYNCNET -file "*" -match "*.run_rst_n'"
 lint_off -rule SYNCASYNCNET -file "*" -match "*'i_rx_rst_n'"
 lint_off -rule SYNCASYNCNET -file "*" -match "*'i_tx_rst_n'"
