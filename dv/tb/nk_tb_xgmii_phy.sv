@@ -219,7 +219,8 @@ module nk_tb_xgmii_phy
             tx_bytes.delete();
             tx_start          = $realtime;
           end else if (ctrl && value == XG_ERROR && tx_after_error) begin
-            // Rest of the /E/ column that ended the frame
+            // Rest of the /E/ column that ended the frame, a gap byte as any
+            tx_gap++;
           end else if (!(ctrl && value == XG_IDLE) && link_cmd[PORT] && !tx_lossy[PORT]) begin
             wire_error(PORT, $sformatf("character %02h (control %0d) between frames", value, ctrl));
           end else begin
