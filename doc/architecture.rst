@@ -300,10 +300,11 @@ the core clock. Each network port has a receive clock and a transmit clock at
 timed frame waiting for its launch never blocks untimed traffic. The SFD event
 and the launch event cross as toggles. Every clock domain has its own reset,
 and a port domain in reset is link down to the core. The core reset reaches
-each unit through a stage flop of its own in nk_top (nk_reset_stage), which
-the pin clears at once and which sets one core cycle after the pin is
-released. The path from the pin ends at these flops, and each flop's path
-into its unit is timed within one core cycle.
+each unit through a stage of its own in nk_top (nk_reset_stage), a flop of
+the pin gated with the pin itself. The stage takes its unit into reset at once
+and releases it one core cycle after the pin is released. The release is
+timed from the flop into its unit within one core cycle, and the path from the
+pin into the units is cut at the gate.
 
 The core clock is the one clock known to run, so each crossing FIFO has a
 running side on the core and a free side on the port. The running side takes

@@ -815,7 +815,9 @@ lint-slang-default, -min           slang ``-Wextra -Werror``, with the waivers o
                                    ``lint/slang_waivers.f``, each with its reason
 elab-default, -min                 Yosys with read_slang (``scripts/elab.tcl``): no latch, no
                                    combinational loop (``scc``), no undriven net and no
-                                   multiply driven net (``check -assert``)
+                                   multiply driven net (``check -assert``), and the reset
+                                   of every unit of nk_top taken from a flop of its stage,
+                                   alone or gated with the core reset pin
 ================================== ===========================================================
 
 2.1 Targets on other seeds
