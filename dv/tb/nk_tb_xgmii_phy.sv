@@ -210,6 +210,10 @@ module nk_tb_xgmii_phy
                 wire_error(PORT, $sformatf("average gap below 12 bytes (deficit %0d)", tx_deficit));
                 tx_deficit = 0;
               end
+            end else begin
+              // A gap across link down or a port reset is not checked, and
+              // the transmitter starts its deficit afresh after it
+              tx_deficit = 0;
             end
             tx_active         = 1;
             tx_preamble       = 1;
