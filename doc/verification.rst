@@ -1632,13 +1632,13 @@ without counters, with the flags of their own fragments.
 9.2 Measured times
 ------------------
 
-``make ci`` counts 119 targets: ``lint``, ``elab`` and ``formal``, 13 unit
-targets, 101 top-level targets, ``coverage`` and ``mutants``. One run of
-``.ci/run`` on a fresh clone on eight cores, when it counted 96 top-level
-targets, took 36 minutes of wall time and 170 CPU-minutes, with the prebuild
-at 446 s (1,036 CPU-s), the formal proofs at 486 CPU-s and the mutant rows at
-6.0 minutes (34.0 CPU-minutes). No run held to two cores (``taskset -c
-0,1``) has been made on the present targets.
+``make ci`` counts 129 targets: ``lint``, ``elab`` and ``formal``, 14 unit
+targets, 110 top-level targets, ``coverage`` and ``mutants``. One run of
+``.ci/run`` on a fresh clone on eight cores, beside two layouts, took 35
+minutes of wall time and 220 CPU-minutes, with the prebuild at 283 s (1,685
+CPU-s), the formal proofs at 477 CPU-s and the mutant rows at 7.1 minutes
+(22.6 CPU-minutes). No run held to two cores (``taskset -c 0,1``) has been
+made on the present targets.
 
 A top-level run costs about the same at any table size, because every core
 and port clock edge evaluates the whole chip model, copies the sampled values

@@ -58,37 +58,40 @@ elaboration run on the default build and on the build with all five left out.
 ## 3 Results
 
 The results are listed in the table below, with the make target that
-measured each. Every figure was measured on the RTL of this tree, except
-where a row says otherwise. The runs were made before the last RTL commit,
-which only removes a define that none of them set. The CI run shared the machine with synthesis,
-the gate-level runs and the network runs, which raised its wall and CPU time.
+measured each. The rows of CI targets come from one run of `.ci/run` on a
+fresh clone of this tree, which shared the machine with two layouts. The
+rows of the precision and network runs, full-size synthesis and the
+gate-level netlist were measured on the RTL before this tree's unit reset
+stages, port reset crossings, bounded schedule catch-up, host ring stop,
+SYNC_PERIOD numbering and TT request ready, and have not been repeated
+(known issue 23).
 
 | Target or check | Figure | Make target |
 |---|---|---|
-| Whole CI run, aim 30 minutes | 119 passed, 0 failed, 0 listed known issues, in 60 minutes of wall time and 241 CPU-minutes (prebuild included) on 8 cores | `bash .ci/run` (`make ci`) |
+| Whole CI run, aim 30 minutes | 126 passed, 0 failed, 3 failed as listed known issues (`test-top-reset_phase`, `-s3`, `-min`), in 35 minutes of wall time and 220 CPU-minutes (prebuild included) on 8 cores | `bash .ci/run` (`make ci`) |
 | Lint, both builds | clean | `make lint` |
 | Elaboration, both builds | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests | 114 targets pass in the CI run | `make test` |
-| Dispatch: first word within one port clock of window start plus T_FIX, every port under RC and BE load | 10,184 TT frames, worst 4.130 ns on XGMII (limit 6.4 ns) and 4.384 ns on GMII (limit 8.0 ns), RC and BE offered at 103.6 to 107.9% of line rate on XGMII and 304.6 to 306.9% on GMII, no TT or RC loss, no frame in another class's window, 84,762 checks | `make test-dispatch` |
-| Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 98,909 checks | `make test-dispatch-overload` |
-| Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 7.66 ns (round 66), synchronized after 7 integration cycles, mean rate of the nodes +14.1 to +77.0 ppm, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks | `make test-precision` |
-| Precision with every CABLE_DELAY register 20 ns short | 24.13 ns (round 66), 7,639 checks | `make test-precision-short_cable` |
-| Synchronization tests of the test network | 9 of 9 pass | `make test-net-<name>` |
+| Unit and top-level tests | 121 targets pass in the CI run, and the 3 listed ones fail | `make test` |
+| Dispatch: first word within one port clock of window start plus T_FIX, every port under RC and BE load | 10,184 TT frames, worst 4.131 ns on XGMII (limit 6.4 ns) and 4.389 ns on GMII (limit 8.0 ns), RC and BE offered at 103.6 to 107.9% of line rate on XGMII and 304.6 to 306.9% on GMII, no TT or RC loss, no frame in another class's window, 84,651 checks | `make test-dispatch` |
+| Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 99,036 checks | `make test-dispatch-overload` |
+| Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 7.66 ns (round 66), synchronized after 7 integration cycles, mean rate of the nodes +14.1 to +77.0 ppm, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks (RTL before this tree, known issue 23) | `make test-precision` |
+| Precision with every CABLE_DELAY register 20 ns short | 24.13 ns (round 66), 7,639 checks (RTL before this tree, known issue 23) | `make test-precision-short_cable` |
+| Synchronization tests of the test network | 9 of 9 pass (RTL before this tree, known issue 23) | `make test-net-<name>` |
 | No TT or RC loss under BE overload | passes, 4,373 checks | `make test-top-be_overload` |
-| Host port at 1,518 bytes with 500 ns reads, target 10 Gb/s each way | 19.9 Gb/s to the network, 20.4 Gb/s to the host, register answers within 7 core cycles (bound 8) over 3,420 timed accesses | `make test-top-host_throughput` |
-| Clock steps at random instants under full load, L_STEP rule | passes on seeds 1, 15, 17 and 20 (53,807 checks on seed 1), worst TT error 4.127 ns XGMII and 4.643 ns GMII | `make test-top-step_load`, `-s15`, `-s17`, `-s20` |
+| Host port at 1,518 bytes with 500 ns reads, target 10 Gb/s each way | 19.9 Gb/s to the network, 20.4 Gb/s to the host, register answers within 7 core cycles (bound 8) over 3,422 timed accesses | `make test-top-host_throughput` |
+| Clock steps at random instants under full load, L_STEP rule | passes on seeds 1, 15, 17 and 20 (53,694 checks on seed 1), worst TT error 4.135 ns XGMII and 4.651 ns GMII, with the L_STEP rule applied after every forward step whatever its catch-up | `make test-top-step_load`, `-s15`, `-s17`, `-s20` |
 | Receive stamps with a step near the SFD | 692 stamps, none outside 0.84 ns | `make test-top-step_stamp` |
 | Held RC head beside short RC and BE traffic | every short gap while the long frame waited carried short frames (90 of 90 XGMII, 28 of 28 GMII), the long frame in 6 of 10 and 4 of 5 long gaps, 5,879 checks | `make test-top-rc_held` |
-| Choice to first word under buffer read contention, bound D_START + 38 ns after the window end | 105.9 ns on XGMII, 102.8 ns on GMII after the window end (67.9 and 64.8 ns after the latest choice, D_START 190 and 200 ns) | `make test-top-dstart_load` |
-| Quota drops on a 4,096-cell build | 325 drops left to timing, 325 counted, random mix passes | `make test-top-random_mix-reduced` |
+| Choice to first word under buffer read contention, bound D_START + 38 ns after the window end | 106.9 ns on XGMII, 102.0 ns on GMII after the window end (68.9 and 64.0 ns after the latest choice, D_START 190 and 200 ns) | `make test-top-dstart_load` |
+| Quota drops on a 4,096-cell build | 406 drops left to timing, 406 counted, random mix passes | `make test-top-random_mix-reduced` |
 | Formal proofs | 13 of 13 pass | `make formal` |
-| Coverage, limit 90% | 97.6% of lines, 96.1% of branches, every cover point hit, no exclusion | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, 28 killed, 2 waived, 33.6 CPU-minutes | `make mutants` |
+| Coverage, limit 90% | 97.7% of lines, 96.2% of branches, every cover point hit, no exclusion | `make coverage` |
+| Mutants (deliberate test bugs on copies) | 30 rows, 28 killed, 2 waived, 22.6 CPU-minutes | `make mutants` |
 | Sync startup model | no error in 264 states, the three variants that break a limit fail | `make model` |
-| Full-size synthesis, slow corner, before placement, core at 600 MHz | every clock met, core clock +268.97 ps, no failing endpoint, 1,497,441 cells, 247,670 flops, 5,184 macros (per unit in section 8 of the Verification Plan), 7.4 GB | `make synth` |
-| Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,472,133 cells, 216,682 flops, 981 macros; Icarus compile 12 minutes and 8.92 GB | `make gate-synth`, `make gate-sim` |
-| Gate-level netlist from unknown state | every control output known for 1,000 core cycles | `make gate-x` |
-| Gate-level netlist with traffic of every class | passes, 9,846 core cycles, TT first word within its allowed span | `make gate-traffic` |
+| Full-size synthesis, slow corner, before placement, core at 600 MHz | every clock met, core clock +268.97 ps, no failing endpoint, 1,497,441 cells, 247,670 flops, 5,184 macros (per unit in section 8 of the Verification Plan), 7.4 GB (RTL before this tree, known issue 23) | `make synth` |
+| Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,472,133 cells, 216,682 flops, 981 macros; Icarus compile 12 minutes and 8.92 GB (RTL before this tree, known issue 23) | `make gate-synth`, `make gate-sim` |
+| Gate-level netlist from unknown state | every control output known for 1,000 core cycles (RTL before this tree, known issue 23) | `make gate-x` |
+| Gate-level netlist with traffic of every class | passes, 9,846 core cycles, TT first word within its allowed span (RTL before this tree, known issue 23) | `make gate-traffic` |
 | Layout | see section 4 | `make pnr` |
 
 ## 4 Layout
@@ -96,33 +99,26 @@ the gate-level runs and the network runs, which raised its wall and CPU time.
 `make pnr` lays out each unit at a size that keeps every full-size macro,
 from one configuration (`syn/config.mk`) and one constraint file
 (`syn/constraint.sdc`). A unit still over 40,000 cells there is laid out as
-the sub-units that `syn/units.mk` lists. A layout meets its targets when
-every net is routed, no DRC violation is left, and setup and hold slack are
-not negative at the slow and fast corners. The latest layout of each unit is
-listed in the table below, with the cells of the finished layout where one
-met its targets and the cells after synthesis at the layout size otherwise.
-A layout of nk_mac, nk_queue or nk_sync was made on RTL files of that unit
-that are unchanged in this tree.
+the sub-units that `syn/units.mk` lists. The core pins of a layout are split
+at half the core period, so that the output delay on one side of a boundary
+and the input delay on the other add up to the period. The unit reset comes
+straight from the unit's stage flop in nk_top and is given a quarter of the
+period. A layout meets its targets when every net is routed, no DRC
+violation is left, and setup and hold slack are not negative at the slow and
+fast corners.
 
-| Unit | Layouts | Cells and macros | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
+The layouts made on these constraints are listed in the table below, with
+the cells of the finished layout. Layouts made before, on budgets of 40% on
+each side and with the reset timed as a chip pin, no longer count, and the
+other layouts have not been run on this tree.
+
+| Layout | Unit | Cells and macros | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
 |---|---|---|---|---|---|---|
-| nk_mac, XGMII | nk_mac_xgmii | 25,191 and 24 | +56.4/+275.9 | +53.2/+21.2 | 0 | met |
-| nk_mac, GMII | nk_mac_gmii | 22,129 and 24 | +10.6/+217.9 | +47.4/+16.3 | 0 | met |
-| nk_ingress | nk_ingress_port, nk_ingress_rest | 12,062 and 15, 28,190 and 3 | +163.7/+278.7 (nk_ingress_port) | +55.2/+21.9 (nk_ingress_port) | 0 | nk_ingress_port met in 27 minutes and 5.2 GB, nk_ingress_rest not laid out |
-| nk_lookup | nk_lookup | 28,236 and 44 | +147 after global routing | | | global routing with no overflow, detailed routing not run |
-| nk_buffer | nk_buf_write, nk_buffer_rest | not synthesized, 240 macros | | | | not laid out |
-| nk_queue | nk_queue | 20,522 and 2 at `NUM_VLS` 64 | +126.9/+248.3 | +53.6/+1.7 | 0 | met at `NUM_VLS` 64 |
-| nk_egress | nk_egress_guard, nk_egress_tt, nk_egress_rest | 35,474 and 0, 23,144 and 8, 12,250 and 7 | +59.7/+200.5 (nk_egress_rest) | +59.7/+21.3 (nk_egress_rest) | 0 | nk_egress_rest met in 35 minutes and 6.3 GB, the others through the floorplan only |
-| nk_sched | nk_sched_port, nk_sched_rest | | | | | not laid out |
-| nk_time | nk_time | 6,678 and 0 | +54.5/+570.6 | +39.2/+41.8 | 0 | met, 13 minutes and 3.0 GB |
-| nk_sync | nk_sync | 41,067 and 0 | +77.6/+351.0 | +51.8/+9.6 | 2 | missed with pins one track apart; with two tracks stopped in detailed routing |
-| nk_hostport | nk_host_tx, nk_host_rx, nk_host_desc, nk_hostport_rest | 13,629 and 14, 18,944 and 19, 38,727 and 0, not synthesized | +88.1/+220.1 (nk_host_tx) | +65.2/+22.9 (nk_host_tx) | 0 | nk_host_tx met in 29 minutes and 5.7 GB, nk_host_rx through the floorplan, nk_host_desc synthesized only |
-| nk_csr | nk_csr_stats, nk_csr_rest | 59,208 and 0, not synthesized | | | | not laid out, nk_csr_stats over the layout size |
-
-Both DRC violations of nk_sync are M5 spacing at the die edge beside its
-`i_clk` pin, with the pins one track apart. With two tracks its detailed
-routing was stopped after 115 minutes at 14.3 GB, with 11,093 violations
-after the first pass, to leave memory to synthesis and the gate-level test.
+| nk_ingress_port | nk_ingress | 11,969 and 15 | +162.6/+305.8 | +83.9/+29.2 | 0 | met in 52 minutes and 6.6 GB (second attempt; the first, with the unit reset at half the period, missed by 161.2 ps from the reset to its outputs) |
+| nk_queue | nk_queue (`NUM_VLS` 128, `NUM_CELLS` 256) | 7,739 and 3 | +36.8/+470.2 | +55.8/+14.3 | 0 | met in 28 minutes and 5.1 GB (second attempt; the first missed by 115.5 ps on the path from the register dequeue to the TT request ready, which the RTL no longer has) |
+| nk_time | nk_time | 6,711 and 0 | -0.8/+453.9 | +87.5/+40.8 | 0 | missed by 0.8 ps from `i_cmd` to `slew_left_r`; the second attempt, with setup repaired to a 20 ps margin, ended at -1.6 ps |
+| nk_buf_write | nk_buffer (`NUM_CELLS` 2,048) | 22,923 and 0 | -492.3/-250.3 | +80.3/+30.0 | 0 | missed, from `i_under_quota` to the bank outputs (known issue 22), 95 minutes and 11.8 GB |
+| nk_hostport_rest | nk_hostport | 4,808 and 0 | -84.3/-38.9 | +43.7/+50.7 | 0 | missed, from the stop of nk_host_tx to the stop input of nk_host_desc (known issue 22), 17 minutes |
 
 ## 5 Building and testing
 
@@ -154,10 +150,10 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_mac_xgmii, nk_mac_gmii, nk_time, nk_ingress_port, nk_egress_rest, nk_host_tx and nk_queue (at `NUM_VLS` 64) met every target, and most others have not been run. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they gave way to synthesis and the gate-level test. nk_sync is at 2 DRC violations (pins one track apart) after two attempts. |
+| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_ingress_port and nk_queue meet every target on the constraints of this tree, nk_time, nk_buf_write and nk_hostport_rest miss (section 4), and the others have not been run on these constraints. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they shared it with the changes and the CI run of this tree. Several layouts cannot meet before the RTL changes of known issue 22. nk_time is at -0.8 ps after two attempts. nk_sync was at 2 DRC violations on the earlier constraints after two attempts. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
-| 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 60 minutes and 241 CPU-minutes on 8 cores beside synthesis and the gate-level and network runs. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
-| 4 | The mutant rows take a seventh of the CPU time of CI, and waived rows M09 and M21 are not proved. | 33.6 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
+| 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 35 minutes and 220 CPU-minutes on 8 cores beside two layouts. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
+| 4 | The mutant rows take a tenth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 22.6 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
 | 5 | `test-top-dstart_load` does not reach the worst count of D_START. | The host port is not loaded. The worst first word came 105.9 ns (XGMII) and 102.8 ns (GMII) after the window end, against 228 and 238 ns. |
 | 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD). | A bound from the FIFO depths, not measured. |
 | 7 | A constant error on the CP path of a node leaves it at a fixed offset from the compression master. | About 20 ns for each CABLE_DELAY register 20 ns short (`make test-precision-short_cable`). |
@@ -175,7 +171,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
 | 21 | `test-top-reset_phase` and its `-s3` and `-min` runs fail. A receive reset that cuts a frame 37 to 56 ns (XGMII) or 277 ns (GMII) after its start sample, before any word of it has entered the crossing, counts it in no counter, where section 4.1 of the Interface Specification gives CNT_RX_CODE_ERR. A TT frame queued 2.6 us before a transmit reset of one port cycle is sent in its window after the reset, where section 6.6 drains it. With seed 3 the chip's assertion a_good_end_held of nk_mac_tx_count fires 714 ns into a receive reset of port 2, that port cuts two frames in the one reset, and its CNT_TX_FRAMES ends one below the frames it sent whole. | On this tree, seed 1: 25,380 checks passed and 7 failed (3 frames of 8 receive resets counted nowhere, 1 TT frame sent after a one-cycle transmit reset). The drain of section 6.6 appears to stop when the link returns before it reaches the queue of that VL. Not yet mended. |
-| 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) these layouts miss on such paths: nk_ingress_rest -528.6 ps (the grant of one port's request to another), nk_buf_write -481.3 ps, nk_sched_port -420.0 ps, nk_host_tx -365.5 ps, nk_sched_rest -270.5 ps, nk_egress_guard -267.9 ps (also deep logic behind `i_deq_qid`), nk_buffer_rest -28.9 ps (event wires passed through), and nk_time -45.5 ps (deep logic behind `i_cmd`). | Registering these paths changes the cycle timing between units, and was not done. Paths from a unit's reset into its outputs were measured at half the period and are not in this list, because a unit's reset now comes straight from its stage flop. |
+| 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) these layouts miss on such paths: nk_ingress_rest -528.6 ps (the grant of one port's request to another), nk_buf_write -481.3 ps, nk_sched_port -420.0 ps, nk_host_tx -365.5 ps, nk_sched_rest -270.5 ps, nk_egress_guard -267.9 ps (also deep logic behind `i_deq_qid`), nk_buffer_rest -28.9 ps (event wires passed through), and nk_time -45.5 ps (deep logic behind `i_cmd`). In layout, nk_buf_write ends at -492.3 ps and nk_hostport_rest at -84.3 ps (the stop of nk_host_tx into nk_host_desc, which takes it in the same cycle). | Registering these paths changes the cycle timing between units, and was not done. Paths from a unit's reset into its outputs were measured at half the period and are not in this list, because a unit's reset now comes straight from its stage flop. |
 | 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering and TT request ready. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
 | 25 | After SYNC_PERIOD is written from A to B and back to A with no close at B in between, the backward-step guard compares against the last close made at A. | It can misfire only when about 65,528 or more cycles of A pass during one cycle of B. |
