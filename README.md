@@ -110,7 +110,7 @@ fast corners.
 The layouts made on these constraints are listed in the table below, with
 the cells of the finished layout. Layouts made before, on budgets of 40% on
 each side and with the reset timed as a chip pin, no longer count, and the
-other layouts have not been run on this tree.
+other layouts have not been completed on this tree.
 
 | Layout | Unit | Cells and macros | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
 |---|---|---|---|---|---|---|
@@ -150,7 +150,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_ingress_port and nk_queue meet every target on the constraints of this tree, nk_time, nk_buf_write and nk_hostport_rest miss (section 4), and the others have not been run on these constraints. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they shared it with the changes and the CI run of this tree. Several layouts cannot meet before the RTL changes of known issue 22. nk_time is at -0.8 ps after two attempts. nk_sync was at 2 DRC violations on the earlier constraints after two attempts. |
+| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_ingress_port and nk_queue meet every target on the constraints of this tree, nk_time, nk_buf_write and nk_hostport_rest miss (section 4), and no other layout has been completed on these constraints. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they shared it with the changes and the CI run of this tree. Several layouts cannot meet before the RTL changes of known issue 22. nk_time is at -0.8 ps after two attempts. nk_sync was at 2 DRC violations on the earlier constraints after two attempts. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
 | 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 35 minutes and 220 CPU-minutes on 8 cores beside two layouts. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
 | 4 | The mutant rows take a tenth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 22.6 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
