@@ -1520,7 +1520,9 @@ Each unit is laid out at a size at which every array that is a macro at full
 size is still a macro, so that no layout holds flops in place of a macro of
 the product. A unit still over the 40,000-cell layout size there is laid out
 as sub-units. The rest of a unit is its top with its other layouts as black
-boxes, whose pins become pins of the rest. nk_egress and nk_sched are laid
+boxes, whose pins become pins of the rest. The statistics counters of
+nk_csr are one such layout, split again into the counters of one port
+(nk_csr_stats_port) and their rest. nk_egress and nk_sched are laid
 out for port 0 (XGMII) with the parameters that the chip gives that port. The
 layouts of each unit are listed in the table below.
 
@@ -1540,7 +1542,8 @@ nk_time      full size                      nk_time
 nk_sync      full size                      nk_sync
 nk_hostport  full size                      nk_host_tx, nk_host_rx, nk_host_desc,
                                             nk_hostport_rest
-nk_csr       full size                      nk_csr_stats, nk_csr_rest
+nk_csr       full size                      nk_csr_stats_port, nk_csr_stats_rest,
+                                            nk_csr_rest
 ============ ============================== ============================================
 
 The pin-heavy layouts place their pins two tracks apart on M4 to M7, because

@@ -87,120 +87,23 @@ module nk_csr_stats
   logic [NUM_PORTS-1:0][31:0] port_word_d2;
 
   if (EN_STATISTICS) begin : g_counters
-    logic                                          read_d1;
-    nk_cnt_ev_t [NUM_PORTS-1:0]                    cnt_ev_r;
-    nk_cnt_ev_t [NUM_PORTS-1:0]                    port_cnt_ev_r;
-    logic       [NUM_PORTS-1:0][NUM_CNT-1:0][31:0] count_r;
+    logic read_d1;
 
     assign read_d1 = access_d1 && stats_hit_d1 && !write_d1;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-      nk_len_ev_t        rx_len_r;
-      nk_len_ev_t        tx_len_r;
-      logic       [31:0] rx_lo_r;
-      logic              rx_carry_r;
-      logic       [31:0] rx_hi_r;
-      logic       [31:0] rx_hi_snap_r;
-      logic       [31:0] tx_lo_r;
-      logic              tx_carry_r;
-      logic       [31:0] tx_hi_r;
-      logic       [31:0] tx_hi_snap_r;
-      logic              port_read;
-
-      assign port_read = read_d1 && (port_d1 == PORT_W'(p));
-
-      // Event inputs
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          cnt_ev_r[p]      <= '0;
-          port_cnt_ev_r[p] <= '0;
-          rx_len_r         <= '0;
-          tx_len_r         <= '0;
-        end else begin
-          cnt_ev_r[p]      <= i_cnt_ev[p];
-          port_cnt_ev_r[p] <= i_port_cnt_ev[p];
-          rx_len_r         <= i_rx_len_ev[p];
-          tx_len_r         <= i_tx_len_ev[p];
-        end
-      end
-
-      // Event counters
-      for (genvar c = 0; c < NUM_CNT; c++) begin : g_cnt
-        logic [1:0] events;
-
-        assign events = 2'(cnt_ev_r[p][c]) + 2'(port_cnt_ev_r[p][c]);
-
-        always_ff @(posedge i_clk) begin
-          if (!i_rst_n) begin
-            count_r[p][c] <= '0;
-          end else if (clear_d1) begin
-            count_r[p][c] <= 32'(events);
-          end else begin
-            count_r[p][c] <= count_r[p][c] + 32'(events);
-          end
-        end
-      end
-
-      // Byte counters carry into the high word one cycle later so that each
-      // stage holds a single 32-bit add.
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          rx_lo_r      <= '0;
-          rx_carry_r   <= 1'b0;
-          rx_hi_r      <= '0;
-          rx_hi_snap_r <= '0;
-          tx_lo_r      <= '0;
-          tx_carry_r   <= 1'b0;
-          tx_hi_r      <= '0;
-          tx_hi_snap_r <= '0;
-        end else if (clear_d1) begin
-          rx_lo_r      <= rx_len_r.valid ? 32'(rx_len_r.len) : '0;
-          rx_carry_r   <= 1'b0;
-          rx_hi_r      <= '0;
-          rx_hi_snap_r <= '0;
-          tx_lo_r      <= tx_len_r.valid ? 32'(tx_len_r.len) : '0;
-          tx_carry_r   <= 1'b0;
-          tx_hi_r      <= '0;
-          tx_hi_snap_r <= '0;
-        end else begin
-          if (rx_len_r.valid) begin
-            {rx_carry_r, rx_lo_r} <= {1'b0, rx_lo_r} + 33'(rx_len_r.len);
-          end else begin
-            rx_carry_r <= 1'b0;
-          end
-          rx_hi_r <= rx_hi_r + 32'(rx_carry_r);
-
-          if (tx_len_r.valid) begin
-            {tx_carry_r, tx_lo_r} <= {1'b0, tx_lo_r} + 33'(tx_len_r.len);
-          end else begin
-            tx_carry_r <= 1'b0;
-          end
-          tx_hi_r <= tx_hi_r + 32'(tx_carry_r);
-
-          if (port_read && idx_d1 == STAT_IDX_W'(STAT_RX_BYTES_LO)) begin
-            rx_hi_snap_r <= rx_hi_r + 32'(rx_carry_r);
-          end
-          if (port_read && idx_d1 == STAT_IDX_W'(STAT_TX_BYTES_LO)) begin
-            tx_hi_snap_r <= tx_hi_r + 32'(tx_carry_r);
-          end
-        end
-      end
-
-      // Word select
-      always_ff @(posedge i_clk) begin
-        port_word_d2[p] <= '0;
-        if (idx_d1 < STAT_IDX_W'(NUM_CNT)) begin
-          port_word_d2[p] <= count_r[p][idx_d1];
-        end else begin
-          case (idx_d1)
-            STAT_IDX_W'(STAT_RX_BYTES_LO): port_word_d2[p] <= rx_lo_r;
-            STAT_IDX_W'(STAT_RX_BYTES_HI): port_word_d2[p] <= rx_hi_snap_r;
-            STAT_IDX_W'(STAT_TX_BYTES_LO): port_word_d2[p] <= tx_lo_r;
-            STAT_IDX_W'(STAT_TX_BYTES_HI): port_word_d2[p] <= tx_hi_snap_r;
-            default:                       port_word_d2[p] <= '0;
-          endcase
-        end
-      end
+      nk_csr_stats_port u_port (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_read     (read_d1 && (port_d1 == PORT_W'(p))),
+          .i_clear    (clear_d1),
+          .i_idx      (idx_d1),
+          .i_cnt_ev   (i_cnt_ev[p]),
+          .i_port_ev  (i_port_cnt_ev[p]),
+          .i_rx_len_ev(i_rx_len_ev[p]),
+          .i_tx_len_ev(i_tx_len_ev[p]),
+          .o_word     (port_word_d2[p])
+      );
     end
   end else begin : g_no_counters
     logic unused_events;

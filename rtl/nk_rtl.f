@@ -20,6 +20,7 @@ rtl/nk_mac_pkg.sv
 rtl/nk_sched_pkg.sv
 rtl/nk_csr_axil.sv
 rtl/nk_csr_regs.sv
+rtl/nk_csr_stats_port.sv
 rtl/nk_csr_stats.sv
 rtl/nk_csr_fault.sv
 rtl/nk_csr.sv

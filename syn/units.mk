@@ -19,25 +19,27 @@ NK_LAYOUTS_nk_buffer   := nk_buf_write nk_buffer_rest
 NK_LAYOUTS_nk_egress   := nk_egress_guard nk_egress_tt nk_egress_rest
 NK_LAYOUTS_nk_sched    := nk_sched_port nk_sched_rest
 NK_LAYOUTS_nk_hostport := nk_host_tx nk_host_rx nk_host_desc nk_hostport_rest
-NK_LAYOUTS_nk_csr      := nk_csr_stats nk_csr_rest
+NK_LAYOUTS_nk_csr      := nk_csr_stats_port nk_csr_stats_rest nk_csr_rest
 
 NK_LAYOUTS := $(foreach unit,$(NK_LAYOUT_UNITS),$(or $(NK_LAYOUTS_$(unit)),$(unit)))
 
-NK_MODULE_nk_mac_xgmii     := nk_mac
-NK_MODULE_nk_mac_gmii      := nk_mac
-NK_MODULE_nk_ingress_rest  := nk_ingress
-NK_MODULE_nk_buffer_rest   := nk_buffer
-NK_MODULE_nk_egress_rest   := nk_egress
-NK_MODULE_nk_sched_rest    := nk_sched
-NK_MODULE_nk_hostport_rest := nk_hostport
-NK_MODULE_nk_csr_rest      := nk_csr
+NK_MODULE_nk_mac_xgmii      := nk_mac
+NK_MODULE_nk_mac_gmii       := nk_mac
+NK_MODULE_nk_ingress_rest   := nk_ingress
+NK_MODULE_nk_buffer_rest    := nk_buffer
+NK_MODULE_nk_egress_rest    := nk_egress
+NK_MODULE_nk_sched_rest     := nk_sched
+NK_MODULE_nk_hostport_rest  := nk_hostport
+NK_MODULE_nk_csr_stats_rest := nk_csr_stats
+NK_MODULE_nk_csr_rest       := nk_csr
 
-NK_BLACKBOXES_nk_ingress_rest  := nk_ingress_port
-NK_BLACKBOXES_nk_buffer_rest   := nk_buf_write
-NK_BLACKBOXES_nk_egress_rest   := nk_egress_guard nk_egress_tt
-NK_BLACKBOXES_nk_sched_rest    := nk_sched_port
-NK_BLACKBOXES_nk_hostport_rest := nk_host_tx nk_host_rx nk_host_desc
-NK_BLACKBOXES_nk_csr_rest      := nk_csr_stats
+NK_BLACKBOXES_nk_ingress_rest   := nk_ingress_port
+NK_BLACKBOXES_nk_buffer_rest    := nk_buf_write
+NK_BLACKBOXES_nk_egress_rest    := nk_egress_guard nk_egress_tt
+NK_BLACKBOXES_nk_sched_rest     := nk_sched_port
+NK_BLACKBOXES_nk_hostport_rest  := nk_host_tx nk_host_rx nk_host_desc
+NK_BLACKBOXES_nk_csr_stats_rest := nk_csr_stats_port
+NK_BLACKBOXES_nk_csr_rest       := nk_csr_stats
 
 # ============================================================================
 # Build parameters and layout sizes
@@ -81,7 +83,7 @@ NK_SIZE_nk_sched_rest   := SCHED_DEPTH 64
 # with its neighbours one track apart.
 NK_DENSE_PINS := nk_buffer nk_ingress nk_lookup nk_egress nk_sched nk_sync nk_buf_write nk_buffer_rest \
                  nk_ingress_rest nk_egress_tt nk_egress_rest nk_sched_rest \
-                 nk_csr_rest nk_hostport_rest
+                 nk_csr_stats_rest nk_csr_rest nk_hostport_rest
 
 # Layouts with many macros, which get wider channels between them
 NK_MACRO_ROOM := nk_lookup nk_buffer_rest nk_egress_tt nk_egress_rest
