@@ -1495,9 +1495,11 @@ Each collection is closed once. A step that moves local time back across a
 close resumes with the next cycle, and a step forward skips the closes it
 passes. A collection whose close a forward step skipped has not been closed,
 so a later backward step to before its close instant opens it again and it
-is closed there. A SYNC_PERIOD write of a new value numbers the cycles
-afresh, and the collection open after it is the first whose close at the new
-period lies ahead, whatever was closed at the old period. INTEG_CYCLE shows
+is closed there. A SYNC_PERIOD write of a value other than the one in force
+numbers the cycles afresh, also when it returns to an earlier value, and the
+collection open after it is the first whose close at the new period lies
+ahead, whatever was closed before the write. A write of the value in force
+leaves the numbering and the last close as they were. INTEG_CYCLE shows
 the number of the collection now open, which advances at each close. A step
 or a SYNC_PERIOD write that takes effect while a collection is being closed,
 in the few core cycles between its close and the application of the rules of

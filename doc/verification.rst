@@ -204,11 +204,13 @@ test-nk_sync                      register rules and refusals (SYNC_K of 3, thre
                                   across the close, a client in INTEGRATE whose SYNC_PERIOD is
                                   written in mid-cycle from 10,000 to 20,000 and then to 7,000, with
                                   INTEG_CYCLE and every close instant against local time and a step
-                                  back across a close at the new period, masters that follow the
+                                  back across a close at the new period, SYNC_PERIOD written to
+                                  1 s and back with a step of 1.5 to 6.5 cycles back or of about
+                                  65,533 cycles forward in between, masters that follow the
                                   compression master with IN frames 40 ns late (SYNC_BIAS loads
                                   40 ns and the CM never slews), the delay then raised to 100 ns
                                   (SYNC_BIAS 1/64 of the way per collection, still no slew) and a
-                                  host step that clears SYNC_BIAS, and a random mix; 41 runs on
+                                  host step that clears SYNC_BIAS, and a random mix; 43 runs on
                                   fixed seeds
 test-regs                         ``sw/nk_regs.h`` against ``nk_pkg`` and ``nk_csr_pkg``: every
                                   register, block and table address and size, the port register

@@ -72,7 +72,6 @@ module nk_sync_cycle
   logic                         passed;
   logic                         advance;
   logic                         catch_up;
-  logic         [         31:0] track_period_r;
 
   assign rem_shift = {rem_r[31:0], num_r[TIME_NS_W-1]};
   assign rem_ge    = rem_shift >= {1'b0, i_cfg.period};
@@ -80,27 +79,25 @@ module nk_sync_cycle
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      trk_r          <= TRK_RUN;
-      iter_r         <= '0;
-      col_start_r    <= '0;
-      col_num_r      <= '0;
-      backoff_r      <= '0;
-      settling_r     <= 1'b1;
-      fresh_r        <= 3'(FRESH_CYCLES);
-      rem_r          <= '0;
-      quot_r         <= '0;
-      track_period_r <= RESET_PERIOD;
+      trk_r       <= TRK_RUN;
+      iter_r      <= '0;
+      col_start_r <= '0;
+      col_num_r   <= '0;
+      backoff_r   <= '0;
+      settling_r  <= 1'b1;
+      fresh_r     <= 3'(FRESH_CYCLES);
+      rem_r       <= '0;
+      quot_r      <= '0;
     end else if (i_restart) begin
       trk_r      <= TRK_START;
       settling_r <= 1'b1;
     end else begin
       case (trk_r)
         TRK_START: begin
-          trk_r          <= TRK_DIVIDE;
-          iter_r         <= 7'(DIV_STEPS);
-          rem_r          <= '0;
-          quot_r         <= '0;
-          track_period_r <= i_cfg.period;
+          trk_r  <= TRK_DIVIDE;
+          iter_r <= 7'(DIV_STEPS);
+          rem_r  <= '0;
+          quot_r <= '0;
         end
 
         TRK_DIVIDE: begin
@@ -160,19 +157,21 @@ module nk_sync_cycle
   logic [         15:0] expect_num_r;
   logic [TIME_NS_W-1:0] close_at_r;
   logic [         15:0] closed_num_r;
-  logic [         31:0] closed_period_r;
-  logic                 same_period_r;
+  logic                 closed_valid_r;
+  logic [         31:0] period_r;
+  logic                 period_changed;
   logic [         15:0] since_closed;
   logic                 repeat_close;
 
   // A step back would otherwise close the last cycles a second time. The
   // tracker moves on over a collection already closed, so that the one open
-  // after the step is the next cycle's. The last close is kept with the
-  // period that numbered it, and after a SYNC_PERIOD write of another value
-  // it holds nothing back, because the numbers of the two periods differ.
-  assign since_closed = expect_num_r - closed_num_r;
-  assign repeat_close = same_period_r && (since_closed == '0 || since_closed >= 16'hFFF8);
-  assign catch_up     = repeat_close;
+  // after the step is the next cycle's. A change of SYNC_PERIOD forgets the
+  // last close, even on a return to an earlier value, because the cycles are
+  // then numbered afresh.
+  assign period_changed = i_cfg.period != period_r;
+  assign since_closed   = expect_num_r - closed_num_r;
+  assign repeat_close   = closed_valid_r && (since_closed == '0 || since_closed >= 16'hFFF8);
+  assign catch_up       = repeat_close;
 
   always_ff @(posedge i_clk) begin
     expect_r     <= col_start_r + TIME_NS_W'(expect_offset_r);
@@ -196,20 +195,22 @@ module nk_sync_cycle
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      compare_en_r    <= 1'b0;
-      closed_num_r    <= '0;
-      closed_period_r <= '0;
-      same_period_r   <= 1'b0;
-      o_close         <= 1'b0;
-      o_close_num     <= '0;
-      o_close_expect  <= '0;
+      compare_en_r   <= 1'b0;
+      closed_num_r   <= '0;
+      closed_valid_r <= 1'b0;
+      period_r       <= RESET_PERIOD;
+      o_close        <= 1'b0;
+      o_close_num    <= '0;
+      o_close_expect <= '0;
     end else begin
-      compare_en_r  <= 1'b1;
-      same_period_r <= closed_period_r == track_period_r;
-      o_close       <= advance && !settling_r && !repeat_close;
-      if (advance && !settling_r && !repeat_close) begin
-        closed_num_r    <= expect_num_r;
-        closed_period_r <= track_period_r;
+      compare_en_r <= 1'b1;
+      period_r     <= i_cfg.period;
+      o_close      <= advance && !settling_r && !repeat_close;
+      if (period_changed) begin
+        closed_valid_r <= 1'b0;
+      end else if (advance && !settling_r && !repeat_close) begin
+        closed_num_r   <= expect_num_r;
+        closed_valid_r <= 1'b1;
       end
       if (advance) begin
         o_close_num    <= expect_num_r;
@@ -230,9 +231,8 @@ module nk_sync_cycle
   a_close_only_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_close |-> !$past(settling_r));
 
-  a_track_period :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   trk_r == TRK_RUN && !i_restart |-> track_period_r == i_cfg.period);
+  a_period_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) period_changed |-> i_restart);
 
   a_period_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.period >= MIN_PERIOD_NS);

@@ -864,6 +864,54 @@ task automatic test_period_write();
   check(dut_state == ST_INTEGRATE, "client without CP left INTEGRATE");
 endtask
 
+// Writes a period too long to close in the test, and checks the collection
+// open at it
+task automatic away_write(longint period);
+  reg_write(R_PERIOD, 32'(period));
+  wait_cycles(120);
+  integ_cycle_expect(open_collection(now_ns(), period), $sformatf("after a write of %0d", period));
+endtask
+
+// SYNC_PERIOD is written away from PERIOD and back with no close in between,
+// once after a step back of one to six cycles of PERIOD and once after a step
+// forward of nearly 65,536 of them, which brings the cycle number back to
+// just behind the last close. The return numbers the cycles afresh, so the
+// collection open after it is the first whose close lies ahead.
+task automatic test_period_return();
+  // No close at this period falls in the test
+  localparam longint AWAY = 1_000_000_000;
+  localparam int RESTART_CYCLES = 120;
+  longint back;
+
+  reg_write(R_PERIOD, PERIOD);
+  reg_write(R_MAX_TX_DELAY, MAX_TX);
+  reg_write(R_ACC_WINDOW, ACC);
+  reg_write(R_COMP_DELAY, COMP);
+  reg_write(R_PORTS, 'h0F);
+  reg_write(R_CP_VL, CP_VL);
+  bench_ports = 'h0F;
+  reg_write(R_CTRL, 32'h1);
+
+  while (now_ns() < 80000) wait_cycles(100);
+  closes_expect(open_collection(now_ns(), PERIOD), PERIOD, 2);
+
+  // Step back while away
+  away_write(AWAY);
+  back = longint'($urandom_range(1, 6)) * PERIOD + PERIOD / 2;
+  host_step(-back);
+  wait_cycles(RESTART_CYCLES);
+  integ_cycle_expect(open_collection(now_ns(), AWAY), $sformatf("after a step of -%0d ns", back));
+  period_change(AWAY, PERIOD, now_ns() + 2000);
+
+  // Step forward while away, to just short of 65,536 cycles of PERIOD on
+  away_write(AWAY);
+  host_step(65533 * longint'(PERIOD) + longint'($urandom_range(0, PERIOD / 2)));
+  wait_cycles(RESTART_CYCLES);
+  integ_cycle_expect(open_collection(now_ns(), AWAY), "after a step of 65,533 cycles");
+  period_change(AWAY, PERIOD, now_ns() + 2000);
+  check(dut_state == ST_INTEGRATE, "client without CP left INTEGRATE");
+endtask
+
 // ==========================================================================
 // Random mix
 // ==========================================================================
@@ -933,6 +981,7 @@ task automatic run_test(string name);
     "reset": test_reset();
     "late_close": test_late_close();
     "period_write": test_period_write();
+    "period_return": test_period_return();
     "random": test_random();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
