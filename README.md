@@ -174,5 +174,5 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) these layouts miss on such paths: nk_ingress_rest -528.6 ps (the grant of one port's request to another), nk_buf_write -481.3 ps, nk_sched_port -420.0 ps, nk_host_tx -365.5 ps, nk_sched_rest -270.5 ps, nk_egress_guard -267.9 ps (also deep logic behind `i_deq_qid`), nk_buffer_rest -28.9 ps (event wires passed through), and nk_time -45.5 ps (deep logic behind `i_cmd`). In layout, nk_buf_write ends at -492.3 ps and nk_hostport_rest at -84.3 ps (the stop of nk_host_tx into nk_host_desc, which takes it in the same cycle). | Registering these paths changes the cycle timing between units, and was not done. Paths from a unit's reset into its outputs were measured at half the period and are not in this list, because a unit's reset now comes straight from its stage flop. |
 | 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering and TT request ready. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
-| 25 | After SYNC_PERIOD is written from A to B and back to A with no close at B in between, the backward-step guard compares against the last close made at A. | It can misfire only when about 65,528 or more cycles of A pass during one cycle of B. |
+| 25 | The backward-step guard of nk_sync holds back only the last close and the eight collections before it, compared as 16-bit cycle numbers. After a step back across ten or more closes, every collection of those closes is closed a second time. A step forward that passes 65,527 to 65,535 closes, or that many more than a multiple of 65,536, also skips the next one to nine collections, whose closes still lie ahead. | Reasoned from the RTL, not tested. Section 9.3 of the Interface Specification closes each collection once whatever the step. A SYNC_PERIOD write that changes the period clears the guard. |
 | 26 | The fault-time check of the top-level tests (every record after zero and no later than the latest local time reached) has not been shown to fail on the old check's false case. | No present test logs a fault while local time is ahead of simulation time. |

@@ -75,7 +75,9 @@ live row, with the line at which the fault was applied in that run.
 | M51 | `nk_sync_mid.sv` | 308 | other | stuck-at 0 | `test-nk_sync` | killed, check |
 
 Row M51 replaced M26, whose line was rewritten after that run, and its verdict
-comes from a run of that row alone (`scripts/mutants.py run M51`). Of the 30 rows, 28 were killed. The two waived rows (M09 and M21) survived,
+comes from a run of that row alone (`scripts/mutants.py run M51`). The verdict
+of M35 comes from a run of that row alone (`make mutant-M35`) after a later
+change to its file moved its line. Of the 30 rows, 28 were killed. The two waived rows (M09 and M21) survived,
 which their waivers allow for. The rows took 15.0 minutes of wall time and 41.9
 CPU-minutes, three at a time, after 7 minutes for the tests on the unmodified
 tree.
