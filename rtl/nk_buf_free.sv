@@ -259,6 +259,9 @@ module nk_buf_free
   logic [  CELL_CNT_W-1:0]                 free_cells_r;
   logic [NUM_QCLASSES-1:0][CELL_CNT_W-1:0] used_out_r;
 
+  // The writer pops a cell in the cycle between its quota check and the next
+  // one, so the class state for the next check counts that pop. Both
+  // comparisons are made ahead of the pop, which only selects one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       used_r       <= '0;
@@ -271,7 +274,9 @@ module nk_buf_free
                    + CELL_CNT_W'(i_alloc && (i_alloc_qclass == nk_qclass_e'(q)))
                    - ((append && (append_chain.qclass == nk_qclass_e'(q)))
                       ? CELL_CNT_W'(append_chain.cells) : '0);
-        under_r[q] <= (used_r[q] < i_quota[q]);
+        under_r[q] <= (i_alloc && (i_alloc_qclass == nk_qclass_e'(q)))
+                    ? ((CELL_CNT_W + 1)'(used_r[q]) + 1'b1 < (CELL_CNT_W + 1)'(i_quota[q]))
+                    : (used_r[q] < i_quota[q]);
       end
       free_cells_r <= fl_count_r + CELL_CNT_W'(pf_count);
       used_out_r   <= used_r;
@@ -307,6 +312,9 @@ module nk_buf_free
 
   a_walk_odd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_walk_re_nxt && i_phase));
+
+  a_alloc_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc && i_phase));
 
   a_alloc_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc && !pf_valid));

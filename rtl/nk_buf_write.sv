@@ -29,8 +29,8 @@ module nk_buf_write
     input  logic       [NUM_QCLASSES-1:0] i_under_quota,
     input  logic                          i_end_room,
 
-    // Cell write of the next cycle, word 0 to bank 0 in even cycles and
-    // word 1 to bank 1 in odd cycles
+    // Cell write of the next cycle, word 1 to bank 1 in odd cycles and
+    // word 0 to bank 0 in the even cycle after
     output logic                                 o_bank_we_nxt,
     output logic [        CELL_W-1:0]            o_bank_addr_nxt,
     output logic [WORDS_PER_CELL-1:0][ROW_W-1:0] o_bank_wdata,
@@ -46,9 +46,9 @@ module nk_buf_write
     output logic        o_eof_hint,
 
     // Quota drops
-    output nk_cnt_ev_t [NUM_PORTS-1:0] o_cnt_ev,
-    output logic                       o_fault_valid,
-    output nk_fault_t                  o_fault
+    output logic      [NUM_PORTS-1:0] o_quota_drop,
+    output logic                      o_fault_valid,
+    output nk_fault_t                 o_fault
 );
 
   // ==========================================================================
@@ -151,7 +151,7 @@ module nk_buf_write
   assign o_eof_hint = w1_valid_r && w1_eof_r;
 
   // ==========================================================================
-  // Allocation and frame state, odd cycles
+  // Quota check and frame state, odd cycles
   // ==========================================================================
 
   logic       [NUM_PORTS-1:0]              open_r;
@@ -172,22 +172,19 @@ module nk_buf_write
   logic                                    commit;
   logic                                    free_partial;
 
-  assign qclass         = qclass_of(w1_info_r.cls);
-  assign first          = w1_sof_r;
-  assign alive          = first || alive_r[w1_port_r];
-  assign err_end        = w1_eof_r && w1_err_r;
-  assign need_alloc     = w1_valid_r && alive && !err_end;
+  assign qclass       = qclass_of(w1_info_r.cls);
+  assign first        = w1_sof_r;
+  assign alive        = first || alive_r[w1_port_r];
+  assign err_end      = w1_eof_r && w1_err_r;
+  assign need_alloc   = w1_valid_r && alive && !err_end;
   // A cell taken with no free cell held for it is refused even if a release
   // has brought its class below the quota since the grant
-  assign alloc          = need_alloc && i_under_quota[qclass] && !w1_no_room_r;
-  assign quota_fail     = need_alloc && (!i_under_quota[qclass] || w1_no_room_r);
-  assign written        = first ? '0 : cells_r[w1_port_r];
-  assign frame_head     = first ? i_alloc_cell : head_r[w1_port_r];
-  assign commit         = alloc && w1_eof_r;
-  assign free_partial   = w1_valid_r && alive && (quota_fail || err_end) && (written != '0);
-
-  assign o_alloc        = alloc;
-  assign o_alloc_qclass = qclass;
+  assign alloc        = need_alloc && i_under_quota[qclass] && !w1_no_room_r;
+  assign quota_fail   = need_alloc && (!i_under_quota[qclass] || w1_no_room_r);
+  assign written      = first ? '0 : cells_r[w1_port_r];
+  assign frame_head   = first ? i_alloc_cell : head_r[w1_port_r];
+  assign commit       = alloc && w1_eof_r;
+  assign free_partial = w1_valid_r && alive && (quota_fail || err_end) && (written != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,15 +209,42 @@ module nk_buf_write
   end
 
   // ==========================================================================
-  // Encode and write, held for the two-cycle slot
+  // Pop, encode and write, even and odd cycles
   // ==========================================================================
 
-  logic [WORDS_PER_CELL-1:0][ROW_W-1:0] row;
-  logic [WORDS_PER_CELL-1:0][ROW_W-1:0] row_r;
-  logic                                 write_r;
-  logic                                 link_r;
-  logic [        CELL_W-1:0]            addr_r;
-  logic [        CELL_W-1:0]            link_addr_r;
+  // The allocation is registered, so that no path runs from the free list's
+  // occupancy and prefetch head to the bank controls. The cell is popped and
+  // counted in the even cycle after its check, and is still the prefetch head
+  // then because only this writer pops. Word 1 is written in the odd cycle
+  // after the pop and word 0 in the even cycle after that.
+  logic                                       alloc_r;
+  logic                                       word0_r;
+  nk_qclass_e                                 alloc_qclass_r;
+  logic       [        CELL_W-1:0]            cell_r;
+  logic       [WORDS_PER_CELL-1:0][ROW_W-1:0] row;
+  logic       [WORDS_PER_CELL-1:0][ROW_W-1:0] row_r;
+  logic                                       link_r;
+  logic       [        CELL_W-1:0]            link_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r <= 1'b0;
+      word0_r <= 1'b0;
+      link_r  <= 1'b0;
+    end else begin
+      alloc_r <= alloc;
+      word0_r <= alloc_r;
+      link_r  <= alloc && !first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) begin
+      alloc_qclass_r <= qclass;
+      cell_r         <= i_alloc_cell;
+      link_addr_r    <= prev_r[w1_port_r];
+    end
+  end
 
   for (genvar w = 0; w < WORDS_PER_CELL; w++) begin : g_word
     for (genvar lane = 0; lane < ECC_LANES; lane++) begin : g_lane
@@ -231,40 +255,25 @@ module nk_buf_write
     end
   end
 
-  logic              write_nxt;
-  logic [CELL_W-1:0] addr_nxt;
-
-  // The next values also feed the bank controls, which are registered in
-  // copies at the RAM tiles
-  assign write_nxt = !i_rst_n ? 1'b0 : (i_phase ? alloc : write_r);
-  assign addr_nxt  = alloc ? i_alloc_cell : addr_r;
-
+  // The capture register still holds the cell in the pop cycle, because the
+  // next grant loads it at the end of that cycle
   always_ff @(posedge i_clk) begin
-    write_r <= write_nxt;
-    addr_r  <= addr_nxt;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      link_r <= 1'b0;
-    end else if (i_phase) begin
-      link_r <= alloc && !first;
+    if (alloc_r) begin
+      row_r <= row;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (alloc) begin
-      row_r       <= row;
-      link_addr_r <= prev_r[w1_port_r];
-    end
-  end
+  assign o_alloc         = alloc_r;
+  assign o_alloc_qclass  = alloc_qclass_r;
 
-  assign o_bank_we_nxt   = write_nxt;
-  assign o_bank_addr_nxt = addr_nxt;
+  // The controls also feed the bank mux, and are registered in copies at the
+  // RAM tiles
+  assign o_bank_we_nxt   = i_rst_n && (alloc_r || word0_r);
+  assign o_bank_addr_nxt = cell_r;
   assign o_bank_wdata    = row_r;
-  assign o_link_we    = link_r && !i_phase;
-  assign o_link_addr  = link_addr_r;
-  assign o_link_next  = addr_r;
+  assign o_link_we       = link_r;
+  assign o_link_addr     = link_addr_r;
+  assign o_link_next     = cell_r;
 
   // ==========================================================================
   // Frame end record and drop events
@@ -272,21 +281,21 @@ module nk_buf_write
 
   logic                        end_valid_r;
   nk_buf_end_t                 end_r;
-  nk_cnt_ev_t  [NUM_PORTS-1:0] cnt_ev_r;
+  logic        [NUM_PORTS-1:0] quota_drop_r;
   logic                        fault_valid_r;
   nk_fault_t                   fault_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       end_valid_r   <= 1'b0;
-      cnt_ev_r      <= '0;
+      quota_drop_r  <= '0;
       fault_valid_r <= 1'b0;
     end else begin
       end_valid_r   <= commit || free_partial;
-      cnt_ev_r      <= '0;
+      quota_drop_r  <= '0;
       fault_valid_r <= 1'b0;
       if (quota_fail) begin
-        cnt_ev_r[w1_port_r][CNT_DROP_QUOTA] <= 1'b1;
+        quota_drop_r[w1_port_r] <= 1'b1;
         fault_valid_r <= (qclass != QCLASS_BE);
       end
     end
@@ -310,7 +319,7 @@ module nk_buf_write
 
   assign o_end_valid   = end_valid_r;
   assign o_end         = end_r;
-  assign o_cnt_ev      = cnt_ev_r;
+  assign o_quota_drop  = quota_drop_r;
   assign o_fault_valid = fault_valid_r;
   assign o_fault       = fault_r;
 
@@ -343,6 +352,13 @@ module nk_buf_write
 
   a_grant_even :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_r == '0) || !i_phase);
+
+  a_pop_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !alloc_r || !i_phase);
+
+  a_pop_checked_cell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !alloc_r || (i_alloc_cell == cell_r))
+  else $error("nk_buf_write: popped cell %0d, checked cell %0d", i_alloc_cell, cell_r);
 
 `ifndef FORMAL
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_stable

@@ -134,7 +134,7 @@ module nk_buffer
   nk_qclass_e                                      ret_qclass;
   logic            [       CELLS_W-1:0]            ret_cells;
 
-  nk_cnt_ev_t      [     NUM_PORTS-1:0]            write_cnt_ev;
+  logic            [     NUM_PORTS-1:0]            quota_drop;
   nk_cnt_ev_t      [     NUM_PORTS-1:0]            commit_cnt_ev;
   logic                                            quota_fault_valid;
   nk_fault_t                                       quota_fault;
@@ -178,7 +178,7 @@ module nk_buffer
       .o_end_valid    (end_valid),
       .o_end          (end_record),
       .o_eof_hint     (eof_hint),
-      .o_cnt_ev       (write_cnt_ev),
+      .o_quota_drop   (quota_drop),
       .o_fault_valid  (quota_fault_valid),
       .o_fault        (quota_fault)
   );
@@ -376,7 +376,24 @@ module nk_buffer
   // Statistics and faults
   // ==========================================================================
 
-  assign o_cnt_ev = write_cnt_ev | commit_cnt_ev;
+  // Quota drops are registered once more here, so that no path runs from
+  // the writer's pins through this level to the counters
+  logic [NUM_PORTS-1:0] quota_drop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quota_drop_r <= '0;
+    end else begin
+      quota_drop_r <= quota_drop;
+    end
+  end
+
+  always_comb begin
+    o_cnt_ev = commit_cnt_ev;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_cnt_ev[p][CNT_DROP_QUOTA] = commit_cnt_ev[p][CNT_DROP_QUOTA] || quota_drop_r[p];
+    end
+  end
 
   // Both sources fire at most every second cycle, so one held record is
   // enough when they meet.

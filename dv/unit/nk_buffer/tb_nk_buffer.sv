@@ -13,7 +13,7 @@ module tb_nk_buffer;
   // Test settings
   // ==========================================================================
 
-  localparam longint QUOTA_LATENCY = 2;
+  localparam longint QUOTA_LATENCY = 3;
   localparam longint READ_LATENCY = longint'(RD_LATENCY);
   localparam longint LINK_HISTORY = 16;
   localparam longint WATCHDOG = 400000;
@@ -158,6 +158,7 @@ module tb_nk_buffer;
   int                            rd_next            [   NUM_PORTS];
   int                            rd_tail            [   NUM_PORTS];
   int                            queue_heads        [   NUM_PORTS] [           $];
+  nk_bm_frame                    inject_next        [           $];
 
   // Port state history, indexed by edge
   logic          [NUM_PORTS-1:0] link_hist          [LINK_HISTORY];
@@ -326,6 +327,7 @@ module tb_nk_buffer;
     hs_port.delete();
     hs_frame.delete();
     hs_index.delete();
+    inject_next.delete();
   endfunction
 
   // Writers
@@ -368,7 +370,7 @@ module tb_nk_buffer;
     end
   endfunction
 
-  // Quota outcomes of cells taken two edges ago
+  // Quota outcomes of cells taken three edges ago
   function automatic void step_cells();
     while (hs_edge.size() > 0 && hs_edge[0] <= edge_count - QUOTA_LATENCY) begin
       int p = hs_port[0];
@@ -453,8 +455,10 @@ module tb_nk_buffer;
         queue_heads[p].push_back(f.head);
       end
     end
+    // Word 0 of the head cell is written in the cycle of the commit, so the
+    // bit flips wait for the next cycle
     if (urand(100) < inject_percent) begin
-      inject_error(f);
+      inject_next.push_back(f);
     end
   endfunction
 
@@ -689,7 +693,11 @@ module tb_nk_buffer;
       model.check(int'(used_cells[q]) >= lo && int'(used_cells[q]) <= hi, $sformatf(
                   "class %0d holds %0d cells, model %0d..%0d", q, used_cells[q], lo, hi));
     end
-    if (fault_valid) begin
+  endfunction
+
+  // A quota fault may come in the cycle of its drop event
+  function automatic void step_faults();
+    if (init_done && fault_valid) begin
       model.fault_seen(fault);
     end
   endfunction
@@ -720,8 +728,11 @@ module tb_nk_buffer;
     end
     model.settle(edge_count);
     if (init_done) probe_free_list();
+    foreach (inject_next[i]) inject_error(inject_next[i]);
+    inject_next.delete();
     step_checks();
     step_cells();
+    step_faults();
     step_commit();
     step_readers();
     step_writers();
@@ -898,10 +909,17 @@ module tb_nk_buffer;
     while (model.used_lo[QCLASS_TT] < HALF && edge_count - start < WATCHDOG) cycle();
     generating = 1'b0;
     while (!writers_idle() && edge_count - start < WATCHDOG) cycle();
+    // A frame cut by the quota frees its cells again, so the fill is repeated
+    // until BE holds its quota with no frame open
     phase_class = int'(CLASS_BE);
     phase_cells = 4;
-    generating  = 1'b1;
-    while (model.used_lo[QCLASS_BE] < HALF && edge_count - start < WATCHDOG) cycle();
+    do begin
+      generating = 1'b1;
+      while (model.used_lo[QCLASS_BE] < HALF && edge_count - start < WATCHDOG) cycle();
+      generating = 1'b0;
+      while (!writers_idle() && edge_count - start < WATCHDOG) cycle();
+    end while (model.used_lo[QCLASS_BE] < HALF && edge_count - start < WATCHDOG);
+    generating = 1'b1;
     model.check(model.used_lo[QCLASS_TT] == HALF && model.used_lo[QCLASS_BE] == HALF, $sformatf(
                 "buffer not filled to the quotas: TT %0d, BE %0d of %0d each",
                 model.used_lo[QCLASS_TT],
