@@ -62,7 +62,7 @@ module nk_buf_commit
   logic                                                             c1_free_r;
   nk_buf_chain_t                                                    c1_chain_r;
   nk_frame_info_t                                                   c1_info_r;
-  logic           [NUM_PORTS-1:0]                                   c1_room_r;
+  logic           [NUM_PORTS-1:0][NUM_QCLASSES-1:0]                 c1_room_r;
   logic           [NUM_PORTS-1:0]                                   c1_link_r;
   logic           [NUM_PORTS-1:0]                                   c1_tt_r;
 
@@ -83,9 +83,11 @@ module nk_buf_commit
       c1_link_r <= i_link_up;
       c1_tt_r <= (i_end.info.cls == CLASS_TT) ? (i_tt_active | HOST_MASK) : '1;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        c1_room_r[p] <= ((CELL_CNT_W + 1)'(backlog_r[p][i_end.chain.qclass])
-                         + (CELL_CNT_W + 1)'(i_end.chain.cells))
-                      <= (CELL_CNT_W + 1)'(i_backlog_limit[p][i_end.chain.qclass]);
+        for (int q = 0; q < NUM_QCLASSES; q++) begin
+          c1_room_r[p][q] <= ((CELL_CNT_W + 1)'(backlog_r[p][q])
+                              + (CELL_CNT_W + 1)'(i_end.chain.cells))
+                           <= (CELL_CNT_W + 1)'(i_backlog_limit[p][q]);
+        end
       end
     end
   end
@@ -102,12 +104,16 @@ module nk_buf_commit
   logic                       no_dest;
 
   assign c1_qclass = c1_chain_r.qclass;
-  assign c1_mask = c1_info_r.mask;
+  assign c1_mask   = c1_info_r.mask;
 
-  assign room = c1_room_r;
+  // Room is compared for every class and chosen here, so that the frame's
+  // class from the writer's pins selects no operands of the adders
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_room
+    assign room[p] = c1_room_r[p][c1_qclass];
+  end
 
-  assign accept = c1_mask & c1_link_r & c1_tt_r & room;
-  assign commit = c1_commit_r && (accept != '0);
+  assign accept  = c1_mask & c1_link_r & c1_tt_r & room;
+  assign commit  = c1_commit_r && (accept != '0);
   assign no_dest = c1_commit_r && (accept == '0);
 
   // ==========================================================================
