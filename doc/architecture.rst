@@ -367,6 +367,12 @@ The two cell data banks hold word 0 and word 1 of every cell. The writer and
 the reader swap banks every cycle, so a two-cycle cell write and a two-cycle
 cell read never meet on one bank.
 
+The writer checks a cell's quota in an odd cycle and registers the outcome.
+The cell is popped from the prefetch queue and counted in its class in the
+next cycle, and its word 1 and then its word 0 are written in the two cycles
+after that. The bank controls and the pop therefore come from flops of the
+writer, and the class state for the next check counts the pop.
+
 A FIFO of 1,024 bits or more and at least four words keeps its words in
 fakeregfile macros (``nk_ram_2clk``), which have separate read and write
 clocks. The macro is read on every edge at the read pointer after that
