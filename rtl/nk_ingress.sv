@@ -74,6 +74,8 @@ module nk_ingress
   logic                         police_init_done;
   logic                         stats_init_done;
   logic                         ready_r;
+  logic         [NUM_PORTS-1:0] port_ready_r;
+  logic         [NUM_PORTS-1:0] drop_not_ready_r;
 
   logic         [NUM_PORTS-1:0] req_valid;
   nk_lkup_req_t [NUM_PORTS-1:0] req;
@@ -87,11 +89,20 @@ module nk_ingress
   logic         [NUM_PORTS-1:0] drop_not_ready;
   nk_cnt_ev_t   [NUM_PORTS-1:0] pipe_cnt_ev;
 
+  // A port's ready and its drop event are registered here, so that neither
+  // runs from a pin of this unit to a pin of a port parser
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r <= 1'b0;
+      ready_r          <= 1'b0;
+      port_ready_r     <= '0;
+      drop_not_ready_r <= '0;
     end else begin
       ready_r <= i_init_done && police_init_done && stats_init_done;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        port_ready_r[port] <= i_init_done && police_init_done && stats_init_done
+                           && i_cfg.port[port].enable;
+      end
+      drop_not_ready_r <= drop_not_ready;
     end
   end
 
@@ -104,7 +115,7 @@ module nk_ingress
         .i_rst_n         (i_rst_n),
         .i_port_cfg      (i_cfg.port[p]),
         .i_ct_marker     (i_cfg.ct_marker),
-        .i_ready         (ready_r && i_cfg.port[p].enable),
+        .i_ready         (port_ready_r[p]),
         .i_rx_valid      (i_rx_valid[p]),
         .i_rx_word       (i_rx_word[p]),
         .i_rx_meta       (i_rx_meta[p]),
@@ -127,7 +138,7 @@ module nk_ingress
 
     always_comb begin
       o_cnt_ev[p]                     = pipe_cnt_ev[p];
-      o_cnt_ev[p][CNT_DROP_NOT_READY] = drop_not_ready[p];
+      o_cnt_ev[p][CNT_DROP_NOT_READY] = drop_not_ready_r[p];
     end
   end
 
@@ -357,6 +368,16 @@ module nk_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_fault_valid && $past(
       o_fault_valid
   )));
+
+  // A port drops its request and its retirement in the cycle after the
+  // registered grant or ready, so neither is taken twice
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_handshake
+    a_grant_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_grant[p] |=> !req_valid[p]);
+
+    a_retire_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_ready[p] |=> !retire_valid[p]);
+  end
 
   // One verdict gives one drop reason at most
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_drop_reason

@@ -71,18 +71,23 @@ module nk_ingress_pipe
   // ==========================================================================
 
   logic [NUM_PORTS-1:0] rr_mask_r;
+  logic [NUM_PORTS-1:0] grant_r;
+  logic [NUM_PORTS-1:0] request;
   logic [NUM_PORTS-1:0] masked;
   logic [NUM_PORTS-1:0] pick;
   logic                 out_free;
 
+  // The grant is registered, so a port still shows the request taken in the
+  // previous cycle and is left out of this cycle's choice
   assign out_free = !o_lk_req_valid || i_lk_req_ready;
-  assign masked   = i_req_valid & rr_mask_r;
+  assign request  = i_req_valid & ~grant_r;
+  assign masked   = request & rr_mask_r;
 
   // Round robin: ports above the last grant first, then from port 0
   always_comb begin
     pick = '0;
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (i_req_valid[port]) begin
+      if (request[port]) begin
         pick = NUM_PORTS'(1) << port;
       end
     end
@@ -96,16 +101,20 @@ module nk_ingress_pipe
     end
   end
 
-  assign o_req_grant = out_free ? pick : '0;
+  assign o_req_grant = grant_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_lk_req_valid <= 1'b0;
+      grant_r        <= '0;
       rr_mask_r      <= '1;
-    end else if (out_free) begin
-      o_lk_req_valid <= |pick;
-      if (|pick) begin
-        rr_mask_r <= ~((pick << 1) - 1'b1);
+    end else begin
+      grant_r <= out_free ? pick : '0;
+      if (out_free) begin
+        o_lk_req_valid <= |pick;
+        if (|pick) begin
+          rr_mask_r <= ~((pick << 1) - 1'b1);
+        end
       end
     end
   end
@@ -449,31 +458,39 @@ module nk_ingress_pipe
   // Retirement
   // ==========================================================================
 
+  logic       [NUM_PORTS-1:0] retire_ready_r;
+  logic       [NUM_PORTS-1:0] retire_request;
   logic       [NUM_PORTS-1:0] retire_pick;
   nk_retire_t                 retire;
 
-  // Each port holds one retirement at most, so fixed priority cannot starve
+  // The work is done in the cycle of the pick and the ready follows a cycle
+  // later, while the port still shows its retirement. Each port holds one
+  // retirement at most, so fixed priority cannot starve.
+  assign retire_request = i_retire_valid & ~retire_ready_r;
+
   always_comb begin
     retire_pick = '0;
     retire      = '0;
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (i_retire_valid[port]) begin
+      if (retire_request[port]) begin
         retire_pick = NUM_PORTS'(1) << port;
         retire      = i_retire[port];
       end
     end
   end
 
-  assign o_retire_ready       = retire_pick;
+  assign o_retire_ready       = retire_ready_r;
   assign o_police_write_valid = |retire_pick && retire.police;
   assign o_police_write_vl    = retire.vl[VL_IDX_W-1:0];
   assign o_police_write_next  = retire.police_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      retire_ready_r   <= '0;
       o_learn_valid    <= 1'b0;
       o_sync_rec_valid <= 1'b0;
     end else begin
+      retire_ready_r   <= retire_pick;
       o_learn_valid    <= |retire_pick && retire.learn;
       o_sync_rec_valid <= |retire_pick && retire.sync;
     end
@@ -500,6 +517,15 @@ module nk_ingress_pipe
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_grant));
 
+  // A request stays up until its registered grant
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_grant & ~i_req_valid) == '0);
+
+  // The grant goes to the port whose request was just registered
+  a_grant_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_grant == '0 || (o_lk_req_valid && o_req_grant[o_lk_req.port]));
+
   a_rsp_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_lk_rsp_valid && valid_r[1]));
 
@@ -517,6 +543,9 @@ module nk_ingress_pipe
 
   a_retire_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_retire_ready));
+
+  a_retire_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_retire_ready & ~i_retire_valid) == '0);
 `endif
 
 endmodule
