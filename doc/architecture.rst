@@ -402,6 +402,16 @@ its previous frame's request, and its verdict may come after the verdicts of
 later requests of other ports. The ingress keeps at most one request of each
 port in flight, so one hold register per port is enough.
 
+The ingress chooses among the classification requests of its port parsers in
+round robin and registers the grant, so that no path runs from one parser's
+request to another parser's grant. The lookup request leaves and the grant
+reaches the parser in the cycle after the choice. The parser still raises its
+request in that cycle, so it is left out of that cycle's choice. Retirements
+after a good end are chosen by fixed priority in the same way. The policing
+update, the learning request and the sync record of a retirement are issued
+from the cycle of the choice, and the parser is released a cycle later,
+before it can raise its next request.
+
 The lookup pipeline takes a request in an odd cycle and registers it. The VL,
 VLAN and BE table addresses are taken from that register in the next cycle
 into the register copies of the RAM wrappers (the early-read form), the
