@@ -16,6 +16,7 @@ module nk_host_desc
     output logic        o_ar_valid,
     output nk_axi_req_t o_ar,
     input  logic        i_ar_ready,
+    output logic        o_fetch_valid,
 
     // Read data of every ID, descriptor beats are picked out here. Only the
     // address and length words of a descriptor are used.
@@ -28,44 +29,55 @@ module nk_host_desc
     input logic                  i_r_last,
 
     // Fetched descriptors of each ring
-    output logic          [NUM_RINGS-1:0]                 o_head_valid,
-    output nk_host_desc_t [NUM_RINGS-1:0]                 o_head,
-    output logic          [NUM_RINGS-1:0][DESC_CNT_W-1:0] o_head_count,
-    input  logic          [NUM_RINGS-1:0]                 i_pop,
+    output logic          [     NUM_RINGS-1:0]                 o_head_valid,
+    output nk_host_desc_t [     NUM_RINGS-1:0]                 o_head,
+    output logic          [     NUM_RINGS-1:0][DESC_CNT_W-1:0] o_head_count,
+    input  logic                                               i_tx_ready,
+    input  logic          [NUM_HOST_RINGS-1:0]                 i_rx_pop,
 
     // Frames of a ring finished, kept or discarded
-    input  logic [NUM_RINGS-1:0] i_done,
-    // A ring stopped by any AXI error
-    input  logic [NUM_RINGS-1:0] i_stop,
-    output logic [NUM_RINGS-1:0] o_stop,
-    output logic [NUM_RINGS-1:0] o_usable,
-    output logic [NUM_RINGS-1:0] o_drain
+    input  logic [     NUM_RINGS-1:0] i_done,
+    // Rings stopped by an AXI error of a frame transfer or of a fetch
+    input  logic [NUM_HOST_RINGS-1:0] i_tx_stop,
+    input  logic [NUM_HOST_RINGS-1:0] i_rx_stop,
+    output logic [     NUM_RINGS-1:0] o_stop,
+    output logic [     NUM_RINGS-1:0] o_usable,
+    output logic [     NUM_RINGS-1:0] o_drain
 );
 
-  logic [NUM_RINGS-1:0]                          cfg_ok;
-  logic [NUM_RINGS-1:0]                          eligible;
-  logic [NUM_RINGS-1:0][         DESC_CNT_W-1:0] fetch_count;
-  logic [NUM_RINGS-1:0]                          busy_r;
-  logic [NUM_RINGS-1:0]                          need_sync_r;
-  logic [NUM_RINGS-1:0]                          drain_r;
-  logic [NUM_RINGS-1:0][              IDX_W-1:0] fetch_r;
-  logic [NUM_RINGS-1:0][              IDX_W-1:0] arrive_r;
-  logic [NUM_RINGS-1:0]                          odd_r;
-  logic [NUM_RINGS-1:0]                          rerr_r;
-  logic [NUM_RINGS-1:0][         INFLIGHT_W-1:0] inflight_r;
-  logic [NUM_RINGS-1:0]                          quiet_r;
-  logic [NUM_RINGS-1:0]                          ready_r;
-  logic [NUM_RINGS-1:0][         DESC_CNT_W-1:0] count_r;
-  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:DESC_OFF_W] fetch_addr_r;
-  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:DESC_OFF_W] arrive_addr_r;
+  logic [     NUM_RINGS-1:0]                          cfg_ok;
+  logic [     NUM_RINGS-1:0]                          eligible;
+  logic [     NUM_RINGS-1:0][         DESC_CNT_W-1:0] fetch_count;
+  logic [     NUM_RINGS-1:0]                          busy_r;
+  logic [     NUM_RINGS-1:0]                          need_sync_r;
+  logic [     NUM_RINGS-1:0]                          drain_r;
+  logic [     NUM_RINGS-1:0][              IDX_W-1:0] fetch_r;
+  logic [     NUM_RINGS-1:0][              IDX_W-1:0] arrive_r;
+  logic [     NUM_RINGS-1:0]                          odd_r;
+  logic [     NUM_RINGS-1:0]                          rerr_r;
+  logic [     NUM_RINGS-1:0][         INFLIGHT_W-1:0] inflight_r;
+  logic [     NUM_RINGS-1:0]                          quiet_r;
+  logic [     NUM_RINGS-1:0]                          ready_r;
+  logic [     NUM_RINGS-1:0][         DESC_CNT_W-1:0] count_r;
+  logic [     NUM_RINGS-1:0][AXI_ADDR_W-1:DESC_OFF_W] fetch_addr_r;
+  logic [     NUM_RINGS-1:0][AXI_ADDR_W-1:DESC_OFF_W] arrive_addr_r;
 
-  logic                                          req_free;
-  logic                                          pick_valid;
-  logic [   RING_W-1:0]                          pick;
+  logic                                               req_free;
+  logic                                               pick_valid;
+  logic [        RING_W-1:0]                          pick;
 
-  logic                                          beat;
-  logic [   RING_W-1:0]                          beat_ring;
-  logic                                          beat_bad;
+  logic                                               beat;
+  logic [        RING_W-1:0]                          beat_ring;
+  logic                                               beat_bad;
+
+  logic [     NUM_RINGS-1:0]                          stop;
+  logic [NUM_HOST_RINGS-1:0]                          tx_valid;
+  logic [NUM_HOST_RINGS-1:0]                          tx_pop;
+  logic [     NUM_RINGS-1:0]                          pop;
+
+  // Every stop of this cycle. The outputs carry only this unit's own, and the
+  // transmit and receive units fold in theirs, so that no input reaches them.
+  assign stop = o_stop | {i_rx_stop, i_tx_stop};
 
   function automatic logic [SIZE_W-1:0] min_size(input logic [SIZE_W-1:0] a,
                                                  input logic [SIZE_W-1:0] b);
@@ -113,7 +125,7 @@ module nk_host_desc
 
     assign fetch_count[r] = count_r[r];
     assign eligible[r] = ready_r[r] && quiet_r[r] && cfg_ok[r] && !need_sync_r[r] && !busy_r[r]
-                         && !i_stop[r];
+                         && !stop[r];
   end
 
   // Transmit rings first, TT ahead of RC and BE
@@ -130,6 +142,10 @@ module nk_host_desc
 
   assign req_free = !o_ar_valid || i_ar_ready;
 
+  // Frame reads yield to fetches. The copy goes straight to the transmit
+  // unit, which takes the same ready.
+  assign o_fetch_valid = o_ar_valid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ar_valid <= 1'b0;
@@ -143,6 +159,27 @@ module nk_host_desc
       end
     end
   end
+
+  // ==========================================================================
+  // Transmit frame start
+  // ==========================================================================
+
+  // The transmit unit starts a frame from the first usable head in ring
+  // order whenever it is ready. The same choice is made here from its ready,
+  // so that its pop need not cross back.
+  assign tx_valid = o_head_valid[NUM_HOST_RINGS-1:0] & ~i_tx_stop;
+
+  always_comb begin
+    tx_pop = '0;
+    for (int c = NUM_HOST_RINGS - 1; c >= 0; c--) begin
+      if (tx_valid[c]) begin
+        tx_pop    = '0;
+        tx_pop[c] = i_tx_ready;
+      end
+    end
+  end
+
+  assign pop = {i_rx_pop, tx_pop};
 
   // ==========================================================================
   // Descriptor beats
@@ -212,11 +249,11 @@ module nk_host_desc
           end
         end
 
-        inflight_r[r] <= inflight_r[r] + INFLIGHT_W'(i_pop[r]) - INFLIGHT_W'(i_done[r]);
+        inflight_r[r] <= inflight_r[r] + INFLIGHT_W'(pop[r]) - INFLIGHT_W'(i_done[r]);
 
         // A ring that stops or is switched off drops what it prefetched and
         // restarts from CONS once its frames in flight have finished
-        if (i_stop[r] || !cfg_ok[r]) begin
+        if (stop[r] || !cfg_ok[r]) begin
           need_sync_r[r] <= 1'b1;
         end else if (need_sync_r[r] && idle) begin
           need_sync_r[r] <= 1'b0;
@@ -224,7 +261,7 @@ module nk_host_desc
         if (need_sync_r[r] && idle) begin
           fetch_r[r] <= i_ring_cfg[r].cons;
         end
-        if (i_stop[r]) begin
+        if (stop[r]) begin
           drain_r[r] <= 1'b1;
         end else if (need_sync_r[r] && idle) begin
           drain_r[r] <= 1'b0;
@@ -245,16 +282,16 @@ module nk_host_desc
         // verilator lint_on PINCONNECTEMPTY
         .o_rd_valid(fifo_valid),
         .o_rd_data (o_head[r]),
-        .i_rd_ready(i_pop[r] || need_sync_r[r]),
+        .i_rd_ready(pop[r] || need_sync_r[r]),
         .o_count   (o_head_count[r])
     );
 
     // The drain and resync flags follow a stop pulse by a cycle, so the pulse
     // itself counts as stopped. Otherwise a frame of the ring could start,
     // or complete and advance CONS, in the cycle after the failed response.
-    assign o_head_valid[r] = fifo_valid && cfg_ok[r] && !need_sync_r[r] && !i_stop[r];
-    assign o_usable[r]     = cfg_ok[r] && !need_sync_r[r] && !i_stop[r];
-    assign o_drain[r]      = drain_r[r] || i_stop[r];
+    assign o_head_valid[r] = fifo_valid && cfg_ok[r] && !need_sync_r[r] && !o_stop[r];
+    assign o_usable[r]     = cfg_ok[r] && !need_sync_r[r] && !o_stop[r];
+    assign o_drain[r]      = drain_r[r] || o_stop[r];
   end
 
   // ==========================================================================
@@ -280,17 +317,19 @@ module nk_host_desc
     if (r >= RX_RING0) begin : g_late_pop
       a_pop_valid :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       i_pop[r] |-> g_ring[r].fifo_valid && $past(o_head_valid[r]))
+                       pop[r] |-> g_ring[r].fifo_valid && $past(
+          o_head_valid[r]
+      ))
       else $error("nk_host_desc: pop of ring %0d with no descriptor", r);
     end else begin : g_pop
       a_pop_valid :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[r] |-> o_head_valid[r])
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) pop[r] |-> o_head_valid[r] && !stop[r])
       else $error("nk_host_desc: pop of ring %0d with no descriptor", r);
     end
 
     a_inflight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_done[r] |-> (inflight_r[r] != '0) || i_pop[r])
+                     i_done[r] |-> (inflight_r[r] != '0) || pop[r])
     else $error("nk_host_desc: ring %0d finished a frame it never started", r);
 
     a_room :

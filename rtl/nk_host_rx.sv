@@ -41,6 +41,7 @@ module nk_host_rx
     output logic       [NUM_HOST_RINGS-1:0] o_done,
     output logic       [NUM_HOST_RINGS-1:0] o_cons_inc,
     output logic       [NUM_HOST_RINGS-1:0] o_stop,
+    output logic       [NUM_HOST_RINGS-1:0] o_desc_stop,
     output logic                            o_axi_error,
     output logic                            o_drop,
     output nk_len_ev_t                      o_tx_len_ev
@@ -99,65 +100,74 @@ module nk_host_rx
     PH_FLUSH
   } phase_e;
 
-  logic                              in_valid_r;
+  logic                               in_valid_r;
   // verilator lint_off UNUSEDSIGNAL
-  nk_word_t                          in_word_r;
+  nk_word_t                           in_word_r;
   // verilator lint_on UNUSEDSIGNAL
-  nk_host_meta_t                     in_meta_r;
-  logic                              in_ready;
-  phase_e                            phase_r;
-  logic                              fr_keep_r;
-  logic                              fr_long_r;
-  logic                              fr_err_r;
-  logic          [              1:0] fr_ring_r;
-  nk_host_desc_t                     fr_desc_r;
-  nk_host_meta_t                     fr_meta_r;
-  logic          [        POS_W-1:0] pos_r;
-  logic          [        POS_W-1:0] fr_len_r;
-  logic          [FRAME_BEATS_W-1:0] fr_beats_r;
-  logic          [      CHUNK_W-1:0] prev_data_r;
-  logic          [       STRB_W-1:0] prev_mask_r;
+  nk_host_meta_t                      in_meta_r;
+  logic                               in_ready;
+  phase_e                             phase_r;
+  logic                               fr_keep_r;
+  logic                               fr_long_r;
+  logic                               fr_err_r;
+  logic          [               1:0] fr_ring_r;
+  nk_host_desc_t                      fr_desc_r;
+  nk_host_meta_t                      fr_meta_r;
+  logic          [         POS_W-1:0] pos_r;
+  logic          [         POS_W-1:0] fr_len_r;
+  logic          [ FRAME_BEATS_W-1:0] fr_beats_r;
+  logic          [       CHUNK_W-1:0] prev_data_r;
+  logic          [        STRB_W-1:0] prev_mask_r;
 
-  logic                              beat_room;
-  logic                              frame_room;
-  logic                              start_room;
-  logic                              end_room;
-  logic                              room;
-  logic                              stray;
-  logic                              fr_active_r;
-  logic                              single;
-  logic                              step;
-  logic                              sof_now;
-  logic          [              1:0] ring;
-  logic          [              1:0] sof_ring;
-  logic                              head_wait;
-  logic                              keep;
-  nk_host_desc_t                     desc;
-  logic          [   BEAT_OFF_W-1:0] offset;
-  logic          [      CHUNK_W-1:0] chunk;
-  logic          [              4:0] chunk_bytes;
-  logic          [       STRB_W-1:0] chunk_mask;
-  logic                              final_chunk;
-  logic                              spill;
-  logic          [      CHUNK_W-1:0] prev_data;
-  logic          [       STRB_W-1:0] prev_mask;
+  logic                               beat_room;
+  logic                               frame_room;
+  logic                               start_room;
+  logic                               end_room;
+  logic                               room;
+  logic                               stray;
+  logic                               fr_active_r;
+  logic                               single;
+  logic                               step;
+  logic                               sof_now;
+  logic          [               1:0] ring;
+  logic          [               1:0] sof_ring;
+  logic                               head_wait;
+  logic                               keep;
+  nk_host_desc_t                      desc;
+  logic          [    BEAT_OFF_W-1:0] offset;
+  logic          [       CHUNK_W-1:0] chunk;
+  logic          [               4:0] chunk_bytes;
+  logic          [        STRB_W-1:0] chunk_mask;
+  logic                               final_chunk;
+  logic                               spill;
+  logic          [       CHUNK_W-1:0] prev_data;
+  logic          [        STRB_W-1:0] prev_mask;
   // verilator lint_off UNUSEDSIGNAL
-  logic          [    2*CHUNK_W-1:0] joined;
-  logic          [     2*STRB_W-1:0] joined_mask;
+  logic          [     2*CHUNK_W-1:0] joined;
+  logic          [      2*STRB_W-1:0] joined_mask;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [        POS_W-1:0] pos;
-  logic          [        POS_W-1:0] through;
-  logic                              long_now;
-  logic                              long;
-  logic                              beat_push;
-  beat_t                             beat;
-  logic                              frame_end;
-  logic          [        POS_W-1:0] end_len;
-  logic                              end_err;
-  logic          [FRAME_BEATS_W-1:0] end_beats;
-  logic                              still_head;
-  logic                              end_ok;
+  logic          [         POS_W-1:0] pos;
+  logic          [         POS_W-1:0] through;
+  logic                               long_now;
+  logic                               long;
+  logic                               beat_push;
+  beat_t                              beat;
+  logic                               frame_end;
+  logic          [         POS_W-1:0] end_len;
+  logic                               end_err;
+  logic          [ FRAME_BEATS_W-1:0] end_beats;
+  logic                               still_head;
+  logic                               end_ok;
   logic          [NUM_HOST_RINGS-1:0] pop_next;
+  logic          [NUM_HOST_RINGS-1:0] head_valid;
+  logic          [NUM_HOST_RINGS-1:0] usable;
+  logic          [NUM_HOST_RINGS-1:0] drain;
+
+  // The descriptor unit leaves out this unit's stop pulse, so that none of its
+  // inputs reaches its ring outputs, and it is folded in here
+  assign head_valid = i_head_valid & ~o_stop;
+  assign usable     = i_usable & ~o_stop;
+  assign drain      = i_drain | o_stop;
 
   // Input stage
   // The egress word and its metadata are registered before the ring choice,
@@ -209,21 +219,21 @@ module nk_host_rx
   assign shown_stale = filled & ~shown_ok_r;
 
   // A word outside any frame is taken and ignored
-  assign single    = in_word_r.eof && (in_word_r.nbytes <= WORD_NB_W'(BEAT_BYTES));
-  assign sof_now   = (phase_r == PH_LOW) && in_word_r.sof;
-  assign sof_ring  = rx_ring_of(in_meta_r.cls);
-  assign head_wait = sof_now && shown_stale[sof_ring];
-  assign room      = beat_room && frame_room && start_room && end_room && !head_wait;
-  assign stray     = (phase_r == PH_LOW) && !in_word_r.sof && !fr_active_r;
-  assign step      = (phase_r == PH_FLUSH) ? room : (in_valid_r && room && !stray);
-  assign in_ready  = stray || (room && ((phase_r == PH_HIGH) || ((phase_r == PH_LOW) && single)));
+  assign single      = in_word_r.eof && (in_word_r.nbytes <= WORD_NB_W'(BEAT_BYTES));
+  assign sof_now     = (phase_r == PH_LOW) && in_word_r.sof;
+  assign sof_ring    = rx_ring_of(in_meta_r.cls);
+  assign head_wait   = sof_now && shown_stale[sof_ring];
+  assign room        = beat_room && frame_room && start_room && end_room && !head_wait;
+  assign stray       = (phase_r == PH_LOW) && !in_word_r.sof && !fr_active_r;
+  assign step        = (phase_r == PH_FLUSH) ? room : (in_valid_r && room && !stray);
+  assign in_ready    = stray || (room && ((phase_r == PH_HIGH) || ((phase_r == PH_LOW) && single)));
 
   // Ring and descriptor are chosen at the first chunk of a frame
-  assign ring   = sof_now ? sof_ring : fr_ring_r;
-  assign keep   = sof_now ? i_head_valid[sof_ring] : fr_keep_r;
-  assign desc   = sof_now ? shown_r[sof_ring] : fr_desc_r;
-  assign offset = desc.addr[BEAT_OFF_W-1:0];
-  assign pos    = sof_now ? '0 : pos_r;
+  assign ring        = sof_now ? sof_ring : fr_ring_r;
+  assign keep        = sof_now ? head_valid[sof_ring] : fr_keep_r;
+  assign desc        = sof_now ? shown_r[sof_ring] : fr_desc_r;
+  assign offset      = desc.addr[BEAT_OFF_W-1:0];
+  assign pos         = sof_now ? '0 : pos_r;
 
   always_comb begin
     chunk       = '0;
@@ -270,7 +280,7 @@ module nk_host_rx
   // The descriptor is used only if it is still the head of a usable ring. At
   // the first chunk it is the head whenever it is kept.
   assign still_head = sof_now
-                      || (i_head_valid[fr_ring_r] && (i_head[fr_ring_r].idx == fr_desc_r.idx));
+                      || (head_valid[fr_ring_r] && (i_head[fr_ring_r].idx == fr_desc_r.idx));
   assign end_ok = keep && !long && !end_err && (end_len <= POS_W'(desc.len)) && still_head;
 
   for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_pop
@@ -340,7 +350,7 @@ module nk_host_rx
   // in place. A frame that finds none at its start is dropped here. A
   // descriptor whose pop is under way is not counted.
   for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_ring_ok
-    assign o_ring_ok[c] = i_usable[c] && (i_head_count[c] > DESC_CNT_W'(o_pop[c]));
+    assign o_ring_ok[c] = usable[c] && (i_head_count[c] > DESC_CNT_W'(o_pop[c]));
   end
 
   // ==========================================================================
@@ -733,7 +743,7 @@ module nk_host_rx
                                : ((BURST_W + 1)'(answered_r) >= (BURST_W + 1)'(count_head));
   assign frame_now  = frame_valid && (data_b || !b_take)
                       && (!frame.has_data || (count_valid && answered_all));
-  assign frame_fail = (frame.has_data && (err_acc_r || (data_b && b_bad))) || i_drain[frame.ring];
+  assign frame_fail = (frame.has_data && (err_acc_r || (data_b && b_bad))) || drain[frame.ring];
   assign frame_wb = frame_now && frame.keep && !frame_fail;
   assign frame_pop = frame_now;
 
@@ -780,7 +790,7 @@ module nk_host_rx
           o_stop[tag.ring] <= 1'b1;
           o_axi_error      <= 1'b1;
         end
-        if (b_bad || i_drain[tag.ring]) begin
+        if (b_bad || drain[tag.ring]) begin
           o_drop <= 1'b1;
         end else begin
           o_cons_inc[tag.ring] <= 1'b1;
@@ -790,6 +800,9 @@ module nk_host_rx
       end
     end
   end
+
+  // The copy for the descriptor unit meets no logic on its way
+  assign o_desc_stop = o_stop;
 
   // ==========================================================================
   // Assertions

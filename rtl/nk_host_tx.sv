@@ -15,13 +15,14 @@ module nk_host_tx
     // Transmit ring descriptors
     input  logic          [NUM_HOST_RINGS-1:0] i_head_valid,
     input  nk_host_desc_t [NUM_HOST_RINGS-1:0] i_head,
-    output logic          [NUM_HOST_RINGS-1:0] o_pop,
+    output logic                               o_start_ready,
     input  logic          [NUM_HOST_RINGS-1:0] i_drain,
 
     // Frame reads
     output logic        o_ar_valid,
     output nk_axi_req_t o_ar,
     input  logic        i_ar_ready,
+    input  logic        i_fetch_valid,
 
     input logic                  i_r_valid,
     input logic [  AXI_ID_W-1:0] i_r_id,
@@ -39,6 +40,7 @@ module nk_host_tx
     output logic       [NUM_HOST_RINGS-1:0] o_done,
     output logic       [NUM_HOST_RINGS-1:0] o_cons_inc,
     output logic       [NUM_HOST_RINGS-1:0] o_stop,
+    output logic       [NUM_HOST_RINGS-1:0] o_desc_stop,
     output logic                            o_axi_error,
     output logic                            o_len_error,
     output logic                            o_code_error,
@@ -65,38 +67,47 @@ module nk_host_tx
   // Frame start
   // ==========================================================================
 
-  logic                              start_valid;
-  logic          [              1:0] start_ring;
+  logic                               start_valid;
+  logic          [               1:0] start_ring;
   // The index matters only to the receive rings
   // verilator lint_off UNUSEDSIGNAL
-  nk_host_desc_t                     start_desc;
+  nk_host_desc_t                      start_desc;
   // verilator lint_on UNUSEDSIGNAL
-  frame_t                            start_frame;
-  logic                              start;
-  logic                              frame_ready;
-  logic                              frame_valid;
-  frame_t                            frame;
-  logic                              frame_pop;
+  frame_t                             start_frame;
+  logic                               start;
+  logic          [NUM_HOST_RINGS-1:0] head_valid;
+  logic          [NUM_HOST_RINGS-1:0] drain;
+  logic                               frame_ready;
+  logic                               frame_valid;
+  frame_t                             frame;
+  logic                               frame_pop;
 
-  logic                              iss_active_r;
-  logic          [              1:0] iss_ring_r;
-  logic          [  BEAT_ADDR_W-1:0] iss_addr_r;
-  logic          [FRAME_BEATS_W-1:0] iss_left_r;
+  logic                               iss_active_r;
+  logic          [               1:0] iss_ring_r;
+  logic          [   BEAT_ADDR_W-1:0] iss_addr_r;
+  logic          [ FRAME_BEATS_W-1:0] iss_left_r;
+
+  // The descriptor unit leaves out this unit's stop pulse, so that none of its
+  // inputs reaches its ring outputs. The pulse is folded in here, and the
+  // descriptor unit pops the same head by the same choice.
+  assign head_valid = i_head_valid & ~o_stop;
+  assign drain      = i_drain | o_stop;
 
   // TT first, then RC, then BE
   always_comb begin
     start_valid = 1'b0;
     start_ring  = '0;
     for (int c = NUM_HOST_RINGS - 1; c >= 0; c--) begin
-      if (i_head_valid[c]) begin
+      if (head_valid[c]) begin
         start_valid = 1'b1;
         start_ring  = 2'(c);
       end
     end
   end
 
-  assign start_desc = i_head[start_ring];
-  assign start = start_valid && !iss_active_r && frame_ready;
+  assign start_desc    = i_head[start_ring];
+  assign o_start_ready = !iss_active_r && frame_ready;
+  assign start         = start_valid && o_start_ready;
 
   always_comb begin
     start_frame = '0;
@@ -109,10 +120,6 @@ module nk_host_tx
                                          + BEAT_BYTES - 1) >> BEAT_OFF_W);
     start_frame.chunks = FRAME_BEATS_W'((32'(start_desc.len) + BEAT_BYTES - 1) >> BEAT_OFF_W);
     start_frame.flush = (start_frame.beats == start_frame.chunks);
-  end
-
-  for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_pop
-    assign o_pop[c] = start && (start_ring == 2'(c));
   end
 
   nk_fifo #(
@@ -143,6 +150,7 @@ module nk_host_tx
   logic [NUM_SLOTS-1:0][            1:0] slot_ring_r;
   logic [NUM_SLOTS-1:0][SLOT_BEAT_W-1:0] slot_fill_r;
   logic [   SLOT_W-1:0]                  alloc_r;
+  logic                                  ar_taken;
   logic                                  req_free;
   logic                                  issue;
   logic [  BURST_W-1:0]                  to_boundary;
@@ -153,7 +161,9 @@ module nk_host_tx
   // Bursts end at 512-byte boundaries, so none crosses a 4 KiB page
   assign to_boundary = BURST_W'(SLOT_BEATS) - BURST_W'(iss_addr_r[SLOT_BEAT_W-1:0]);
   assign burst = (FRAME_BEATS_W'(to_boundary) < iss_left_r) ? to_boundary : BURST_W'(iss_left_r);
-  assign req_free = !o_ar_valid || i_ar_ready;
+  // A descriptor fetch goes ahead of a frame read on the shared channel
+  assign ar_taken = i_ar_ready && !i_fetch_valid;
+  assign req_free = !o_ar_valid || ar_taken;
   assign issue = iss_active_r && req_free && !slot_busy_r[alloc_r];
 
   always_ff @(posedge i_clk) begin
@@ -245,7 +255,8 @@ module nk_host_tx
     end
   end
 
-  // One error report per burst, at its last beat
+  // One error report per burst, at its last beat. The copy for the
+  // descriptor unit meets no logic on its way.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_stop      <= '0;
@@ -259,6 +270,8 @@ module nk_host_tx
       end
     end
   end
+
+  assign o_desc_stop = o_stop;
 
   // Reads are issued one cycle ahead of the RAM read, so the macro read
   // enable comes from flops
@@ -316,8 +329,7 @@ module nk_host_tx
 
   // A bad descriptor finishes with nothing in the pipeline, so that two
   // frames never finish in one cycle
-  assign bad_done = frame_valid && frame.bad && !bubble_r && !c0_valid_r && !c1_valid_r
-                  && !flush_r;
+  assign bad_done = frame_valid && frame.bad && !bubble_r && !c0_valid_r && !c1_valid_r && !flush_r;
   assign frame_pop = bad_done || (read_beat && beat_last);
   assign ram_re = read_beat;
   assign ram_raddr = {drain_slot_r, drain_beat_r};
@@ -393,7 +405,7 @@ module nk_host_tx
 
   assign word_eof    = (chunk_r == cur_frame.chunks - 1'b1);
   assign word_valid  = chunk_valid && (chunk_r[0] || word_eof);
-  assign word_err    = frame_err_r || (c1_valid_r && tag_r.err) || i_drain[cur_frame.ring];
+  assign word_err    = frame_err_r || (c1_valid_r && tag_r.err) || drain[cur_frame.ring];
 
   always_comb begin
     word        = '0;
@@ -476,7 +488,7 @@ module nk_host_tx
 
   assign end_valid = bad_done || (word_valid && word_eof);
   assign end_frame = bad_done ? frame : cur_frame;
-  assign end_keep  = bad_done ? !i_drain[frame.ring] : !word_err;
+  assign end_keep  = bad_done ? !drain[frame.ring] : !word_err;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -509,7 +521,7 @@ module nk_host_tx
 `ifndef SYNTHESIS
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
+                   o_ar_valid && !ar_taken |=> o_ar_valid && $stable(
       o_ar
   ))
   else $error("nk_host_tx: read request changed before it was taken");

@@ -84,7 +84,8 @@ module nk_hostport
 
   logic          [     NUM_RINGS-1:0]                 head_valid;
   nk_host_desc_t [     NUM_RINGS-1:0]                 head;
-  logic          [     NUM_RINGS-1:0]                 pop;
+  logic                                               tx_start_ready;
+  logic          [NUM_HOST_RINGS-1:0]                 rx_pop;
   logic          [     NUM_RINGS-1:0]                 done;
   // Counts and usability matter to the receive rings only
   // verilator lint_off UNUSEDSIGNAL
@@ -96,6 +97,7 @@ module nk_hostport
   logic                                               desc_ar_valid;
   nk_axi_req_t                                        desc_ar;
   logic                                               desc_ar_ready;
+  logic                                               desc_fetch_valid;
   logic                                               tx_ar_valid;
   nk_axi_req_t                                        tx_ar;
   logic                                               tx_ar_ready;
@@ -103,12 +105,14 @@ module nk_hostport
   logic          [NUM_HOST_RINGS-1:0]                 tx_done;
   logic          [NUM_HOST_RINGS-1:0]                 tx_cons_inc;
   logic          [NUM_HOST_RINGS-1:0]                 tx_stop;
+  logic          [NUM_HOST_RINGS-1:0]                 tx_desc_stop;
   logic                                               tx_axi_error;
   logic                                               tx_len_error;
   logic                                               tx_code_error;
   logic          [NUM_HOST_RINGS-1:0]                 rx_done;
   logic          [NUM_HOST_RINGS-1:0]                 rx_cons_inc;
   logic          [NUM_HOST_RINGS-1:0]                 rx_stop;
+  logic          [NUM_HOST_RINGS-1:0]                 rx_desc_stop;
   logic                                               rx_axi_error;
   logic                                               rx_drop;
 
@@ -160,6 +164,7 @@ module nk_hostport
       .o_ar_valid   (desc_ar_valid),
       .o_ar         (desc_ar),
       .i_ar_ready   (desc_ar_ready),
+      .o_fetch_valid(desc_fetch_valid),
       .i_r_valid    (i_axi_rvalid),
       .i_r_id       (i_axi_rid),
       .i_r_data     (i_axi_rdata),
@@ -168,9 +173,11 @@ module nk_hostport
       .o_head_valid (head_valid),
       .o_head       (head),
       .o_head_count (head_count),
-      .i_pop        (pop),
+      .i_tx_ready   (tx_start_ready),
+      .i_rx_pop     (rx_pop),
       .i_done       (done),
-      .i_stop       (stop),
+      .i_tx_stop    (tx_desc_stop),
+      .i_rx_stop    (rx_desc_stop),
       .o_stop       (desc_stop),
       .o_usable     (usable),
       .o_drain      (drain)
@@ -181,33 +188,35 @@ module nk_hostport
   // ==========================================================================
 
   nk_host_tx u_tx (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_now       (i_now),
-      .i_now_mono  (i_now_mono),
-      .i_head_valid(head_valid[NUM_HOST_RINGS-1:0]),
-      .i_head      (head[NUM_HOST_RINGS-1:0]),
-      .o_pop       (pop[NUM_HOST_RINGS-1:0]),
-      .i_drain     (drain[NUM_HOST_RINGS-1:0]),
-      .o_ar_valid  (tx_ar_valid),
-      .o_ar        (tx_ar),
-      .i_ar_ready  (tx_ar_ready),
-      .i_r_valid   (i_axi_rvalid),
-      .i_r_id      (i_axi_rid),
-      .i_r_data    (i_axi_rdata),
-      .i_r_resp    (i_axi_rresp),
-      .i_r_last    (i_axi_rlast),
-      .o_rx_valid  (o_rx_valid),
-      .o_rx_word   (o_rx_word),
-      .o_rx_meta   (o_rx_meta),
-      .i_rx_ready  (i_rx_ready),
-      .o_done      (tx_done),
-      .o_cons_inc  (tx_cons_inc),
-      .o_stop      (tx_stop),
-      .o_axi_error (tx_axi_error),
-      .o_len_error (tx_len_error),
-      .o_code_error(tx_code_error),
-      .o_rx_len_ev (o_rx_len_ev)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_now        (i_now),
+      .i_now_mono   (i_now_mono),
+      .i_head_valid (head_valid[NUM_HOST_RINGS-1:0]),
+      .i_head       (head[NUM_HOST_RINGS-1:0]),
+      .o_start_ready(tx_start_ready),
+      .i_drain      (drain[NUM_HOST_RINGS-1:0]),
+      .o_ar_valid   (tx_ar_valid),
+      .o_ar         (tx_ar),
+      .i_ar_ready   (tx_ar_ready),
+      .i_fetch_valid(desc_fetch_valid),
+      .i_r_valid    (i_axi_rvalid),
+      .i_r_id       (i_axi_rid),
+      .i_r_data     (i_axi_rdata),
+      .i_r_resp     (i_axi_rresp),
+      .i_r_last     (i_axi_rlast),
+      .o_rx_valid   (o_rx_valid),
+      .o_rx_word    (o_rx_word),
+      .o_rx_meta    (o_rx_meta),
+      .i_rx_ready   (i_rx_ready),
+      .o_done       (tx_done),
+      .o_cons_inc   (tx_cons_inc),
+      .o_stop       (tx_stop),
+      .o_desc_stop  (tx_desc_stop),
+      .o_axi_error  (tx_axi_error),
+      .o_len_error  (tx_len_error),
+      .o_code_error (tx_code_error),
+      .o_rx_len_ev  (o_rx_len_ev)
   );
 
   // ==========================================================================
@@ -224,7 +233,7 @@ module nk_hostport
       .i_head_valid(head_valid[NUM_RINGS-1:RX_RING0]),
       .i_head      (head[NUM_RINGS-1:RX_RING0]),
       .i_head_count(head_count[NUM_RINGS-1:RX_RING0]),
-      .o_pop       (pop[NUM_RINGS-1:RX_RING0]),
+      .o_pop       (rx_pop),
       .i_usable    (usable[NUM_RINGS-1:RX_RING0]),
       .i_drain     (drain[NUM_RINGS-1:RX_RING0]),
       .o_ring_ok   (o_ring_ok),
@@ -242,6 +251,7 @@ module nk_hostport
       .o_done      (rx_done),
       .o_cons_inc  (rx_cons_inc),
       .o_stop      (rx_stop),
+      .o_desc_stop (rx_desc_stop),
       .o_axi_error (rx_axi_error),
       .o_drop      (rx_drop),
       .o_tx_len_ev (o_tx_len_ev)
@@ -258,12 +268,14 @@ module nk_hostport
   // Read address channel
   // ==========================================================================
 
-  // Descriptor fetches go first, they are few and short
+  // Descriptor fetches go first, they are few and short. The transmit unit
+  // takes the fetch request from a copy of its flop and yields to it there,
+  // so that no logic here lies between the two units.
   logic ar_free;
 
   assign ar_free       = !o_axi_arvalid || i_axi_arready;
   assign desc_ar_ready = ar_free;
-  assign tx_ar_ready   = ar_free && !desc_ar_valid;
+  assign tx_ar_ready   = ar_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -364,12 +376,21 @@ module nk_hostport
     else $error("nk_hostport: CONS of ring %0d advanced after its stop", r);
 
     if (r < RX_RING0) begin : g_tx
+      logic tx_start;
+
+      assign tx_start = u_tx.start && (u_tx.start_ring == 2'(r));
+
       a_stop_start :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) stop[r] |-> !pop[r])
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) stop[r] |-> !tx_start)
       else $error("nk_hostport: frame started on ring %0d as it stopped", r);
+
+      // The descriptor unit pops the head that the transmit unit starts
+      a_start_pop :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) u_desc.pop[r] == tx_start)
+      else $error("nk_hostport: ring %0d popped apart from its frame start", r);
     end else begin : g_rx
       a_stop_start :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) stop[r] |=> !pop[r])
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) stop[r] |=> !rx_pop[r-RX_RING0])
       else $error("nk_hostport: descriptor of ring %0d taken after its stop", r);
     end
   end
