@@ -46,6 +46,7 @@ module nk_host_desc
 );
 
   logic [     NUM_RINGS-1:0]                          cfg_ok;
+  logic [     NUM_RINGS-1:0]                          cfg_ok_r;
   logic [     NUM_RINGS-1:0]                          eligible;
   logic [     NUM_RINGS-1:0][         DESC_CNT_W-1:0] fetch_count;
   logic [     NUM_RINGS-1:0]                          busy_r;
@@ -89,17 +90,30 @@ module nk_host_desc
   // ==========================================================================
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_size
-    logic [SIZE_W-1:0] avail;
-    logic [SIZE_W-1:0] to_wrap;
-    logic [SIZE_W-1:0] to_page;
-    logic [SIZE_W-1:0] space;
-    logic [       6:0] page_index;
-    logic [SIZE_W-1:0] count;
+    logic [             SIZE_W-1:0] avail;
+    logic [             SIZE_W-1:0] to_wrap;
+    logic [             SIZE_W-1:0] to_page;
+    logic [             SIZE_W-1:0] space;
+    logic [                    6:0] page_index;
+    logic [             SIZE_W-1:0] count;
+    logic [AXI_ADDR_W-1:DESC_OFF_W] base_r;
+    logic [              IDX_W-1:0] mask_r;
+    logic [              IDX_W-1:0] prod_r;
+
+    // The ring settings behind the burst size and address are registered
+    // first, because the sums are too long to follow an input. A new PROD
+    // is therefore fetched a cycle later. The base and size change only
+    // while the ring is off, and a ring that comes on resyncs first.
+    always_ff @(posedge i_clk) begin
+      base_r <= i_ring_cfg[r].base;
+      mask_r <= i_ring_cfg[r].mask;
+      prod_r <= i_ring_cfg[r].prod;
+    end
 
     // Descriptors left before the ring wraps and before the 4 KiB page ends
-    assign avail = SIZE_W'((i_ring_cfg[r].prod - fetch_r[r]) & i_ring_cfg[r].mask);
-    assign to_wrap = SIZE_W'(i_ring_cfg[r].mask - fetch_r[r]) + 1'b1;
-    assign page_index = i_ring_cfg[r].base[11:DESC_OFF_W] + fetch_r[r][6:0];
+    assign avail = SIZE_W'((prod_r - fetch_r[r]) & mask_r);
+    assign to_wrap = SIZE_W'(mask_r - fetch_r[r]) + 1'b1;
+    assign page_index = base_r[11:DESC_OFF_W] + fetch_r[r][6:0];
     assign to_page = SIZE_W'(8'd128 - 8'(page_index));
     assign space = SIZE_W'(DESC_DEPTH) - SIZE_W'(o_head_count[r]);
     assign count = min_size(min_size(avail, to_wrap), min_size(to_page, space));
@@ -112,15 +126,17 @@ module nk_host_desc
     // neither is stale.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        quiet_r[r] <= 1'b0;
-        ready_r[r] <= 1'b0;
-        count_r[r] <= '0;
+        quiet_r[r]  <= 1'b0;
+        ready_r[r]  <= 1'b0;
+        count_r[r]  <= '0;
+        cfg_ok_r[r] <= 1'b0;
       end else begin
-        quiet_r[r] <= !busy_r[r] && !need_sync_r[r];
-        ready_r[r] <= cfg_ok[r] && (count != '0);
-        count_r[r] <= DESC_CNT_W'(count);
+        quiet_r[r]  <= !busy_r[r] && !need_sync_r[r];
+        ready_r[r]  <= cfg_ok[r] && (count != '0);
+        count_r[r]  <= DESC_CNT_W'(count);
+        cfg_ok_r[r] <= cfg_ok[r];
       end
-      fetch_addr_r[r] <= i_ring_cfg[r].base + (AXI_ADDR_W - DESC_OFF_W)'(fetch_r[r]);
+      fetch_addr_r[r] <= base_r + (AXI_ADDR_W - DESC_OFF_W)'(fetch_r[r]);
     end
 
     assign fetch_count[r] = count_r[r];
@@ -289,8 +305,10 @@ module nk_host_desc
     // The drain and resync flags follow a stop pulse by a cycle, so the pulse
     // itself counts as stopped. Otherwise a frame of the ring could start,
     // or complete and advance CONS, in the cycle after the failed response.
-    assign o_head_valid[r] = fifo_valid && cfg_ok[r] && !need_sync_r[r] && !o_stop[r];
-    assign o_usable[r]     = cfg_ok[r] && !need_sync_r[r] && !o_stop[r];
+    // The outputs come from flops alone, so a register write that turns the
+    // ring off reaches them a cycle later, with the resync flag.
+    assign o_head_valid[r] = fifo_valid && cfg_ok_r[r] && !need_sync_r[r] && !o_stop[r];
+    assign o_usable[r]     = cfg_ok_r[r] && !need_sync_r[r] && !o_stop[r];
     assign o_drain[r]      = drain_r[r] || o_stop[r];
   end
 
