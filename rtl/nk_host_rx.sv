@@ -106,6 +106,10 @@ module nk_host_rx
   // verilator lint_on UNUSEDSIGNAL
   nk_host_meta_t                      in_meta_r;
   logic                               in_ready;
+  logic                               in_free;
+  logic                               skid_valid_r;
+  nk_word_t                           skid_word_r;
+  nk_host_meta_t                      skid_meta_r;
   phase_e                             phase_r;
   logic                               fr_keep_r;
   logic                               fr_long_r;
@@ -172,21 +176,39 @@ module nk_host_rx
   // Input stage
   // The egress word and its metadata are registered before the ring choice,
   // because the descriptor pick behind the class is too long to follow an
-  // input in the same cycle.
-  assign o_tx_ready = !in_valid_r || in_ready;
+  // input in the same cycle. The ready comes from a flop, because the ring
+  // heads arrive too late for it. A word taken while the stage is full
+  // waits in a skid register.
+  assign in_free    = !in_valid_r || in_ready;
+  assign o_tx_ready = !skid_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
-    end else if (o_tx_ready) begin
-      in_valid_r <= i_tx_valid;
+      in_valid_r   <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      if (in_free) begin
+        in_valid_r <= skid_valid_r || i_tx_valid;
+      end
+      if (skid_valid_r) begin
+        skid_valid_r <= !in_free;
+      end else begin
+        skid_valid_r <= i_tx_valid && !in_free;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_tx_valid && o_tx_ready) begin
+    if (in_free && skid_valid_r) begin
+      in_word_r <= skid_word_r;
+      in_meta_r <= skid_meta_r;
+    end else if (in_free && i_tx_valid) begin
       in_word_r <= i_tx_word;
       in_meta_r <= i_tx_meta;
+    end
+    if (!skid_valid_r && i_tx_valid) begin
+      skid_word_r <= i_tx_word;
+      skid_meta_r <= i_tx_meta;
     end
   end
 
