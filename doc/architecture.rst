@@ -287,8 +287,19 @@ receive ring (o_ring_ok) leaves out a descriptor whose pop is under way.
 An AXI error stops its ring through a registered stop pulse, and the ring's
 drain and resync flags in nk_host_desc follow the pulse a cycle later. The
 pulse itself therefore counts as stopped in the ring's head valid, usable
-and drain outputs, so that no answer taken in the cycle after the error
-advances CONS and no frame starts on the ring in that cycle.
+and drain, so that no answer taken in the cycle after the error advances
+CONS and no frame starts on the ring in that cycle. Each of nk_host_tx,
+nk_host_rx and nk_host_desc folds its own pulses into what it reads from
+the rings. nk_host_desc also takes a copy of the transmit and receive
+pulses straight from their flops for its fetch choice and flags.
+
+The ring heads reach nk_host_tx late in the cycle, so its frame start
+cannot go back to nk_host_desc in the same cycle. nk_host_desc pops a
+transmit descriptor itself instead, by the ring order of nk_host_tx and
+from that unit's ready to start a frame, which comes from flops. Frame
+reads yield to descriptor fetches on the read address channel, and
+nk_host_tx does so itself, from a copy of the fetch request flop of
+nk_host_desc.
 
 4 Clocks and crossings
 ======================
