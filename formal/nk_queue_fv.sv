@@ -19,12 +19,15 @@ module nk_queue_fv
     input logic                         i_deq_valid,
     input logic       [REG_QUEUE_W-1:0] i_deq_qid,
     input logic                         i_tt_req_valid,
-    input nk_tt_req_t                   i_tt_req
+    input nk_tt_req_t                   i_tt_req,
+    input logic                         i_rq_open,
+    input logic                         i_tt_open
 );
 
   logic       [NUM_REG_QUEUES-1:0] rq_nonempty;
   logic       [NUM_REG_QUEUES-1:0] rq_ready;
   nk_qhead_t  [NUM_REG_QUEUES-1:0] rq_head;
+  logic       [NUM_REG_QUEUES-1:0] rq_old;
   logic                            tt_req_ready;
   logic                            tt_rsp_valid;
   nk_tt_rsp_t                      tt_rsp;
@@ -42,9 +45,12 @@ module nk_queue_fv
       .i_rst_n       (i_rst_n),
       .i_enq_valid   (i_enq_valid),
       .i_enq         (i_enq),
+      .i_rq_open     (i_rq_open),
+      .i_tt_open     (i_tt_open),
       .o_rq_nonempty (rq_nonempty),
       .o_rq_ready    (rq_ready),
       .o_rq_head     (rq_head),
+      .o_rq_old      (rq_old),
       .i_deq_valid   (i_deq_valid),
       .i_deq_qid     (i_deq_qid),
       .i_tt_req_valid(i_tt_req_valid),

@@ -45,6 +45,9 @@ module nk_egress
     input  logic       [NUM_REG_QUEUES-1:0] i_rq_nonempty,
     input  logic       [NUM_REG_QUEUES-1:0] i_rq_ready,
     input  nk_qhead_t  [NUM_REG_QUEUES-1:0] i_rq_head,
+    input  logic       [NUM_REG_QUEUES-1:0] i_rq_old,
+    output logic                            o_rq_open,
+    output logic                            o_tt_open,
     output logic                            o_deq_valid,
     output logic       [   REG_QUEUE_W-1:0] o_deq_qid,
     output logic                            o_tt_req_valid,
@@ -88,14 +91,41 @@ module nk_egress
   localparam int T_FIX_NS = (T_FIX_PS + 999) / 1000;
 
   logic link_up_r;
+  logic tt_active_r;
+  logic tt_open;
+  logic tt_open_r;
+  logic tt_full;
+  logic [2:0] tt_age_r;
+  logic tt_settled;
 
+  // Link and dispatch state as the commit sees them
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      link_up_r <= 1'b0;
+      link_up_r   <= 1'b0;
+      tt_active_r <= 1'b0;
+      tt_open_r   <= 1'b0;
+      tt_age_r    <= '0;
     end else begin
-      link_up_r <= i_link_up;
+      link_up_r   <= i_link_up;
+      tt_active_r <= i_tt_active;
+      tt_open_r   <= tt_open;
+      if (!tt_open) begin
+        tt_age_r <= '0;
+      end else if (!tt_settled) begin
+        tt_age_r <= tt_age_r + 1'b1;
+      end
     end
   end
+
+  // The queues open with the link, and the TT queues also with dispatch,
+  // unless the TT queue walk must finish first
+  assign tt_open = link_up_r && (IS_HOST || tt_active_r) && (tt_open_r || !tt_full);
+  assign o_rq_open = link_up_r;
+  assign o_tt_open = tt_open;
+
+  // TT answers of the first cycles after an opening may still be reckoned
+  // in the opening before, so they are taken as old
+  assign tt_settled = tt_open && (tt_age_r == 3'd4);
 
   // ==========================================================================
   // Guard band and window take
@@ -232,6 +262,7 @@ module nk_egress
       .i_rq_nonempty(i_rq_nonempty),
       .i_rq_ready   (i_rq_ready),
       .i_rq_head    (i_rq_head),
+      .i_rq_old     (i_rq_old),
       .o_deq_valid  (o_deq_valid),
       .o_deq_qid    (o_deq_qid),
       .o_pick_valid (pick_valid),
@@ -393,7 +424,7 @@ module nk_egress
         .i_step_valid    (i_step_valid),
         .i_step_back     (i_step_delta[TIME_NS_W-1]),
         .i_link_up       (i_link_up),
-        .i_tt_active     (i_tt_active),
+        .i_tt_active     (i_tt_active && tt_settled),
         .i_win_valid     (tt_win_valid),
         .i_take_near     (take_near),
         .i_win           (i_win),
@@ -512,8 +543,9 @@ module nk_egress
   ) u_sweep (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_link_up    (link_up_r),
-      .i_tt_active  (i_tt_active),
+      .i_open       (tt_open),
+      .i_settled    (tt_settled),
+      .o_full       (tt_full),
       .i_tt_nonempty(i_tt_nonempty),
       .i_busy       (tt_busy),
       .i_ring_ok    (i_ring_ok[0]),

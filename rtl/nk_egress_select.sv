@@ -27,6 +27,7 @@ module nk_egress_select
     input  logic      [NUM_REG_QUEUES-1:0] i_rq_nonempty,
     input  logic      [NUM_REG_QUEUES-1:0] i_rq_ready,
     input  nk_qhead_t [NUM_REG_QUEUES-1:0] i_rq_head,
+    input  logic      [NUM_REG_QUEUES-1:0] i_rq_old,
     output logic                           o_deq_valid,
     output logic      [   REG_QUEUE_W-1:0] o_deq_qid,
 
@@ -267,6 +268,8 @@ module nk_egress_select
   logic   [REG_QUEUE_W-1:0] guard_qid;
   logic   [REG_QUEUE_W-1:0] blocked_qid;
   logic                     guard_drop;
+  logic   [REG_QUEUE_W-1:0] old_qid;
+  logic                     old_drop;
   qmask_t                   rc_onehot;
   qmask_t                   strict_onehot;
   nk_qhead_t                rc_head;
@@ -324,7 +327,8 @@ module nk_egress_select
       pick_qid  = QID_BE0 + REG_QUEUE_W'(dwrr_ptr_r);
       pick_head = weighted_head;
       pick      = dwrr_ok;
-      take_dwrr = dwrr_ok && slot_free && !i_drain && !guard_drop && ahead_ok && !i_fit_block;
+      take_dwrr = dwrr_ok && slot_free && !i_drain && !old_drop && !guard_drop && ahead_ok
+                && !i_fit_block;
     end
   end
 
@@ -350,6 +354,18 @@ module nk_egress_select
 
   assign guard_drop = (i_rq_ready & i_rq_drop) != '0;
 
+  // Heads committed before the port last opened, drained ahead of any choice
+  always_comb begin
+    old_qid = '0;
+    for (int q = NUM_REG_QUEUES - 1; q >= 0; q--) begin
+      if (i_rq_ready[q] && i_rq_old[q]) begin
+        old_qid = REG_QUEUE_W'(q);
+      end
+    end
+  end
+
+  assign old_drop = (i_rq_ready & i_rq_old) != '0;
+
   // The queue that the order above names when no head fits. It picks
   // nothing, but its head is still loaded into the pick register.
   assign blocked_qid  = first_claim ? QID_SYNC : QID_BE0 + REG_QUEUE_W'(dwrr_ptr_r);
@@ -358,7 +374,8 @@ module nk_egress_select
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rc_last_r <= qidx_t'(NQ - 1);
-    end else if (slot_free && !i_drain && !guard_drop && pick_rc && ahead_ok && !i_fit_block) begin
+    end else if (slot_free && !i_drain && !old_drop && !guard_drop && pick_rc && ahead_ok
+                 && !i_fit_block) begin
       rc_last_r <= rc_winner;
     end
   end
@@ -379,7 +396,7 @@ module nk_egress_select
         if (i_drain) begin
           o_pick_valid <= (i_rq_ready != '0);
           o_deq_valid  <= (i_rq_ready != '0);
-        end else if (guard_drop) begin
+        end else if (old_drop || guard_drop) begin
           o_pick_valid <= 1'b1;
           o_deq_valid  <= 1'b1;
         end else begin
@@ -395,7 +412,13 @@ module nk_egress_select
   nk_qhead_t                      clear_head;
 
   always_comb begin
-    clear_select = i_drain ? lowest(i_rq_ready) : lowest(i_rq_ready & i_rq_drop);
+    if (i_drain) begin
+      clear_select = lowest(i_rq_ready);
+    end else if (old_drop) begin
+      clear_select = lowest(i_rq_ready & i_rq_old);
+    end else begin
+      clear_select = lowest(i_rq_ready & i_rq_drop);
+    end
     clear_head   = '0;
     for (int q = 0; q < NUM_REG_QUEUES; q++) begin
       clear_head = clear_head | (clear_select[q] ? i_rq_head[q] : '0);
@@ -407,8 +430,8 @@ module nk_egress_select
   // here by the choice with no head fitting.
   always_ff @(posedge i_clk) begin
     if (slot_free) begin
-      if (i_drain || guard_drop) begin
-        o_deq_qid <= i_drain ? drain_qid : guard_qid;
+      if (i_drain || old_drop || guard_drop) begin
+        o_deq_qid <= i_drain ? drain_qid : (old_drop ? old_qid : guard_qid);
         o_pick    <= clear_head;
       end else if (i_fit_block) begin
         o_deq_qid <= blocked_qid;
@@ -417,8 +440,12 @@ module nk_egress_select
         o_deq_qid <= pick_qid;
         o_pick    <= pick_head;
       end
-      o_pick_drain <= i_drain || guard_drop;
-      o_pick_guard <= !i_drain && guard_drop;
+      o_pick_drain <= i_drain || old_drop || guard_drop;
+      o_pick_guard <= !i_drain && !old_drop && guard_drop;
+    end else if (i_drain) begin
+      // A frame chosen before the link went down is drained, even when the
+      // link is back before the fetch takes it
+      o_pick_drain <= 1'b1;
     end
   end
 

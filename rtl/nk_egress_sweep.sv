@@ -12,11 +12,12 @@ module nk_egress_sweep
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic i_link_up,
-    input logic i_tt_active,
-    input logic i_tt_nonempty,
-    input logic i_busy,
-    input logic i_ring_ok,
+    input  logic i_open,
+    input  logic i_settled,
+    output logic o_full,
+    input  logic i_tt_nonempty,
+    input  logic i_busy,
+    input  logic i_ring_ok,
 
     // TT queue table
     output logic       o_req_valid,
@@ -37,8 +38,9 @@ module nk_egress_sweep
 );
 
   // The host port has no schedule, so its single TT queue is served first
-  // while its link is up. Network ports drain their TT queues while dispatch
-  // is inactive.
+  // while its link is up. Network ports drain their TT queues while they are
+  // closed, and after each opening they walk every queue once more to drain
+  // the frames committed before it.
   typedef enum logic [2:0] {
     TD_IDLE,
     TD_SCAN,
@@ -77,24 +79,38 @@ module nk_egress_sweep
   logic                       rsp_valid;
   logic                       rsp_peek;
   logic                       rsp_pop;
+  logic                       take_all;
+  logic                       more;
+  logic                       head_old_r;
+  logic                       done_event;
+  logic                       open_r;
+  logic                       changed;
+  logic      [           2:0] quiet_r;
+  logic                       quiet;
+  logic      [  TT_INDEX_W:0] walk_r;
+  logic                       walked;
+  logic                       pass_r;
+  logic      [           1:0] opens_r;
   logic                       peek_take;
   logic                       pop_take;
   logic                       hit;
   logic                       stop;
   logic                       settled;
 
-  assign drain     = !i_link_up || !i_tt_active;
-  assign sweep     = i_tt_nonempty && (IS_HOST || drain) && !i_busy;
-  assign o_idle    = (td_state_r == TD_IDLE);
+  assign drain = !i_open;
+  assign take_all = IS_HOST || !i_settled;
+  assign sweep = i_tt_nonempty && (IS_HOST || drain || pass_r) && !i_busy;
+  assign o_idle = (td_state_r == TD_IDLE);
   assign rsp_valid = i_rsp_valid && !o_idle;
-  assign rsp_peek  = rsp_valid && (i_rsp.op == TT_PEEK);
-  assign rsp_pop   = rsp_valid && (i_rsp.op == TT_POP);
+  assign rsp_peek = rsp_valid && (i_rsp.op == TT_PEEK);
+  assign rsp_pop = rsp_valid && (i_rsp.op == TT_POP);
   assign peek_take = peek_valid_r && i_req_ready;
-  assign pop_take  = (td_state_r == TD_POP) && o_req_valid && i_req_ready;
-  assign hit       = (td_state_r == TD_SCAN) && rsp_peek && (i_rsp.count != '0);
-  assign stop      = (td_state_r == TD_SCAN) && !hit && !sweep;
-  assign pend_nxt  = pend_r + PEND_W'(peek_take) - PEND_W'(rsp_peek);
-  assign settled   = (pend_nxt == '0) && !(peek_valid_r && !i_req_ready);
+  assign pop_take = (td_state_r == TD_POP) && o_req_valid && i_req_ready;
+  assign hit = (td_state_r == TD_SCAN) && rsp_peek && ((take_all ? i_rsp.count : i_rsp.old) != '0);
+  assign more = (take_all ? i_rsp.count : i_rsp.old) != '0;
+  assign stop = (td_state_r == TD_SCAN) && !hit && !sweep;
+  assign pend_nxt = pend_r + PEND_W'(peek_take) - PEND_W'(rsp_peek);
+  assign settled = (pend_nxt == '0) && !(peek_valid_r && !i_req_ready);
 
   always_comb begin
     o_req_valid = peek_valid_r;
@@ -134,8 +150,10 @@ module nk_egress_sweep
       end
       TD_POP_WAIT: begin
         if (rsp_pop) begin
-          if (i_rsp.count != '0) begin
+          if (more && !i_busy) begin
             td_state_nxt = TD_POP;
+          end else if (more) begin
+            td_state_nxt = TD_IDLE;
           end else begin
             td_state_nxt = sweep ? TD_SCAN : TD_IDLE;
           end
@@ -185,6 +203,12 @@ module nk_egress_sweep
         expect_index_r <= resume_r;
       end
 
+      // A queue left for the timed path is walked again
+      if ((td_state_r == TD_POP_WAIT) && rsp_pop && more && i_busy) begin
+        peek_index_r   <= td_index_r;
+        expect_index_r <= td_index_r;
+      end
+
       if (i_out_take) begin
         o_out_valid <= 1'b0;
       end
@@ -202,12 +226,78 @@ module nk_egress_sweep
       td_head_r <= i_rsp.head.head;
       td_len_r  <= i_rsp.head.len;
     end
+    if (!i_settled) begin
+      head_old_r <= 1'b1;
+    end else if (hit || rsp_pop) begin
+      head_old_r <= (i_rsp.old != '0);
+    end
     if (pop_take) begin
       o_out      <= '{head: td_head_r, len: td_len_r};
-      o_out_send <= IS_HOST && i_link_up && i_ring_ok;
-      o_out_ring <= IS_HOST && i_link_up && !i_ring_ok;
+      o_out_send <= IS_HOST && !drain && !head_old_r && i_ring_ok;
+      o_out_ring <= IS_HOST && !drain && !head_old_r && !i_ring_ok;
+    end else if (drain) begin
+      // A frame popped before the queues closed is drained
+      o_out_send <= 1'b0;
+      o_out_ring <= 1'b0;
     end
   end
+
+  // ==========================================================================
+  // Walk after a change
+  // ==========================================================================
+
+  // A walk counts the queues left clean in index order, from the eighth
+  // cycle after the port opens or closes, when every enqueue committed
+  // before the change has reached the table. An empty table ends it at once.
+  // A walk completed while open ends the pass, and a walk completed either
+  // way leaves every entry in the current opening.
+  assign done_event = ((td_state_r == TD_SCAN) && rsp_peek && !hit)
+                    || ((td_state_r == TD_POP_WAIT) && rsp_pop && !more);
+  assign changed = (i_open != open_r);
+  assign quiet = (quiet_r == 3'd7) && !changed;
+  assign walked     = quiet && (!i_tt_nonempty
+                                || ((walk_r + (TT_INDEX_W + 1)'(done_event))
+                                    == (TT_INDEX_W + 1)'(TT_QUEUES)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r  <= 1'b0;
+      quiet_r <= '0;
+      walk_r  <= '0;
+      pass_r  <= 1'b0;
+      opens_r <= '0;
+    end else begin
+      open_r <= i_open;
+      if (changed) begin
+        quiet_r <= '0;
+      end else if (!quiet) begin
+        quiet_r <= quiet_r + 1'b1;
+      end
+
+      if (!quiet || walked) begin
+        walk_r <= '0;
+      end else begin
+        walk_r <= walk_r + (TT_INDEX_W + 1)'(done_event);
+      end
+
+      if (drain) begin
+        pass_r <= 1'b1;
+      end else if (walked) begin
+        pass_r <= 1'b0;
+      end
+
+      if (i_open && !open_r) begin
+        opens_r <= opens_r + 1'b1;
+      end else if (walked) begin
+        opens_r <= '0;
+      end
+    end
+  end
+
+  // An entry tells apart four openings. The queues are not opened a fourth
+  // time since the last complete walk, because an entry that no walk reached
+  // could then take frames of the first opening for fresh ones.
+  assign o_full = (opens_r == 2'd3);
 
   // ==========================================================================
   // Assertions
@@ -227,6 +317,10 @@ module nk_egress_sweep
   a_pend_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r <= PEND_W'(PEND_MAX))
   else $error("nk_egress_sweep: too many peeks in flight");
+
+  a_opens_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_open && !open_r && o_full))
+  else $error("nk_egress_sweep: TT queues opened before a walk");
 
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

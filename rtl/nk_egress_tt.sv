@@ -303,6 +303,7 @@ module nk_egress_tt
   logic      [              TS_LOW_W-1:0] sfd_base_r;
   logic      [            CELL_IDX_W-1:0] head_r;
   logic      [                 LEN_W-1:0] len_r;
+  logic                                   old_r;
   logic      [                      17:0] frame_wm;
   logic      [                      17:0] placed_wm;
   logic      [                 LEN_W-1:0] len_nxt;
@@ -418,7 +419,7 @@ module nk_egress_tt
           end
         end
         ST_SIZE: begin
-          if (!link_up_r || (32'(frame_wm) > job_r.win_len)) begin
+          if (!link_up_r || old_r || (32'(frame_wm) > job_r.win_len)) begin
             state_r <= ST_LONG;
           end else begin
             state_r <= ST_FETCH;
@@ -488,6 +489,7 @@ module nk_egress_tt
     end
     if ((state_r == ST_PEEK_WAIT) && i_tt_rsp_valid) begin
       head_r <= i_tt_rsp.head.head;
+      old_r  <= (i_tt_rsp.old != '0);
     end
     len_r <= len_nxt;
   end
@@ -558,13 +560,15 @@ module nk_egress_tt
   end
 
   assign long_rel = (state_r == ST_LONG);
-  assign drain_rel = long_rel && !(link_up_r && (job_r.kind == JOB_TT));
+  // A head committed before the TT queues last opened is drained
+  assign drain_rel = long_rel && (!(link_up_r && (job_r.kind == JOB_TT)) || old_r);
 
   assign pick_valid = (state_r == ST_FETCH);
   assign pick = '{head: head_r, len: len_r};
 
   // The launch instant is entered once the frame has passed its checks
-  assign launch_push = ((state_r == ST_WAIT_SOF) && gate_sof && !gate_stale)
+  // The launch FIFO is held in reset while the link is down
+  assign launch_push = ((state_r == ST_WAIT_SOF) && gate_sof && !gate_stale && link_up_r)
                      || ((state_r == ST_GEN1) && out_ready && link_up_r);
   assign launch_at = job_r.launch[31:0];
 

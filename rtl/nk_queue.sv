@@ -19,9 +19,14 @@ module nk_queue
     input nk_enq_t i_enq,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Low while the egress drains the port
+    input logic i_rq_open,
+    input logic i_tt_open,
+
     output logic      [NUM_REG_QUEUES-1:0] o_rq_nonempty,
     output logic      [NUM_REG_QUEUES-1:0] o_rq_ready,
     output nk_qhead_t [NUM_REG_QUEUES-1:0] o_rq_head,
+    output logic      [NUM_REG_QUEUES-1:0] o_rq_old,
     input  logic                           i_deq_valid,
     input  logic      [   REG_QUEUE_W-1:0] i_deq_qid,
 
@@ -44,13 +49,17 @@ module nk_queue
   localparam int TT_COUNT_W = IS_HOST ? QCOUNT_W : TT_LIMIT_W;
   localparam int CELL_ADDR_W = $clog2(NUM_CELLS);
   localparam int LINK_W = CELL_IDX_W + LEN_W;
-  localparam int ENTRY_W = 2 * CELL_IDX_W + LEN_W + TT_COUNT_W;
+  localparam int ENTRY_W = 2 * CELL_IDX_W + LEN_W + 2 * TT_COUNT_W + TT_EPOCH_W;
 
+  // The last fresh frames of a queue were committed in the opening named by
+  // epoch. They are fresh only while that opening is the current one.
   typedef struct packed {
     logic [CELL_IDX_W-1:0] head;
     logic [LEN_W-1:0]      len;
     logic [CELL_IDX_W-1:0] tail;
     logic [TT_COUNT_W-1:0] count;
+    logic [TT_COUNT_W-1:0] fresh;
+    logic [TT_EPOCH_W-1:0] epoch;
   } tt_entry_t;
 
   typedef struct packed {
@@ -89,6 +98,39 @@ module nk_queue
   frame_t                   e2_enq_r;
   logic   [REG_QUEUE_W-1:0] e2_qid_r;
   logic   [REG_QUEUE_W-1:0] e0_qid;
+
+  // Openings of the TT queues
+  // i_tt_open is aligned with the commit's own view of the port, which
+  // reaches i_enq a cycle later. Each enqueue carries the opening in which
+  // it was committed, so a frame committed before a rise never counts as
+  // fresh.
+  logic                     tt_open_r;
+  logic                     tt_open_rr;
+  logic                     tt_rise;
+  logic   [ TT_EPOCH_W-1:0] epoch_r;
+  logic   [ TT_EPOCH_W-1:0] e0_epoch_r;
+  logic   [ TT_EPOCH_W-1:0] e1_epoch_r;
+  logic   [ TT_EPOCH_W-1:0] e2_epoch_r;
+
+  assign tt_rise = tt_open_r && !tt_open_rr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tt_open_r  <= 1'b0;
+      tt_open_rr <= 1'b0;
+      epoch_r    <= '0;
+    end else begin
+      tt_open_r  <= i_tt_open;
+      tt_open_rr <= tt_open_r;
+      epoch_r    <= epoch_r + TT_EPOCH_W'(tt_rise);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e0_epoch_r <= epoch_r + TT_EPOCH_W'(tt_rise);
+    e1_epoch_r <= e0_epoch_r;
+    e2_epoch_r <= e1_epoch_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -176,6 +218,7 @@ module nk_queue
 
   logic      [NUM_REG_QUEUES-1:0][CELL_IDX_W-1:0] rq_tail_r;
   logic      [NUM_REG_QUEUES-1:0][  QCOUNT_W-1:0] rq_count_r;
+  logic      [NUM_REG_QUEUES-1:0][  QCOUNT_W-1:0] rq_old_r;
   nk_qhead_t [NUM_REG_QUEUES-1:0]                 rq_head_r;
   logic      [NUM_REG_QUEUES-1:0]                 pend_r;
   logic      [NUM_REG_QUEUES-1:0]                 fill_r;
@@ -186,9 +229,10 @@ module nk_queue
   logic      [NUM_REG_QUEUES-1:0]                 link_append;
 
   for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_rq
-    logic count_zero;
-    logic count_one;
-    logic takes_head;
+    logic                count_zero;
+    logic                count_one;
+    logic                takes_head;
+    logic [QCOUNT_W-1:0] count_nxt;
 
     assign enq_hit[q]     = e2_valid_r && e2_reg_r && (e2_qid_r == REG_QUEUE_W'(q));
     assign deq_hit[q]     = i_deq_valid && (i_deq_qid == REG_QUEUE_W'(q));
@@ -201,11 +245,28 @@ module nk_queue
     assign takes_head     = enq_hit[q] && (count_zero || (deq_hit[q] && count_one));
     assign link_append[q] = enq_hit[q] && !takes_head;
 
+    always_comb begin
+      count_nxt = rq_count_r[q];
+      if (enq_hit[q] && !deq_hit[q]) begin
+        count_nxt = rq_count_r[q] + 1'b1;
+      end else if (deq_hit[q] && !enq_hit[q]) begin
+        count_nxt = rq_count_r[q] - 1'b1;
+      end
+    end
+
+    // Every frame queued while the port is closed is old, and the old
+    // frames leave from the head once it opens
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         rq_count_r[q] <= '0;
-      end else if (enq_hit[q] != deq_hit[q]) begin
-        rq_count_r[q] <= enq_hit[q] ? rq_count_r[q] + 1'b1 : rq_count_r[q] - 1'b1;
+        rq_old_r[q]   <= '0;
+      end else begin
+        rq_count_r[q] <= count_nxt;
+        if (!i_rq_open) begin
+          rq_old_r[q] <= count_nxt;
+        end else if (deq_hit[q] && (rq_old_r[q] != '0)) begin
+          rq_old_r[q] <= rq_old_r[q] - 1'b1;
+        end
       end
     end
 
@@ -221,6 +282,7 @@ module nk_queue
     end
 
     assign o_rq_nonempty[q] = !count_zero;
+    assign o_rq_old[q]      = (rq_old_r[q] != '0);
     assign o_rq_ready[q]    = !count_zero && !pend_r[q] && !fill_r[q];
   end
 
@@ -347,6 +409,7 @@ module nk_queue
   tt_entry_t                   table_rdata;
   tt_entry_t                   entry;
   tt_entry_t                   entry_nxt;
+  logic      [ TT_COUNT_W-1:0] fresh;
   nk_qhead_t                   successor;
   logic      [ TT_LIMIT_W-1:0] limit;
   logic                        refuse;
@@ -419,10 +482,15 @@ module nk_queue
   assign refuse = !IS_HOST && (QCOUNT_W'(entry.count) >= QCOUNT_W'(limit));
   assign tt_accept = s2_valid_r && (s2_op_r == OP_ENQ) && !refuse;
 
+  // Every access moves the entry to the current opening
+  assign fresh = (entry.epoch == epoch_r) ? entry.fresh : '0;
+
   always_comb begin
-    entry_nxt     = entry;
-    tt_link_we    = 1'b0;
-    tt_link_waddr = CELL_ADDR_W'(entry.tail);
+    entry_nxt       = entry;
+    entry_nxt.fresh = fresh;
+    entry_nxt.epoch = epoch_r;
+    tt_link_we      = 1'b0;
+    tt_link_waddr   = CELL_ADDR_W'(entry.tail);
     case (s2_op_r)
       OP_INIT: begin
         entry_nxt = '0;
@@ -431,6 +499,9 @@ module nk_queue
         if (!refuse) begin
           entry_nxt.tail  = e2_enq_r.head;
           entry_nxt.count = entry.count + 1'b1;
+          if (e2_epoch_r == epoch_r) begin
+            entry_nxt.fresh = fresh + 1'b1;
+          end
           if (entry.count == '0) begin
             entry_nxt.head = e2_enq_r.head;
             entry_nxt.len  = e2_enq_r.len;
@@ -441,6 +512,9 @@ module nk_queue
       end
       OP_POP: begin
         entry_nxt.count = entry.count - 1'b1;
+        if (fresh == entry.count) begin
+          entry_nxt.fresh = fresh - 1'b1;
+        end
         if (entry.count != TT_COUNT_W'(1)) begin
           entry_nxt.head = successor.head;
           entry_nxt.len  = successor.len;
@@ -475,6 +549,7 @@ module nk_queue
     o_tt_rsp.op    <= (s2_op_r == OP_POP) ? TT_POP : TT_PEEK;
     o_tt_rsp.vl    <= s2_vl_r;
     o_tt_rsp.count <= QCOUNT_W'(entry_nxt.count);
+    o_tt_rsp.old   <= QCOUNT_W'(entry_nxt.count - entry_nxt.fresh);
     o_tt_rsp.head  <= '{head: entry_nxt.head, len: entry_nxt.len};
     o_refuse       <= '{head: e2_enq_r.head, vl: e2_enq_r.vl};
   end
@@ -692,6 +767,12 @@ module nk_queue
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      (rq_count_r[q] == ref_count_r[q]) && (ref_count_r[q] <= QCOUNT_W'(NUM_CELLS)))
     else $error("nk_queue: queue %0d count %0d, expected %0d", q, rq_count_r[q], ref_count_r[q]);
+  end
+
+  for (genvar q = 0; q < NUM_REG_QUEUES; q++) begin : g_old_bound
+    a_rq_old_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_old_r[q] <= rq_count_r[q])
+    else $error("nk_queue: more old frames than frames in queue %0d", q);
   end
 
   a_deq_ready :

@@ -12,6 +12,9 @@ package nk_queue_pkg;
   // Network-port TT queue count, bounded by the 4-bit VL limit
   localparam int TT_LIMIT_W = 4;
 
+  // Openings of the TT queues told apart by a queue entry
+  localparam int TT_EPOCH_W = 2;
+
   typedef struct packed {
     logic [CELL_IDX_W-1:0] head;
     logic [LEN_W-1:0]      len;
@@ -33,11 +36,13 @@ package nk_queue_pkg;
     logic [CELL_IDX_W-1:0] head;
   } nk_tt_req_t;
 
-  // Queue state after the request
+  // Queue state after the request. The first old frames of the queue were
+  // committed before the port's TT queues last opened.
   typedef struct packed {
     nk_tt_op_e           op;
     logic [VL_W-1:0]     vl;
     logic [QCOUNT_W-1:0] count;
+    logic [QCOUNT_W-1:0] old;
     nk_qhead_t           head;
   } nk_tt_rsp_t;
 

@@ -671,6 +671,9 @@ module nk_top
     logic                     [NUM_REG_QUEUES-1:0] rq_nonempty;
     logic                     [NUM_REG_QUEUES-1:0] rq_ready;
     nk_queue_pkg::nk_qhead_t  [NUM_REG_QUEUES-1:0] rq_head;
+    logic                     [NUM_REG_QUEUES-1:0] rq_old;
+    logic                                          rq_open;
+    logic                                          tt_open;
     logic                                          deq_valid;
     logic                     [   REG_QUEUE_W-1:0] deq_qid;
     logic                                          tt_req_valid;
@@ -706,9 +709,12 @@ module nk_top
         .i_rst_n       (queue_rst_n),
         .i_enq_valid   (enq_valid),
         .i_enq         (enq),
+        .i_rq_open     (rq_open),
+        .i_tt_open     (tt_open),
         .o_rq_nonempty (rq_nonempty),
         .o_rq_ready    (rq_ready),
         .o_rq_head     (rq_head),
+        .o_rq_old      (rq_old),
         .i_deq_valid   (deq_valid),
         .i_deq_qid     (deq_qid),
         .i_tt_req_valid(tt_req_valid),
@@ -796,6 +802,9 @@ module nk_top
         .i_rq_nonempty  (rq_nonempty),
         .i_rq_ready     (rq_ready),
         .i_rq_head      (rq_head),
+        .i_rq_old       (rq_old),
+        .o_rq_open      (rq_open),
+        .o_tt_open      (tt_open),
         .o_deq_valid    (deq_valid),
         .o_deq_qid      (deq_qid),
         .o_tt_req_valid (tt_req_valid),

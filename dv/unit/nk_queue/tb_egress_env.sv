@@ -29,6 +29,7 @@ module tb_egress_env
     bit released;
     bit started;
     bit finished;
+    bit cut;
     int cells_read;
     int vl;
   } frame_t;
@@ -52,6 +53,9 @@ module tb_egress_env
   logic          [        NRQ-1:0] rq_nonempty;
   logic          [        NRQ-1:0] rq_ready;
   nk_qhead_t     [        NRQ-1:0] rq_head;
+  logic          [        NRQ-1:0] rq_old;
+  logic                            rq_open;
+  logic                            tt_open;
   logic                            deq_valid;
   logic          [REG_QUEUE_W-1:0] deq_qid;
   logic                            tt_req_valid;
@@ -94,9 +98,12 @@ module tb_egress_env
       .i_rst_n       (rst_n),
       .i_enq_valid   (enq_valid),
       .i_enq         (enq),
+      .i_rq_open     (rq_open),
+      .i_tt_open     (tt_open),
       .o_rq_nonempty (rq_nonempty),
       .o_rq_ready    (rq_ready),
       .o_rq_head     (rq_head),
+      .o_rq_old      (rq_old),
       .i_deq_valid   (deq_valid),
       .i_deq_qid     (deq_qid),
       .i_tt_req_valid(tt_req_valid),
@@ -144,6 +151,9 @@ module tb_egress_env
       .i_rq_nonempty  (rq_nonempty),
       .i_rq_ready     (rq_ready),
       .i_rq_head      (rq_head),
+      .i_rq_old       (rq_old),
+      .o_rq_open      (rq_open),
+      .o_tt_open      (tt_open),
       .o_deq_valid    (deq_valid),
       .o_deq_qid      (deq_qid),
       .o_tt_req_valid (tt_req_valid),
@@ -275,6 +285,7 @@ module tb_egress_env
     frames[head].released   = 0;
     frames[head].started    = 0;
     frames[head].finished   = 0;
+    frames[head].cut        = 0;
     frames[head].cells_read = 0;
     frames[head].vl         = vl;
     for (int c = 0; c < n; c++) begin
@@ -485,6 +496,7 @@ module tb_egress_env
       if (ecc && !dropped) n_ecc_expected++;
       if (ecc && w.err) n_ecc_errored++;
       frames[cur_head].finished = 1;
+      frames[cur_head].cut = w.err;
       if (frames[cur_head].released) free_frame(cur_head);
       cur_head = -1;
     end
@@ -534,6 +546,7 @@ module tb_egress_env
       if (ecc && !dropped) n_ecc_expected++;
       if (ecc && w.err) n_ecc_errored++;
       frames[cur_head_t].finished = 1;
+      frames[cur_head_t].cut = w.err;
       if (frames[cur_head_t].released) free_frame(cur_head_t);
       cur_head_t = -1;
     end
@@ -820,6 +833,103 @@ module tb_egress_env
   endtask
 
   // ==========================================================================
+  // Directed: short link down
+  // ==========================================================================
+
+  // Frames are queued with no read granted, the link goes down for a few
+  // cycles, far fewer than a drain of every queue takes, and more frames are
+  // queued once it is back. Every frame queued before the link went down is
+  // drained, and every later one is kept: RC and BE frames are sent, and TT
+  // frames of a network port wait for a window that never comes until
+  // dispatch stops.
+  task automatic short_down_test(int down_cycles);
+    int old_heads[$];
+    int new_heads[$];
+    int new_tt[$];
+    int drain_before;
+    int h;
+    int vls[3];
+    int cut = 0;
+
+    vls[0] = NUM_VLS - 1;
+    vls[1] = 2;
+    vls[2] = 9;
+    ready_mode = 2;
+    tx_mode    = 0;
+    tt_active  = 1'b1;
+    repeat (8) step();
+    drain_before = cnt_drain;
+
+    for (int i = 0; i < 12; i++) begin
+      h = commit((i % 2) ? CLASS_BE : CLASS_RC, i % 4, 0, 80 + 20 * i, 0, 0);
+      check(h >= 0, "buffer model holds the short link-down test");
+      old_heads.push_back(h);
+      step();
+    end
+    for (int i = 0; i < 6; i++) begin
+      h = commit(CLASS_TT, 0, vls[i%3], 100 + 10 * i, 15, 0);
+      old_heads.push_back(h);
+      step();
+    end
+    repeat (12) step();
+
+    link_up = 1'b0;
+    link_drop_seen = 1;
+    repeat (down_cycles) step();
+    link_up = 1'b1;
+    repeat (4) step();
+
+    for (int i = 0; i < 6; i++) begin
+      h = commit((i % 2) ? CLASS_RC : CLASS_BE, (i + 1) % 4, 0, 90 + 10 * i, 0, 0);
+      new_heads.push_back(h);
+      step();
+    end
+    for (int i = 0; i < 3; i++) begin
+      h = commit(CLASS_TT, 0, (i == 2) ? 5 : vls[i], 120, 15, 0);
+      if (PORT_ID == HOST_PORT) new_heads.push_back(h);
+      else new_tt.push_back(h);
+      step();
+    end
+    foreach (old_heads[i]) check(old_heads[i] >= 0, "short link-down test frame queued");
+    foreach (new_heads[i]) check(new_heads[i] >= 0, "short link-down test frame queued");
+    foreach (new_tt[i]) check(new_tt[i] >= 0, "short link-down test frame queued");
+
+    // A drain of every TT queue takes NUM_VLS peeks and a few cycles a frame
+    ready_mode = 0;
+    repeat (NUM_VLS * 4 + 2000) step();
+    // The frame in the fetch at the link down had its first read asked for,
+    // so it is the frame in flight, which is cut with an error instead and
+    // counted drained all the same
+    foreach (old_heads[i]) begin
+      frame_t f = frames[old_heads[i]];
+      if (f.started && f.cut) cut++;
+      check(f.released && (!f.started || f.cut), $sformatf(
+            "frame %0d of queue %0d queued before a %0d-cycle link down drained (released %0b, started %0b)",
+            old_heads[i], f.qkey, down_cycles, f.released, f.started));
+    end
+    check(cut <= 1, $sformatf("%0d frames in flight at a link down", cut));
+    foreach (new_heads[i]) begin
+      check(frames[new_heads[i]].started, $sformatf(
+            "frame %0d of queue %0d queued after a %0d-cycle link down sent", new_heads[i],
+            frames[new_heads[i]].qkey, down_cycles));
+    end
+    foreach (new_tt[i]) begin
+      check(!frames[new_tt[i]].released, $sformatf(
+            "TT frame %0d queued after a %0d-cycle link down kept", new_tt[i], down_cycles));
+    end
+    check(cnt_drain - drain_before == old_heads.size(), $sformatf(
+          "%0d frames counted drained and %0d cut, %0d queued before a %0d-cycle link down",
+          cnt_drain - drain_before, cut, old_heads.size(), down_cycles));
+
+    // Dispatch stops, and the kept TT frames go too
+    tt_active = 1'b0;
+    idle_until_empty(20000);
+    check(cnt_drain - drain_before == old_heads.size() + new_tt.size(), $sformatf(
+          "%0d frames counted drained, expected %0d", cnt_drain - drain_before,
+          old_heads.size() + new_tt.size()));
+  endtask
+
+  // ==========================================================================
   // Random traffic with link flaps and errors
   // ==========================================================================
 
@@ -1051,6 +1161,8 @@ module tb_egress_env
 
     order_test();
     if (PORT_ID != HOST_PORT) tt_limit_test();
+    short_down_test(1);
+    short_down_test(6);
     random_test(30000, -1);
     check(n_ecc_expected > 0, "cover: frame with a double error");
     check(cnt_drain > 10, "cover: frames drained at link down");

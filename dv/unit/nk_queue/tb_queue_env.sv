@@ -69,9 +69,14 @@ module tb_queue_env
       .i_rst_n       (rst_n),
       .i_enq_valid   (enq_valid),
       .i_enq         (enq),
+      .i_rq_open     (1'b1),
+      .i_tt_open     (1'b1),
       .o_rq_nonempty (rq_nonempty),
       .o_rq_ready    (rq_ready),
       .o_rq_head     (rq_head),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_rq_old      (),
+      // verilator lint_on PINCONNECTEMPTY
       .i_deq_valid   (deq_valid),
       .i_deq_qid     (deq_qid),
       .i_tt_req_valid(tt_req_valid),
