@@ -194,6 +194,26 @@ gate (nk_egress_gate) drops stale TT frames and patches the transparent
 clock of forwarded sync frames. A port holding a staged timed frame raises
 o_staged, and the OR over all ports holds clock steps in nk_time.
 
+The egress tells its queue when the port is open, which is while its link is
+up (o_rq_open), and for the TT queues also while TT dispatch is active
+(o_tt_open). Both are registered once, so they change in the cycle in which
+the commit sees the change. For each RC, BE and sync queue nk_queue counts
+the old frames, which follow the queue's count while the port is closed and
+fall with each dequeue once it is open, and the selection drains an old head
+ahead of any choice. A TT queue entry also holds its fresh count, the frames
+at its tail committed in the current opening, and the two-bit number of that
+opening. The opening advances at each rise of o_tt_open, each enqueue carries
+the opening of its commit, and every access moves the entry to the current
+opening, so an entry untouched since an earlier opening has no fresh frame.
+Peeks and pops answer with the old count, the count less the fresh frames.
+After each opening the sweep reads every TT queue once more from the eighth
+cycle and pops only old frames, and a TT window pops the old heads of its
+queue before it stages one. Because an entry tells apart four openings, the
+egress keeps its TT queues closed at the fourth opening since the sweep last
+read every queue, until the sweep has read them all. A frame already chosen
+when the link goes down, in the pick register of nk_egress_select or at the
+sweep's output to the host port's fetch, is released as drained.
+
 nk_time also shows a pending step and its D to every egress port
 (o_step_pend, o_step_pend_ns). For a forward step each guard band adds D to
 its check and, eight cycles after it first sees the request, compares F_U
@@ -354,7 +374,7 @@ Next pointer        16,384 x 14                  1R1W
 Frame descriptor    16,384 x about 96            1R1W
 Reference count     16,384 x 4                   1R1W
 Queue next-frame    9 x 16,384 x 14              1R1W
-Queue table         9 x 4,112 x about 32         1R1W
+Queue table         9 x 4,112 x about 52         1R1W
 VL table            4,096 x about 160            1R1W
 RC policing state   4,096 x 64                   1R1W
 BE table            2,048 x 4 x about 72         1R1W

@@ -1106,18 +1106,35 @@ to the MAC, a launched timed frame and a frame cut on the wire. While the port s
 down, commits remove it from every mask and frames that reach its queues are
 drained. A multicast frame continues on the other ports, because each port
 releases only its own reference. After the link comes back, the port sends
-frames committed from then on.
+frames committed from then on. Every frame committed to the port before the
+link came back is drained, however short the link down, and this includes
+the frames still queued or chosen when the link returns.
 
 When TT dispatch becomes inactive on a network port, every TT queue of that
 port is drained the same way, counted CNT_DROP_DRAIN, and TT frames are
-pruned at commit (CNT_DROP_TT_STOP) until dispatch restarts.
+pruned at commit (CNT_DROP_TT_STOP) until dispatch restarts. Every TT frame
+committed before dispatch restarts is drained, and the TT frames committed
+after it are kept for their windows.
 
 The drain starts once the timed path of the port is idle, which is after
 the launch of a staged timed frame. The egress then reads one TT queue of the
-port in every core cycle in which the queue table is not taken by an enqueue
-or a dequeue. On an otherwise idle port, every frame that was queued at the
-stop or at link down is therefore released within 4,200 core cycles (7 us),
-plus 16 cycles for each frame released.
+port in every core cycle in which the queue table is not taken by an enqueue,
+a dequeue or a TT window. It goes on after the link comes back or dispatch
+restarts, until it has read every TT queue of the port once from the eighth
+core cycle after that return, and it releases only the frames committed
+before the return. A TT window of a VL whose old frames are still queued
+drains them before it examines the first frame committed after the return.
+The RC, BE and sync queues release their old frames ahead of any choice. On
+an otherwise idle port, every frame that was queued at the stop or at link
+down is therefore released within 4,200 core cycles (7 us) of the last stop,
+link down or return, plus 16 cycles for each frame released.
+
+The TT queues of a port tell apart the frames of four returns. When the link
+comes back, or dispatch restarts, for the fourth time since the drain last
+read every TT queue of the port, its TT queues stay drained until the drain
+has read them all once more, and the TT frames committed in that time are
+drained (CNT_DROP_DRAIN). Port 8 drains its one TT queue the same way at link
+down, and sends the TT frames committed after the link comes back.
 
 6.7 Double errors
 -----------------
@@ -2475,7 +2492,8 @@ the frame in flight, flushes both transmit FIFOs and drains every queue
 (section 6.6). The pins send idle during the reset, which cuts short a frame
 on the wire. The receive side of the port keeps receiving. After the reset
 ends, the port is link up again once the reset has passed the synchronizers,
-and frames committed from then on are sent.
+and frames committed from then on are sent. Frames committed before it are
+drained, even when the reset lasts one port clock cycle.
 
 13 Concurrent requests
 ======================

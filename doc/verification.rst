@@ -129,9 +129,11 @@ test-nk_buffer                    cell data and SECDED (injected single and doub
 test-nk_queue                     every queue type, enqueue and dequeue meeting on one queue, TT
                                   limits, egress class order (sync, RC round robin, BE strict and
                                   deficit round robin), release exactly once, link flaps, double
-                                  errors, the TT queues drained after dispatch stops, reset in
-                                  mid-traffic; the queue bench on ports 2 and 8 and the egress
-                                  bench on ports 1 and 8, each on a fixed seed
+                                  errors, the TT queues drained after dispatch stops, a link down
+                                  of 1 and 6 cycles with RC, BE and TT frames queued before it
+                                  drained and those queued after it kept, reset in mid-traffic;
+                                  the queue bench on ports 2 and 8 and the egress bench on ports
+                                  1 and 8, each on a fixed seed
 test-nk_lookup                    VL, VLAN and BE tables, host writes racing lookups, BE insert and
                                   delete with full sets, learning and aging, reset in mid-traffic,
                                   each learning request seen by the next lookup of its port behind
