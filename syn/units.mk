@@ -55,7 +55,7 @@ NK_PARAMS_nk_sched_port   := PORT_ID 0 GMII 0
 
 # Every array that is a macro at full size stays one at the layout size, so
 # each array over 4,096 bits keeps that many bits or more. The smallest are
-# the policing state (NUM_VLS x 64 bits), the TT queue table (NUM_VLS x 46),
+# the policing state (NUM_VLS x 64 bits), the TT queue table (NUM_VLS x 52),
 # the reference counts (NUM_CELLS x 4), the free list (NUM_CELLS x
 # log2(NUM_CELLS)), the learning table (BE_TABLE_SETS x 272) and a schedule
 # bank (SCHED_DEPTH x 77).
