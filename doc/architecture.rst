@@ -320,8 +320,19 @@ alive outputs, which fall one core cycle ahead of their ready and valid. On
 a core reset the transmit framing and line coder, and the receive packer,
 are held in reset together with the port sides of the crossings.
 
+The receive front end raises the SFD toggle straight from its pin registers,
+in the cycle after they hold the SFD, and the SFD and refusal toggles are
+cleared by the core reset alone. A frame whose SFD the pin registers took
+before a receive reset therefore always reaches the core as an SFD event,
+even when the reset clears the front end at the next edge. The core side
+holds a count of the frames whose SFD event has arrived and whose first word
+it has not yet taken. When the receive crossing's alive output falls, those
+frames and any SFD event that arrives during the hold are counted as cut,
+one CNT_RX_CODE_ERR event per cycle, and the timestamps captured for them are
+flushed with the timestamp queue.
+
 The core side of the MAC samples local time when the SFD toggle arrives,
-about 13 to 19 ns after the SFD instant by port type and lane, and
+about 7 to 11 ns after the SFD instant by port type and lane, and
 subtracts the mean crossing delay. A step that nk_time applies in that
 interval has already moved the sample, so the MAC keeps a short history of
 the step strobe and takes the step size off in the same subtract stages.

@@ -2453,15 +2453,24 @@ through a two-flop synchronizer and a hold flop, so from the fourth core edge
 after the reset is asserted (the fifth when a synchronizer flop resolves late)
 no word is read from the receive crossing and the port is link down to the
 core. Words read before then are delivered as usual. The crossing FIFO then
-empties as a whole. A frame partly through the crossing is ended with an error
-and counted CNT_RX_CODE_ERR, and frames that already reached the core are not
-affected. The receive side of the port takes no word into the crossing from
-the start of the reset until the core has emptied it. After the reset ends,
-the port is link up again once the reset has passed the synchronizers (a few
-port and core cycles, as in section 3.2). Reception does not wait for that. A
-frame whose start column (XGMII) or first preamble byte (GMII) is sampled in
-the first receive clock cycle after the reset ends, or later, is received. A
-frame whose start fell inside the reset is ignored and counted nowhere.
+empties as a whole. The receive side of the port takes no word into the
+crossing from the start of the reset until the core has emptied it. Frames
+that already reached the core are not affected.
+
+A frame has started for the reset when the rising receive clock edge that
+samples the column after its start column (XGMII) or its SFD byte (GMII) came
+before the reset was asserted. A started frame whose last word the core had
+not read when it stopped reading the crossing is cut, and it is counted
+CNT_RX_CODE_ERR once, whether the reset met it before any of its words entered
+the crossing, between words or after its last word. A frame that had not
+started is ignored and counted nowhere.
+
+After the reset ends, the port is link up again once the reset has passed the
+synchronizers (a few port and core cycles, as in section 3.2). Reception does
+not wait for that. A frame whose start column (XGMII) or first preamble byte
+(GMII) is sampled in the first receive clock cycle after the reset ends, or
+later, is received. A frame whose start fell inside the reset is ignored and
+counted nowhere.
 
 12.3 Port transmit reset
 ------------------------

@@ -222,10 +222,13 @@ module nk_mac
       .o_rd_alive(rx_alive_core)
   );
 
-  // One toggle per SFD lane, so the core knows the lane offset at capture
+  // One toggle per SFD lane, so the core knows the lane offset at capture.
+  // These toggles and the refusal below are cleared by the core reset alone,
+  // so an event sent as a receive reset starts still reaches the core, which
+  // counts every frame that it saw start.
   nk_sync_pulse u_sfd_lane0_sync (
       .i_src_clk  (i_rx_clk),
-      .i_src_rst_n(i_rx_rst_n),
+      .i_src_rst_n(core_alive_rx),
       .i_pulse    (sfd_lane0_rx),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
@@ -234,7 +237,7 @@ module nk_mac
 
   nk_sync_pulse u_sfd_lane4_sync (
       .i_src_clk  (i_rx_clk),
-      .i_src_rst_n(i_rx_rst_n),
+      .i_src_rst_n(core_alive_rx),
       .i_pulse    (sfd_lane4_rx),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
@@ -305,7 +308,7 @@ module nk_mac
   // A frame refused at its SFD never reaches the core, so it counts here
   nk_sync_pulse u_refused_sync (
       .i_src_clk  (i_rx_clk),
-      .i_src_rst_n(i_rx_rst_n),
+      .i_src_rst_n(core_alive_rx),
       .i_pulse    (refused_rx),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),

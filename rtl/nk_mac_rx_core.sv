@@ -49,7 +49,7 @@ module nk_mac_rx_core
   // pins.
   localparam real CORE_NS = 1.0e9 / 600.0e6;
   localparam real PORT_NS = GMII ? 8.0 : 6.4;
-  localparam real PORT_CYCLES = GMII ? 2.0 : 3.0;
+  localparam real PORT_CYCLES = GMII ? 1.0 : 2.0;
   localparam real SFD_LANE0_NS = GMII ? 0.0 : 5.6;
   localparam real SFD_LANE4_NS = GMII ? 0.0 : 8.8;
   localparam real COMP0_NS = 1.5 * CORE_NS + PORT_CYCLES * PORT_NS - SFD_LANE0_NS;
@@ -173,13 +173,19 @@ module nk_mac_rx_core
   // Capture
   // ==========================================================================
 
+  // The capture and the timestamp queue are flushed while the receive domain
+  // is held, because the crossing FIFO is emptied then and the stamps would
+  // pair with later frames
+  logic   meta_rst_n;
   logic   cap_valid_r;
   logic   cap_lane4_r;
   nk_ts_t cap_ts_r;
   nk_ts_t cap_mono_r;
 
+  assign meta_rst_n = i_rst_n && i_port_alive;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!meta_rst_n) begin
       cap_valid_r <= 1'b0;
       cap_lane4_r <= 1'b0;
     end else begin
@@ -237,7 +243,7 @@ module nk_mac_rx_core
   assign mono_mid   = {1'b0, mono1_r[63:32]} - 33'(mono_borrow1_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!meta_rst_n) begin
       sub1_valid_r <= 1'b0;
       sub2_valid_r <= 1'b0;
       sub3_valid_r <= 1'b0;
@@ -269,9 +275,6 @@ module nk_mac_rx_core
   // Timestamp queue
   // ==========================================================================
 
-  // Flushed while the receive domain is in reset, because the crossing FIFO
-  // is emptied then and the stamps would pair with later frames.
-  logic              meta_rst_n;
   logic              meta_wr_ready;
   logic              meta_valid;
   nk_rx_meta_t       meta_head;
@@ -280,8 +283,6 @@ module nk_mac_rx_core
   // Occupancy is not needed, the queue never holds more than the crossing
   logic        [2:0] meta_count;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign meta_rst_n = i_rst_n && i_port_alive;
 
   nk_fifo #(
       .WIDTH($bits(nk_rx_meta_t)),
@@ -357,14 +358,51 @@ module nk_mac_rx_core
   end
 
   // ==========================================================================
+  // Frames cut before their first word
+  // ==========================================================================
+
+  // A frame is open from its SFD event until its first word is taken. The
+  // crossing is emptied while the port is held, so every open frame and every
+  // SFD event that arrives then belongs to a frame that the reset cut. Each
+  // is counted as a code error in a cycle of its own, after any code error of
+  // the word path in that cycle.
+  localparam int OPEN_W = RX_FIFO_AW + 2;
+
+  logic              accept;
+  logic              sfd_seen;
+  logic              sof_taken;
+  logic              word_code_err;
+  logic              cut_count;
+  logic [OPEN_W-1:0] open_r;
+  logic [OPEN_W-1:0] cut_r;
+
+  assign accept = o_rx_valid && i_rx_ready;
+  assign sfd_seen = i_sfd_lane0 || i_sfd_lane4;
+  assign sof_taken = take_word && i_fifo_word.sof;
+  assign word_code_err = accept && o_rx_word.eof && o_rx_word.err
+                      && (o_rx_word.err_code == RXERR_CODE);
+  assign cut_count = (cut_r != '0) && !word_code_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      cut_r  <= '0;
+    end else if (!i_port_alive) begin
+      open_r <= '0;
+      cut_r  <= cut_r + open_r + OPEN_W'(sfd_seen) - OPEN_W'(cut_count);
+    end else begin
+      open_r <= open_r + OPEN_W'(sfd_seen) - OPEN_W'(sof_taken);
+      cut_r  <= cut_r - OPEN_W'(cut_count);
+    end
+  end
+
+  // ==========================================================================
   // Counters
   // ==========================================================================
 
-  logic             accept;
   logic [LEN_W-1:0] bytes_r;
   logic [LEN_W-1:0] bytes_nxt;
 
-  assign accept    = o_rx_valid && i_rx_ready;
   assign bytes_nxt = (o_rx_word.sof ? LEN_W'(FCS_BYTES) : bytes_r) + LEN_W'(o_rx_word.nbytes);
 
   always_ff @(posedge i_clk) begin
@@ -391,6 +429,9 @@ module nk_mac_rx_core
             default:      o_cnt_ev[CNT_RX_OVERFLOW] <= 1'b1;
           endcase
         end
+      end
+      if (cut_count) begin
+        o_cnt_ev[CNT_RX_CODE_ERR] <= 1'b1;
       end
     end
   end
@@ -430,6 +471,16 @@ module nk_mac_rx_core
   a_no_take_while_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_port_alive |-> !o_fifo_ready)
   else $error("nk_mac_rx_core: word taken while the port is held");
+
+  // Every first word has its SFD event, and the counts stay in range
+  a_sof_was_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sof_taken |-> open_r != '0)
+  else $error("nk_mac_rx_core: first word taken without an SFD event");
+
+  a_open_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (32'(open_r) < (1 << RX_FIFO_AW)) && (32'(cut_r) < (2 << RX_FIFO_AW)))
+  else $error("nk_mac_rx_core: %0d open and %0d cut frames", open_r, cut_r);
 
   a_nbytes_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

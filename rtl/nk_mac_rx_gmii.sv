@@ -54,6 +54,12 @@ module nk_mac_rx_gmii
   logic             error_r;
   logic             first_r;
 
+  // The SFD event leaves straight from the input registers, so an SFD byte
+  // that they hold is sent on even when a receive reset clears them at the
+  // next edge
+  assign o_sfd = ((state_r == RX_IDLE) || (state_r == RX_PREAMBLE)) && dv_r && !er_r
+              && (rxd_r == SFD_BYTE);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= RX_IDLE;
@@ -61,10 +67,8 @@ module nk_mac_rx_gmii
       error_r       <= 1'b0;
       first_r       <= 1'b0;
       o_chunk_valid <= 1'b0;
-      o_sfd         <= 1'b0;
     end else begin
       o_chunk_valid <= 1'b0;
-      o_sfd         <= 1'b0;
 
       case (state_r)
         RX_IDLE, RX_PREAMBLE: begin
@@ -77,7 +81,6 @@ module nk_mac_rx_gmii
             index_r <= '0;
             error_r <= 1'b0;
             first_r <= 1'b1;
-            o_sfd   <= 1'b1;
           end else if (rxd_r == PREAMBLE_BYTE) begin
             state_r <= RX_PREAMBLE;
           end else begin
@@ -127,7 +130,8 @@ module nk_mac_rx_gmii
 
 `ifndef SYNTHESIS
   a_sfd_outside_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sfd && o_chunk_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(o_sfd && o_chunk_valid && !o_chunk.last));
 
   a_last_chunk_short :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

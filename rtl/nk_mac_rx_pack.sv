@@ -35,18 +35,24 @@ module nk_mac_rx_pack
 
   // A frame is taken only with room for its first word and the last words of
   // the frame before it, so every SFD event sent to the core is followed by a
-  // sof word.
+  // sof word unless a receive reset cuts the frame. The crossing may still be
+  // closed after a reset, and it opens before the first word is packed.
   logic accept_r;
   logic accept_now;
+  logic cut_now;
   logic pending_eof_r;
   logic chunk_take;
 
-  assign accept_now = i_sfd && !pending_eof_r && i_wr_ready
+  assign accept_now = i_sfd && i_rst_n && !pending_eof_r
                    && (i_wr_count <= (FIFO_AW + 1)'(START_ROOM));
 
-  assign o_sfd_lane0 = accept_now && !i_sfd_lane4;
-  assign o_sfd_lane4 = accept_now && i_sfd_lane4;
-  assign o_refused = i_sfd && !accept_now;
+  // An SFD met by the reset goes on as taken, so the core counts the frame
+  // that the reset cuts
+  assign cut_now = i_sfd && !i_rst_n;
+
+  assign o_sfd_lane0 = (accept_now || cut_now) && !i_sfd_lane4;
+  assign o_sfd_lane4 = (accept_now || cut_now) && i_sfd_lane4;
+  assign o_refused = i_sfd && i_rst_n && !accept_now;
 
   assign chunk_take = i_chunk_valid && accept_r;
 
@@ -331,8 +337,10 @@ module nk_mac_rx_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    hold_tail_r |-> !(chunk_take && !i_chunk.first));
 
+  // The last chunk of the frame before may meet the SFD
   a_sfd_before_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_sfd && i_chunk_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_sfd && i_chunk_valid && !i_chunk.last));
 `endif
 
 endmodule

@@ -105,17 +105,25 @@ module nk_mac_rx_xgmii
     end
   end
 
+  // The SFD event leaves straight from the lane views, so a frame whose SFD
+  // column is in the pin registers is sent on even when a receive reset
+  // clears them at the next edge
+  logic sfd0;
+  logic sfd4;
+
+  assign sfd0        = !in_frame_r && start0 && preamble0_ok;
+  assign sfd4        = !in_frame_r && !sfd0 && start4 && preamble4_ok;
+  assign o_sfd       = sfd0 || sfd4;
+  assign o_sfd_lane4 = sfd4;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_frame_r    <= 1'b0;
       shift_r       <= 1'b0;
       first_r       <= 1'b0;
       o_chunk_valid <= 1'b0;
-      o_sfd         <= 1'b0;
-      o_sfd_lane4   <= 1'b0;
     end else begin
       o_chunk_valid <= 1'b0;
-      o_sfd         <= 1'b0;
 
       if (in_frame_r) begin
         o_chunk_valid <= 1'b1;
@@ -123,18 +131,10 @@ module nk_mac_rx_xgmii
         if (ctrl_seen) begin
           in_frame_r <= 1'b0;
         end
-      end else if (start0 && preamble0_ok) begin
-        in_frame_r  <= 1'b1;
-        shift_r     <= 1'b0;
-        first_r     <= 1'b1;
-        o_sfd       <= 1'b1;
-        o_sfd_lane4 <= 1'b0;
-      end else if (start4 && preamble4_ok) begin
-        in_frame_r  <= 1'b1;
-        shift_r     <= 1'b1;
-        first_r     <= 1'b1;
-        o_sfd       <= 1'b1;
-        o_sfd_lane4 <= 1'b1;
+      end else if (o_sfd) begin
+        in_frame_r <= 1'b1;
+        shift_r    <= sfd4;
+        first_r    <= 1'b1;
       end
     end
   end
@@ -249,8 +249,10 @@ module nk_mac_rx_xgmii
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // The last chunk of the frame before may meet the SFD
   a_sfd_outside_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sfd && o_chunk_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(o_sfd && o_chunk_valid && !o_chunk.last));
 
   a_last_chunk_short :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -160,7 +160,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 8 | The lead check of a generated sync frame is exact only while COMP_DELAY plus one cycle stays below 2^31 ns. | It compares 32 bits of launch minus local time. |
 | 9 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set. | Completions after the error are discarded to keep CONS in order, and software posts them again before it restarts the ring. |
 | 10 | The proofs on nk_queue, nk_buffer and the sync midpoint are bounded at 13 to 24 cycles, and the guard band has no proof. | The deeper runs did not finish. |
-| 11 | The port side of every crossing takes a core reset, and the core's hold on a port reset, with asynchronous assertion. The destination side of the pulse crossings (SFD lane, fault start and frame end into the core) and the launch path's view of a transmit reset also assert asynchronously. | A stopped port clock must still be cleared, and the logic read from that side is held in reset with it. The core sees each port reset through a two-flop synchronizer of the core clock (`test-top-reset` edge checkers), but the pulse crossings are not watched by those checkers. |
+| 11 | The port side of every crossing takes a core reset, and the core's hold on a port reset, with asynchronous assertion. The destination side of the pulse crossings (fault start and frame end into the core) and the launch path's view of a transmit reset also assert asynchronously. The SFD and refusal crossings take the core reset alone. | A stopped port clock must still be cleared, and the logic read from that side is held in reset with it. The core sees each port reset through a two-flop synchronizer of the core clock (`test-top-reset` edge checkers), but the pulse crossings are not watched by those checkers. |
 | 12 | The register ports of nk_time and nk_sync are ready while their logic is in reset. | The AXI4-Lite slave holds its ready signals low during a core reset. |
 | 13 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank. | No test walks a bank with thousands of skipped entries. |
 | 14 | The register time-out is tested only in the unit testbench of nk_csr. | No unit of the chip can be made to hang. |
