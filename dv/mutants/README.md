@@ -43,20 +43,20 @@ live row, with the line at which the fault was applied in that run.
 
 | Row | File | Line | Kind | Operator | Test | Verdict |
 |---|---|---|---|---|---|---|
-| M04 | `nk_mac_rx_core.sv` | 246 | control | stuck-at 1 | `test-top-full_load` | killed, assertion in nk_mac_rx_core |
+| M04 | `nk_mac_rx_core.sv` | 252 | control | stuck-at 1 | `test-top-full_load` | killed, assertion in nk_mac_rx_core |
 | M05 | `nk_buf_read.sv` | 213 | control | flip constant | `test-nk_buffer` | killed, check |
 | M06 | `nk_buf_refcnt.sv` | 66 | control | flip constant | `test-nk_buffer` | killed, check |
 | M07 | `nk_buf_refcnt.sv` | 65 | control | invert condition | `test-nk_buffer` | killed, check |
 | M08 | `nk_csr_stats.sv` | 66 | control | stuck-at 0 | `test-nk_csr` | killed, check |
 | M09 | `nk_ingress_pipe.sv` | 107 | control | invert condition | `test-top-drops` | waived: The fault turns the round robin of the ingress lookup requests into a fixed order. The specification leaves the order of simultaneous requests free, and a fixed order still serves every request within nine grants, because each port holds at most one request at a time and is served once the lower ports ahead of it have been. This is reasoned from the RTL, not proved. |
 | M10 | `nk_csr_axil.sv` | 109 | control | invert condition | `test-nk_csr` | killed, cycle watchdog |
-| M11 | `nk_mac_rx_pack.sv` | 280 | control | && to \|\| | `test-top-full_load` | killed, assertion in nk_ingress_port |
+| M11 | `nk_mac_rx_pack.sv` | 286 | control | && to \|\| | `test-top-full_load` | killed, assertion in nk_ingress_port |
 | M12 | `nk_mac_tx_frame.sv` | 179 | control | invert condition | `test-top-smoke` | killed, check |
 | M17 | `nk_queue.sv` | 430 | other | stuck-at 0 | `test-nk_queue` | killed, check |
 | M18 | `nk_ingress_port.sv` | 198 | other | stuck-at 1 | `test-top-drops` | killed, assertion in nk_ingress_port |
 | M19 | `nk_lookup_be.sv` | 493 | other | stuck-at 1 | `test-nk_lookup` | killed, check |
-| M20 | `nk_mac_rx_gmii.sv` | 121 | other | \|\| to && | `test-top-drops` | killed, check |
-| M21 | `nk_mac_rx_pack.sv` | 245 | other | stuck-at 0 | `test-top-full_load` | waived: The fault only changes the start flag of the overflow marker that closes a frame when the receive crossing is full. The ingress never holds its ready low on a network port (asserted in nk_ingress_port), and a reset of either clock domain clears both sides of the crossing, so the crossing does not fill and the marker is not written in operation. This is reasoned from the RTL, not proved. |
+| M20 | `nk_mac_rx_gmii.sv` | 124 | other | \|\| to && | `test-top-drops` | killed, check |
+| M21 | `nk_mac_rx_pack.sv` | 251 | other | stuck-at 0 | `test-top-full_load` | waived: The fault only changes the start flag of the overflow marker that closes a frame when the receive crossing is full. The ingress never holds its ready low on a network port (asserted in nk_ingress_port), and a reset of either clock domain clears both sides of the crossing, so the crossing does not fill and the marker is not written in operation. This is reasoned from the RTL, not proved. |
 | M23 | `nk_mac_tx_frame.sv` | 87 | other | drop a term | `test-top-mac_tx_short` | killed, check |
 | M24 | `nk_mac_tx_frame.sv` | 166 | other | stuck-at 0 | `test-top-smoke` | killed, check |
 | M31 | `nk_mac_tx_frame.sv` | 272 | other | stuck-at 0 | `test-top-full_load` | killed, check |
@@ -75,7 +75,10 @@ live row, with the line at which the fault was applied in that run.
 | M51 | `nk_sync_mid.sv` | 308 | other | stuck-at 0 | `test-nk_sync` | killed, check |
 
 Row M51 replaced M26, whose line was rewritten after that run, and its verdict
-comes from a run of that row alone (`scripts/mutants.py run M51`). Of the 30 rows, 28 were killed. The two waived rows (M09 and M21) survived,
+comes from a run of that row alone (`scripts/mutants.py run M51`). Rows M04,
+M11, M20 and M21, whose files changed after that run, were run again alone
+(`make mutants MUTANT_IDS="M04 M11 M20 M21"`) with the same verdicts, at the
+lines given. Of the 30 rows, 28 were killed. The two waived rows (M09 and M21) survived,
 which their waivers allow for. The rows took 15.0 minutes of wall time and 41.9
 CPU-minutes, three at a time, after 7 minutes for the tests on the unmodified
 tree.
