@@ -24,6 +24,7 @@ module nk_time
     output logic signed [INC_DEV_W-1:0] o_now_dev,
     output logic signed [INC_DEV_W-1:0] o_mono_dev,
     output logic                        o_step_valid,
+    output logic                        o_step_next,
     output logic signed [TIME_NS_W-1:0] o_step_delta,
     output logic                        o_step_pend,
     output logic signed [TIME_NS_W-1:0] o_step_pend_ns
@@ -197,6 +198,9 @@ module nk_time
 
   assign o_step_pend    = step_pend_r;
   assign o_step_pend_ns = step_req_r;
+
+  // A step shows in o_now and o_step_valid in the cycle after o_step_next
+  assign o_step_next    = inject_low_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -34,6 +34,7 @@ module tb_nk_time;
   logic signed  [       INC_DEV_W-1:0] now_dev;
   logic signed  [       INC_DEV_W-1:0] mono_dev;
   logic                                step_valid;
+  logic                                step_next;
   logic signed  [       TIME_NS_W-1:0] step_delta;
   logic                                step_pend;
   logic signed  [       TIME_NS_W-1:0] step_pend_ns;
@@ -53,6 +54,7 @@ module tb_nk_time;
       .o_now_dev     (now_dev),
       .o_mono_dev    (mono_dev),
       .o_step_valid  (step_valid),
+      .o_step_next   (step_next),
       .o_step_delta  (step_delta),
       .o_step_pend   (step_pend),
       .o_step_pend_ns(step_pend_ns)
@@ -109,6 +111,22 @@ module tb_nk_time;
       end else if (offset_valid && jump != '0) begin
         check(1'b0, $sformatf("local time moved by 0x%024h with no step reported", jump));
       end
+    end
+  end
+
+  // Each step is announced exactly one cycle before it is reported
+  logic step_next_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_next_prev <= 1'b0;
+    end else begin
+      if (step_valid || step_next_prev) begin
+        check(step_valid == step_next_prev,
+              $sformatf("step reported %0d with announce %0d a cycle earlier", step_valid,
+                        step_next_prev));
+      end
+      step_next_prev <= step_next;
     end
   end
 
