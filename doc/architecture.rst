@@ -104,6 +104,7 @@ nk_ingress         nk_sync          Records of received sync frames with both SF
                                     timestamps and the payload fields.
 nk_sync            nk_time          Rate, offset and step commands.
 nk_time            every unit       Local time and monotonic count, one registered value.
+nk_time            nk_sched         The step strobe one cycle ahead of the stepped time.
 nk_time            nk_mac           Deviation of the local time and monotonic increments
                                     from nominal, which scales the receive timestamp
                                     compensation, and the step strobe and size, which
@@ -134,7 +135,10 @@ A head window that has not been taken can be withdrawn, or replaced by one
 with a later start, without a take. This happens in the cycle that shows a
 stepped time, when the schedule stops, when a swap that takes effect at the
 boundary before its start is requested, and when the cycle it belongs to
-ends before it is taken. The swap rule keeps every withdrawn window at least
+ends before it is taken. nk_time announces each step a cycle ahead
+(o_step_next), so the scheduler withdraws its head from a flop in the cycle
+that shows the stepped time and in the next, and the egress takes no window
+across the step. The swap rule keeps every withdrawn window at least
 T_LOOKAHEAD + W_max after the request, so no frame admitted against it can
 reach the window that replaces it. After a step the reached cycle is walked
 from the last entry that has started, so a window whose start has passed can
@@ -160,6 +164,16 @@ again after every write to it, one entry per cycle, and holds the longest gap
 of each bank and whether its offsets rise from entry to entry. Writes reach
 only a bank that the walk does not read, and a start or swap waits for the
 scans, so the walk and the scanner never share a RAM.
+
+The register port of nk_sched strobes one scheduler per access. The
+scheduler registers the access, acts on it in the next cycle and answers from
+the register, in the cycle that the register port spends before its answer
+anyway. The scheduler itself refuses a table write to a bank in use, and
+drops a start or swap strobed while a scan of its port runs, which the
+register port then strobes again. The register port registers the order
+fault acknowledge. No path therefore runs through gates alone from an input
+of a scheduler to an output, or from a scheduler output through the register
+port back to a scheduler input.
 
 The cycle start is tracked with split 32-bit adds and compares. A catch-up
 measures the distance from a reference cycle start to local time in halves.

@@ -18,6 +18,7 @@ module nk_sched
     // verilator lint_on UNUSEDSIGNAL
     input nk_time_t                    i_now,
     input logic                        i_step_valid,
+    input logic                        i_step_next,
     // Only the sign is read, as the catch-up measures the distance itself
     // verilator lint_off UNUSEDSIGNAL
     input logic signed [TIME_NS_W-1:0] i_step_delta,
@@ -59,19 +60,16 @@ module nk_sched
   nk_time_t now_r;
   logic     step_r;
   logic     step_back_r;
-  logic     tt_enable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       now_r       <= '0;
       step_r      <= 1'b0;
       step_back_r <= 1'b0;
-      tt_enable_r <= 1'b0;
     end else begin
       now_r       <= i_now;
       step_r      <= i_step_valid;
       step_back_r <= i_step_valid && i_step_delta[TIME_NS_W-1];
-      tt_enable_r <= i_synced || i_cfg.free_run;
     end
   end
 
@@ -146,7 +144,9 @@ module nk_sched
 
   assign read_entry = tbl_rdata[tbl_port];
 
-  // A start or a swap waits until the longest gaps of the port are known
+  // A start or a swap waits until the longest gaps of the port are known.
+  // The port ignores the strobes of the cycles that wait, and refuses a
+  // table write itself, so that no strobe depends on a port output.
   assign ctrl_wait = blk_hit && req_r.write && gap_busy[blk_port]
                   && ((blk_word == SREG_CTRL) || (blk_word == SREG_SWAP));
 
@@ -155,12 +155,12 @@ module nk_sched
     reg_write = '0;
     tbl_we    = '0;
     tbl_re    = '0;
-    if (csr_state_r == CSR_DECODE && blk_hit && !ctrl_wait) begin
+    if (csr_state_r == CSR_DECODE && blk_hit) begin
       reg_read[blk_port]  = !req_r.write;
       reg_write[blk_port] = req_r.write;
     end
     if (csr_state_r == CSR_DECODE && tbl_hit && req_r.write && tbl_word == SWORD_COMMIT) begin
-      tbl_we[tbl_port] = !tbl_refused;
+      tbl_we[tbl_port] = 1'b1;
     end
     if (csr_state_r == CSR_TBL_READ) begin
       tbl_re[tbl_port] = 1'b1;
@@ -194,8 +194,7 @@ module nk_sched
           if (ctrl_wait) begin
             csr_state_r <= CSR_DECODE;
           end else if (blk_hit) begin
-            rsp_rdata_r <= req_r.write ? '0 : reg_rdata[blk_port];
-            rsp_err_r   <= reg_err[blk_port];
+            // The port answers from its own access register a cycle later
           end else if (tbl_hit && req_r.write) begin
             rsp_err_r <= tbl_refused;
             if (!tbl_refused) begin
@@ -232,6 +231,10 @@ module nk_sched
         end
 
         CSR_RESPOND: begin
+          if (blk_hit) begin
+            rsp_rdata_r <= req_r.write ? '0 : reg_rdata[blk_port];
+            rsp_err_r   <= reg_err[blk_port];
+          end
           o_rsp_valid <= 1'b1;
           csr_state_r <= CSR_IDLE;
         end
@@ -257,7 +260,7 @@ module nk_sched
   logic      [NUM_NET_PORTS-1:0] swap;
   logic      [NUM_NET_PORTS-1:0] fault_req;
   nk_fault_t [NUM_NET_PORTS-1:0] fault;
-  logic      [NUM_NET_PORTS-1:0] fault_ack;
+  logic      [NUM_NET_PORTS-1:0] fault_ack_r;
 
   for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_port
     nk_sched_port #(
@@ -270,7 +273,9 @@ module nk_sched
         .i_now         (now_r),
         .i_step_valid  (step_r),
         .i_step_back   (step_back_r),
-        .i_tt_enable   (tt_enable_r),
+        .i_step_next   (i_step_next),
+        .i_synced      (i_synced),
+        .i_free_run    (i_cfg.free_run),
         .i_reg_read    (reg_read[p]),
         .i_reg_write   (reg_write[p]),
         .i_reg_word    (blk_word),
@@ -299,13 +304,11 @@ module nk_sched
         .o_swap        (swap[p]),
         .o_fault_req   (fault_req[p]),
         .o_fault       (fault[p]),
-        .i_fault_ack   (fault_ack[p])
+        .i_fault_ack   (fault_ack_r[p])
     );
   end
 
-  // Windows are withdrawn from the cycle that shows the stepped time, ahead
-  // of the flush that the step starts in every port
-  assign o_win_valid = (i_step_valid || step_r) ? '0 : win_valid;
+  assign o_win_valid = win_valid;
   assign o_running   = running;
 
   // ==========================================================================
@@ -313,20 +316,22 @@ module nk_sched
   // ==========================================================================
 
   // Order faults are rare, so they leave spaced out and the log's place for
-  // this source is free again before the next one
+  // this source is free again before the next one. The acknowledge reaches
+  // the port a cycle after the pick, well inside the spacing.
   logic [$clog2(FAULT_GAP)-1:0] fault_wait_r;
   logic [       PORT_SEL_W-1:0] fault_pick;
+  logic [    NUM_NET_PORTS-1:0] fault_grant;
 
   always_comb begin
-    fault_pick = '0;
-    fault_ack  = '0;
+    fault_pick  = '0;
+    fault_grant = '0;
     for (int p = NUM_NET_PORTS - 1; p >= 0; p--) begin
       if (fault_req[p]) begin
         fault_pick = PORT_SEL_W'(p);
       end
     end
     if (fault_wait_r == '0 && fault_req != '0) begin
-      fault_ack[fault_pick] = 1'b1;
+      fault_grant[fault_pick] = 1'b1;
     end
   end
 
@@ -336,13 +341,15 @@ module nk_sched
       o_fault_valid <= 1'b0;
       o_fault       <= '0;
       fault_wait_r  <= '0;
+      fault_ack_r   <= '0;
     end else begin
       o_swap_irq    <= |swap;
-      o_fault_valid <= |fault_ack;
+      o_fault_valid <= |fault_grant;
+      fault_ack_r   <= fault_grant;
       if (fault_wait_r != '0) begin
         fault_wait_r <= fault_wait_r + 1'b1;
       end
-      if (|fault_ack) begin
+      if (|fault_grant) begin
         o_fault      <= fault[fault_pick];
         fault_wait_r <= $clog2(FAULT_GAP)'(1);
       end
@@ -365,6 +372,9 @@ module nk_sched
 
   a_fault_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault_valid |=> !o_fault_valid);
+
+  a_ack_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fault_ack_r & ~fault_req) == '0);
 `endif
 
 endmodule

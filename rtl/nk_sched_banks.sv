@@ -22,11 +22,13 @@ module nk_sched_banks
     input  logic            [IDX_W-1:0] i_tbl_ridx,
     output nk_sched_entry_t             o_tbl_rdata,
 
-    // Window walk reads, data two cycles after the read
-    input  logic                        i_walk_re,
-    input  logic                        i_walk_bank,
-    input  logic            [IDX_W-1:0] i_walk_idx,
-    output nk_sched_entry_t             o_walk_rdata,
+    // Window walk reads, data two cycles after the read, and the banks that
+    // the walk may read in this cycle
+    input  logic                              i_walk_re,
+    input  logic                              i_walk_bank,
+    input  logic            [      IDX_W-1:0] i_walk_idx,
+    output nk_sched_entry_t                   o_walk_rdata,
+    input  logic            [SCHED_BANKS-1:0] i_walk_banks,
 
     // Bank settings and the register writes that change them
     input logic [SCHED_BANKS-1:0]                  i_changed,
@@ -46,7 +48,9 @@ module nk_sched_banks
   // ==========================================================================
 
   // One RAM per bank, so that the gap scan of the inactive bank never meets
-  // the walk. Host reads go first, then the walk, then the scan.
+  // the walk. Host reads go first, then the walk, then the scan. The scan
+  // yields to a walk that may read its bank rather than to the read itself,
+  // which would put the walk's flush in front of the scan's index add.
   logic            [      IDX_W-1:0]            scan_idx;
   logic                                         scan_grant;
   logic            [                1:0]       host_bank_r;
@@ -60,7 +64,7 @@ module nk_sched_banks
   logic            [SCHED_BANKS-1:0]            gap_changed;
 
   assign scan_grant = o_scan_valid && !(i_tbl_re && (i_tbl_rbank == o_scan_bank))
-                   && !(i_walk_re && (i_walk_bank == o_scan_bank));
+                   && !i_walk_banks[o_scan_bank];
 
   always_comb begin
     for (int b = 0; b < SCHED_BANKS; b++) begin
@@ -156,6 +160,9 @@ module nk_sched_banks
 
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ram_we));
+
+  a_walk_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_re |-> i_walk_banks[i_walk_bank]);
 `endif
 
 endmodule

@@ -14,13 +14,15 @@ module nk_sched_port
     input logic i_clk,
     input logic i_rst_n,
 
-    // Registered local time and step
+    // Registered local time and step, and the step one cycle ahead of i_now
     input nk_time_t i_now,
     input logic     i_step_valid,
     input logic     i_step_back,
-    input logic     i_tt_enable,
+    input logic     i_step_next,
+    input logic     i_synced,
+    input logic     i_free_run,
 
-    // Register access, one strobe per access
+    // Register access, answered from the cycle after the strobe
     input  logic                   i_reg_read,
     input  logic                   i_reg_write,
     input  logic [SREG_WORD_W-1:0] i_reg_word,
@@ -92,6 +94,12 @@ module nk_sched_port
   track_state_e                                    state_r;
   logic                                            swap_pend_r;
 
+  logic                                            tt_enable_r;
+  logic                                            reg_read_r;
+  logic                                            reg_write_r;
+  logic         [SREG_WORD_W-1:0]                  reg_word_r;
+  logic         [           31:0]                  reg_wdata_r;
+
   logic                                            write_ctrl;
   logic                                            write_swap;
   logic                                            bank_writable;
@@ -99,19 +107,40 @@ module nk_sched_port
   logic                                            len_ok;
   logic                                            count_ok;
 
+  // Every access acts a cycle after its strobe, from these registers, so no
+  // port output depends on a register input. A start or swap strobed while
+  // the gap scan runs is dropped here, and the register port strobes it again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tt_enable_r <= 1'b0;
+      reg_read_r  <= 1'b0;
+      reg_write_r <= 1'b0;
+    end else begin
+      tt_enable_r <= i_synced || i_free_run;
+      reg_read_r <= i_reg_read;
+      reg_write_r <= i_reg_write && !(o_gap_busy
+                  && ((i_reg_word == SREG_CTRL) || (i_reg_word == SREG_SWAP)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reg_word_r  <= i_reg_word;
+    reg_wdata_r <= i_reg_wdata;
+  end
+
   // Bank of a CYCLE_LEN or ENTRIES access
-  assign reg_bank = (i_reg_word == SREG_CYCLE_LEN1) || (i_reg_word == SREG_ENTRIES1);
+  assign reg_bank = (reg_word_r == SREG_CYCLE_LEN1) || (reg_word_r == SREG_ENTRIES1);
   assign bank_writable = !enable_r || ((reg_bank != active_bank_r) && !swap_pend_r);
-  assign len_ok = (i_reg_wdata >= CYCLE_LEN_MIN) && (i_reg_wdata <= CYCLE_LEN_MAX);
-  assign count_ok = i_reg_wdata <= 32'(SCHED_DEPTH);
+  assign len_ok = (reg_wdata_r >= CYCLE_LEN_MIN) && (reg_wdata_r <= CYCLE_LEN_MAX);
+  assign count_ok = reg_wdata_r <= 32'(SCHED_DEPTH);
 
   // Refusals and unmapped words
   always_comb begin
     o_reg_err = 1'b0;
-    if (i_reg_word > SREG_ORDER_ERRORS) begin
+    if (reg_word_r > SREG_ORDER_ERRORS) begin
       o_reg_err = 1'b1;
-    end else if (i_reg_write) begin
-      case (i_reg_word)
+    end else if (reg_write_r) begin
+      case (reg_word_r)
         SREG_START_LO, SREG_START_HI:     o_reg_err = enable_r;
         SREG_CYCLE_LEN0, SREG_CYCLE_LEN1: o_reg_err = !bank_writable || !len_ok;
         SREG_ENTRIES0, SREG_ENTRIES1:     o_reg_err = !bank_writable || !count_ok;
@@ -122,7 +151,7 @@ module nk_sched_port
 
   always_comb begin
     o_reg_rdata = '0;
-    case (i_reg_word)
+    case (reg_word_r)
       SREG_CTRL: o_reg_rdata = {31'd0, enable_r};
       SREG_STATUS: o_reg_rdata = {28'd0, o_tt_active, o_running, swap_pend_r, active_bank_r};
       SREG_START_LO: o_reg_rdata = start_r[31:0];
@@ -139,8 +168,8 @@ module nk_sched_port
     endcase
   end
 
-  assign write_ctrl = i_reg_write && !o_reg_err && (i_reg_word == SREG_CTRL);
-  assign write_swap = i_reg_write && (i_reg_word == SREG_SWAP) && i_reg_wdata[0];
+  assign write_ctrl = reg_write_r && !o_reg_err && (reg_word_r == SREG_CTRL);
+  assign write_swap = reg_write_r && (reg_word_r == SREG_SWAP) && reg_wdata_r[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,18 +178,18 @@ module nk_sched_port
       entries_r              <= '0;
       cycle_start_hi_latch_r <= '0;
     end else begin
-      if (i_reg_write && !o_reg_err) begin
-        case (i_reg_word)
-          SREG_START_LO:   start_r[31:0] <= i_reg_wdata;
-          SREG_START_HI:   start_r[63:32] <= i_reg_wdata;
-          SREG_CYCLE_LEN0: cycle_len_r[0] <= i_reg_wdata;
-          SREG_CYCLE_LEN1: cycle_len_r[1] <= i_reg_wdata;
-          SREG_ENTRIES0:   entries_r[0] <= i_reg_wdata[SCHED_CNT_W-1:0];
-          SREG_ENTRIES1:   entries_r[1] <= i_reg_wdata[SCHED_CNT_W-1:0];
+      if (reg_write_r && !o_reg_err) begin
+        case (reg_word_r)
+          SREG_START_LO:   start_r[31:0] <= reg_wdata_r;
+          SREG_START_HI:   start_r[63:32] <= reg_wdata_r;
+          SREG_CYCLE_LEN0: cycle_len_r[0] <= reg_wdata_r;
+          SREG_CYCLE_LEN1: cycle_len_r[1] <= reg_wdata_r;
+          SREG_ENTRIES0:   entries_r[0] <= reg_wdata_r[SCHED_CNT_W-1:0];
+          SREG_ENTRIES1:   entries_r[1] <= reg_wdata_r[SCHED_CNT_W-1:0];
           default:         ;
         endcase
       end
-      if (i_reg_read && i_reg_word == SREG_CYCLE_START_LO) begin
+      if (reg_read_r && reg_word_r == SREG_CYCLE_START_LO) begin
         cycle_start_hi_latch_r <= cur_start_r[63:32];
       end
     end
@@ -169,11 +198,20 @@ module nk_sched_port
   assign o_active_bank  = active_bank_r;
   assign o_swap_pending = swap_pend_r;
   assign o_running      = enable_r;
-  assign o_tt_active    = enable_r && i_tt_enable;
+  assign o_tt_active    = enable_r && tt_enable_r;
 
   // ==========================================================================
   // Boundary and swap compares
   // ==========================================================================
+
+  // Local time a cycle late
+  logic [  TIME_NS_W-1:0] now_ns_r;
+  logic [TIME_FRAC_W-1:0] now_frac_r;
+
+  always_ff @(posedge i_clk) begin
+    now_ns_r   <= i_now.ns;
+    now_frac_r <= i_now.frac;
+  end
 
   // Every 64-bit compare is split into registered halves, so each result is
   // one cycle older than its operands. The age counters say when a result
@@ -218,7 +256,8 @@ module nk_sched_port
   // ==========================================================================
 
   // The earliest boundary is the request time plus the margin, rounded up to
-  // whole ns, added over three cycles
+  // whole ns, added over three cycles. The request time is local time in the
+  // cycle that applies the write.
   logic [          1:0] swap_calc_r;
   logic [         32:0] swap_frac_sum_r;
   logic [TIME_NS_W-1:0] swap_ns_r;
@@ -282,8 +321,8 @@ module nk_sched_port
   logic        commit_catch;
   logic        swap_now;
 
-  assign start_run = write_ctrl && i_reg_wdata[0] && !enable_r;
-  assign stop_run = write_ctrl && !i_reg_wdata[0] && enable_r;
+  assign start_run = write_ctrl && reg_wdata_r[0] && !enable_r;
+  assign stop_run = write_ctrl && !reg_wdata_r[0] && enable_r;
   assign step_in = i_step_valid && enable_r && (state_r != TRACK_STOP) && !stop_run;
 
   // The true upper half is rem_hi_r minus the pending borrow
@@ -499,7 +538,7 @@ module nk_sched_port
 
       // Enable and stop, a stop applying a pending swap at once
       if (write_ctrl) begin
-        enable_r <= i_reg_wdata[0];
+        enable_r <= reg_wdata_r[0];
       end
       if (stop_run) begin
         state_r          <= TRACK_STOP;
@@ -531,14 +570,16 @@ module nk_sched_port
     end
   end
 
-  // Arithmetic stages without reset
+  // Arithmetic stages without reset. The distance is measured from local time
+  // a cycle old, so that its subtracts start at a flop. That time already
+  // follows any step that led here.
   always_ff @(posedge i_clk) begin
     if (state_r == TRACK_DIFF && diff_step_r == 2'd0) begin
-      diff_lo_r    <= {1'b0, i_now.ns[31:0]} - {1'b0, shadow_lo_r};
-      diff_hi_r    <= i_now.ns[63:32] - shadow_hi_r;
-      diff_hi_m1_r <= i_now.ns[63:32] - shadow_hi_r - 32'd1;
-      snap_lo_r    <= i_now.ns[31:0];
-      snap_hi_r    <= i_now.ns[63:32];
+      diff_lo_r    <= {1'b0, now_ns_r[31:0]} - {1'b0, shadow_lo_r};
+      diff_hi_r    <= now_ns_r[63:32] - shadow_hi_r;
+      diff_hi_m1_r <= now_ns_r[63:32] - shadow_hi_r - 32'd1;
+      snap_lo_r    <= now_ns_r[31:0];
+      snap_hi_r    <= now_ns_r[63:32];
     end
     if (state_r == TRACK_DIFF && diff_step_r == 2'd1) begin
       snap_hi_m1_r <= snap_hi_r - 32'd1;
@@ -552,8 +593,8 @@ module nk_sched_port
 
     case (swap_calc_r)
       2'd1: begin
-        swap_frac_sum_r <= {1'b0, i_now.frac} + {1'b0, SWAP_MARGIN_FRAC};
-        swap_ns_r       <= i_now.ns;
+        swap_frac_sum_r <= {1'b0, now_frac_r} + {1'b0, SWAP_MARGIN_FRAC};
+        swap_ns_r       <= now_ns_r;
       end
       2'd2: swap_lo_sum_r <= {1'b0, swap_ns_r[31:0]} + {1'b0, swap_add};
       2'd3:
@@ -589,7 +630,6 @@ module nk_sched_port
   // compared a cycle earlier. A compare made while the mark moved is not
   // used, because after a backward step it would lower the mark.
   logic [TIME_NS_W-1:0] reached_r;
-  logic [TIME_NS_W-1:0] reached_now_r;
   logic                 reached_age_r;
   logic                 above_hi_gt_r;
   logic                 above_hi_eq_r;
@@ -597,7 +637,6 @@ module nk_sched_port
   logic [TIME_NS_W-1:0] floor_r;
 
   always_ff @(posedge i_clk) begin
-    reached_now_r <= i_now.ns;
     above_hi_gt_r <= i_now.ns[63:32] > reached_r[63:32];
     above_hi_eq_r <= i_now.ns[63:32] == reached_r[63:32];
     above_lo_gt_r <= i_now.ns[31:0] > reached_r[31:0];
@@ -633,7 +672,7 @@ module nk_sched_port
   always_ff @(posedge i_clk) begin
     if (step_in && i_step_back) begin
       back_mark_r <= reached_r;
-      back_now_r  <= reached_now_r;
+      back_now_r  <= now_ns_r;
       back_take_r <= take_last_r;
     end
 
@@ -663,7 +702,7 @@ module nk_sched_port
         reached_r     <= '0;
         reached_age_r <= 1'b0;
       end else if (reached_age_r && (above_hi_gt_r || (above_hi_eq_r && above_lo_gt_r))) begin
-        reached_r     <= reached_now_r;
+        reached_r     <= now_ns_r;
         reached_age_r <= 1'b0;
       end
 
@@ -717,16 +756,38 @@ module nk_sched_port
   logic            [      IDX_W-1:0]       seek_rd_idx;
   logic                                    scan_valid;
   logic                                    scan_bank;
+  logic                                    tbl_refused;
+  logic                                    tbl_write;
+  logic            [SCHED_BANKS-1:0]       walk_banks;
+  logic                                    gen_active;
+  logic                                    gen_bank;
+  logic                                    seek_busy;
+
+  // While the schedule runs, entry writes to the active bank, and to either
+  // bank while a swap is pending, are refused
+  assign tbl_refused = enable_r && ((i_tbl_wbank == active_bank_r) || swap_pend_r);
+  assign tbl_write   = i_tbl_we && !tbl_refused;
 
   // Every accepted write of a bank setting scans the bank again
   always_comb begin
     reg_changed = '0;
-    if (i_reg_write && !o_reg_err) begin
-      case (i_reg_word)
+    if (reg_write_r && !o_reg_err) begin
+      case (reg_word_r)
         SREG_CYCLE_LEN0, SREG_ENTRIES0: reg_changed[0] = 1'b1;
         SREG_CYCLE_LEN1, SREG_ENTRIES1: reg_changed[1] = 1'b1;
         default:                        ;
       endcase
+    end
+  end
+
+  // Banks that the walk or the search may read
+  always_comb begin
+    walk_banks = '0;
+    if (gen_active) begin
+      walk_banks[gen_bank] = 1'b1;
+    end
+    if (seek_busy) begin
+      walk_banks[seek_rd_bank] = 1'b1;
     end
   end
 
@@ -740,7 +801,7 @@ module nk_sched_port
   ) u_banks (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_tbl_we    (i_tbl_we),
+      .i_tbl_we    (tbl_write),
       .i_tbl_wbank (i_tbl_wbank),
       .i_tbl_widx  (i_tbl_widx),
       .i_tbl_wdata (i_tbl_wdata),
@@ -752,6 +813,7 @@ module nk_sched_port
       .i_walk_bank (gen_rd_bank),
       .i_walk_idx  (gen_rd_idx),
       .o_walk_rdata(ram_rdata),
+      .i_walk_banks(walk_banks),
       .i_changed   (reg_changed),
       .i_entries   (entries_r),
       .i_cycle_len (cycle_len_r),
@@ -771,9 +833,7 @@ module nk_sched_port
   // The walk reads the entries of one cycle in order, at most one cycle
   // ahead of the current one
   logic gen_on;
-  logic gen_active;
   logic gen_ahead;
-  logic gen_bank;
   logic gen_idle;
   logic gen_flush;
   logic gen_restart_cur;
@@ -782,7 +842,6 @@ module nk_sched_port
   logic gen_load;
   logic commit_walk_r;
   logic walk_idle;
-  logic seek_busy;
   logic seek_done;
   logic [SCHED_CNT_W-1:0] seek_first;
 
@@ -851,11 +910,29 @@ module nk_sched_port
       .i_rd_offset (ram_rdata.offset)
   );
 
+  logic walk_win_valid;
+  logic step_show_r;
+  logic step_after_r;
+
   // The stream head is the next window, or the walk has found none through
   // the look-ahead cycle. During a catch-up and at a boundary it is not yet
   // known.
   assign o_win_known = (state_r == TRACK_RUN || state_r == TRACK_WAIT)
-                    && (o_win_valid || (gen_idle && gen_ahead));
+                    && (walk_win_valid || (gen_idle && gen_ahead));
+
+  // Windows are withdrawn in the cycle that shows the stepped time and in the
+  // next, ahead of the flush that the step starts here
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_show_r  <= 1'b0;
+      step_after_r <= 1'b0;
+    end else begin
+      step_show_r  <= i_step_next;
+      step_after_r <= step_show_r;
+    end
+  end
+
+  assign o_win_valid = walk_win_valid && !step_show_r && !step_after_r;
 
   nk_sched_walk #(
       .PORT_ID    (PORT_ID),
@@ -882,7 +959,7 @@ module nk_sched_port
       .o_rd_bank     (walk_rd_bank),
       .o_rd_idx      (walk_rd_idx),
       .i_rd_data     (ram_rdata),
-      .o_win_valid   (o_win_valid),
+      .o_win_valid   (walk_win_valid),
       .o_win         (o_win),
       .i_win_take    (i_win_take),
       .i_rearm       (start_run || o_swap),
@@ -905,13 +982,18 @@ module nk_sched_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cur_len_r >= CYCLE_LEN_MIN && cur_len_r <= CYCLE_LEN_MAX);
 
+  a_step_withdrawn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step_valid && $past(
+      i_rst_n, 2
+  ) |-> !o_win_valid);
+
   a_no_write_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tbl_we && enable_r |-> i_tbl_wbank != active_bank_r);
+    tbl_write && enable_r |-> i_tbl_wbank != active_bank_r);
 
   a_stopped_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == TRACK_STOP |-> !o_win_valid && !cyc_known_r && !swap_pend_r);
+    state_r == TRACK_STOP |-> !walk_win_valid && !cyc_known_r && !swap_pend_r);
 
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_issue && seek_issue));
@@ -919,6 +1001,10 @@ module nk_sched_port
   a_scan_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     scan_valid && gen_active |-> scan_bank != gen_bank);
+
+  a_scan_apart_seek :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scan_valid && seek_busy |-> scan_bank != seek_rd_bank);
 
   a_gap_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -159,7 +159,8 @@ module nk_sched_walk
   assign a_free = !a_valid_r || out_free;
   assign in_order = (first_r || (head.offset > last_off_r)) && (head.offset < len_r);
   assign pop = queue_valid && (!in_order || a_free) && !i_flush;
-  assign o_idle = !active_r || (issued && !read_r && !data_r && !queue_valid);
+  // The count leaves out a flush of this cycle, so idle comes from flops only
+  assign o_idle = !active_r || (issued && !read_r && !data_r && (queue_count == '0));
 
   // A window at or before the floor is dropped here, one cycle each
   assign a_hi = a_lo_r[32] ? a_hi_inc_r : a_hi_r;
@@ -224,38 +225,45 @@ module nk_sched_walk
   // Order faults
   // ==========================================================================
 
-  // ORDER_ERRORS counts every skip, and one fault is logged per start or swap
+  // ORDER_ERRORS counts every skip, and one fault is logged per start or swap.
+  // The acknowledge comes a cycle after the record was read, so it does not
+  // clear a fault logged in between.
   logic      order_logged_r;
   logic      fault_pend_r;
+  logic      fault_new_r;
   nk_fault_t fault_r;
   logic      skip;
+  logic      log_fault;
 
   assign skip = pop && !in_order;
+  assign log_fault = skip && !order_logged_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_order_errors <= '0;
       order_logged_r <= 1'b0;
       fault_pend_r   <= 1'b0;
+      fault_new_r    <= 1'b0;
     end else begin
+      fault_new_r <= log_fault;
+      if (i_fault_ack && !fault_new_r) begin
+        fault_pend_r <= 1'b0;
+      end
       if (skip) begin
         o_order_errors <= o_order_errors + 1'b1;
-        if (!order_logged_r) begin
-          order_logged_r <= 1'b1;
-          fault_pend_r   <= 1'b1;
-        end
+      end
+      if (log_fault) begin
+        order_logged_r <= 1'b1;
+        fault_pend_r   <= 1'b1;
       end
       if (i_rearm) begin
         order_logged_r <= 1'b0;
-      end
-      if (i_fault_ack) begin
-        fault_pend_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (skip && !order_logged_r) begin
+    if (log_fault) begin
       fault_r <= '{code: FAULT_SCHED_ORDER, port: PORT_W'(PORT_ID), vl: head.vl};
     end
   end

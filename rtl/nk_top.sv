@@ -119,6 +119,7 @@ module nk_top
   logic                                                host_axi_wvalid;
   logic                                                host_axi_arvalid;
   logic                                                time_step_valid;
+  logic                                                time_step_next;
   logic signed    [     TIME_NS_W-1:0]                 time_step_delta;
 
   // Receive streams, ports 0 to 7 from the MACs, port 8 from the host port
@@ -486,6 +487,7 @@ module nk_top
       .o_now_dev     (now_dev),
       .o_mono_dev    (mono_dev),
       .o_step_valid  (time_step_valid),
+      .o_step_next   (time_step_next),
       .o_step_delta  (time_step_delta),
       .o_step_pend   (step_pend),
       .o_step_pend_ns(step_pend_ns)
@@ -605,6 +607,7 @@ module nk_top
       .i_cfg        (cfg),
       .i_now        (now),
       .i_step_valid (time_step_valid),
+      .i_step_next  (time_step_next),
       .i_step_delta (time_step_delta),
       .i_synced     (synced),
       .i_req_valid  (unit_req_valid[UNIT_SCHED]),

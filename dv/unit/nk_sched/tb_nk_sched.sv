@@ -174,6 +174,7 @@ module tb_nk_sched;
   nk_cfg_t                                 cfg;
   nk_time_t                                now_time;
   logic                                    step_valid;
+  logic                                    apply;
   logic signed   [    TIME_NS_W-1:0]       step_delta;
   logic                                    req_valid;
   nk_csr_req_t                             req;
@@ -198,6 +199,7 @@ module tb_nk_sched;
       .i_cfg        (cfg),
       .i_now        (now_time),
       .i_step_valid (step_valid),
+      .i_step_next  (apply),
       .i_step_delta (step_delta),
       .i_synced     (1'b0),
       .i_req_valid  (req_valid),
@@ -219,9 +221,9 @@ module tb_nk_sched;
   );
 
   // Local time in 2^-32 ns, stepped as the time base does, with the new time
-  // and the step strobe in the same cycle
+  // and the step strobe in the same cycle and the step announced a cycle
+  // ahead
   logic   [95:0] local_time;
-  logic          apply;
   longint        apply_delta;
   longint        now;
 
@@ -286,6 +288,23 @@ module tb_nk_sched;
             late_takes++;
           end
         end
+      end
+    end
+  end
+
+  // No port offers a window in the cycle that shows a stepped time or in the
+  // next, so the egress takes none across the step
+  int   step_offers;
+  logic step_after;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_after <= 1'b0;
+    end else begin
+      step_after <= step_valid;
+      if ((step_valid || step_after) && win_valid != '0) begin
+        step_offers++;
+        if (step_offers <= 10) $display("FAIL window offered %0d cycles after a step", !step_valid);
       end
     end
   end
@@ -618,7 +637,7 @@ module tb_nk_sched;
     else test_random();
 
     passed = bound_passed;
-    failed = csr_errors + bound_failed;
+    failed = csr_errors + bound_failed + step_offers;
     for (int i = 0; i < NUM_USED; i++) begin
       if (models[i] == null) continue;
       models[i].finish(now);
