@@ -156,7 +156,8 @@ test-nk_sched                     the window stream of ports 0 and 6 across forw
                                   the first window that starts L_CATCH core cycles or more after
                                   it, found in the unrolled schedule, must be at the head of the
                                   stream with its VL within L_CATCH core cycles (section 10.4),
-                                  and every later window must fire
+                                  and every later window must fire. In every run no port offers a
+                                  window in the cycle that shows a stepped time or in the next
 test-nk_csr                       stand-in units answering at random delays, a unit answering in
                                   the last cycle before the time-out and one cycle later, a unit
                                   that takes a request and never answers, one that never takes it,
@@ -182,7 +183,9 @@ test-nk_time                      host steps (STEP_LO then STEP_HI) and steps of
                                   400 random sizes with the egress hold raised at random. Each step
                                   is reported once with its own size, STEP_COUNT goes up by one, and
                                   local time moves against the monotonic count by exactly the size
-                                  reported, in the cycle it is reported and in no other
+                                  reported, in the cycle it is reported and in no other. Every
+                                  step is announced on o_step_next in the cycle before it is
+                                  reported, and no announce goes unreported
 test-nk_sync                      register rules and refusals (SYNC_K of 3, thresholds of 1, a
                                   cold-start window not above the listen time), CS or IN frames of
                                   one master alone, masters with out-of-phase listen timers meeting
