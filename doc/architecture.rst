@@ -134,11 +134,13 @@ A head window that has not been taken can be withdrawn, or replaced by one
 with a later start, without a take. This happens in the cycle that shows a
 stepped time, when the schedule stops, when a swap that takes effect at the
 boundary before its start is requested, and when the cycle it belongs to
-ends before it is taken. The swap rule keeps every withdrawn window at least
-T_LOOKAHEAD + W_max after the request, so no frame admitted against it can
-reach the window that replaces it. After a step the reached cycle is walked
-from the last entry that has started, so a window whose start has passed can
-be offered. The walk drops every window at or before a floor. At a forward
+ends before it is taken. A withdrawn head leaves the stream for at least one
+cycle before another is offered, because the egress forms its take from
+registers a cycle ahead and checks only that the head is still offered. The
+swap rule keeps every withdrawn window at least T_LOOKAHEAD + W_max after the
+request, so no frame admitted against it can reach the window that replaces
+it. After a step the reached cycle is walked from the last entry that has
+started, so a window whose start has passed can be offered. The walk drops every window at or before a floor. At a forward
 step the floor is the latest local time reached before it, and the windows
 taken ahead of the step are offered again, because the egress drops them. At
 a backward step the floor is the latest of that mark, the local time just
@@ -220,9 +222,11 @@ settle anyway. The timed path sums the SFD base, local time minus the
 monotonic count, the stale limit and the launch instants in 32-bit halves,
 and the residence patch keeps its four terms in carry-save form until its
 last stage. Window starts and timed launches move F a cycle after they
-happen, and the wire counts as reserved in that cycle. Each held instant
-that has passed is moved up to local time, because the instants are kept
-modulo 2^32 ns.
+happen, and the wire counts as reserved in that cycle. A chosen frame moves F
+three cycles after its dequeue, inside the choice hold of eight cycles,
+because the guard band registers the choice before it adds the wire time.
+Each held instant that has passed is moved up to local time, because the
+instants are kept modulo 2^32 ns.
 
 3.2 Acceptance windows
 ----------------------

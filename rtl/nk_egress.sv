@@ -141,6 +141,15 @@ module nk_egress
                             launched_valid, launched_end};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_guard
+    logic hold_choice;
+
+    // No head fits in the cycle of the step strobe either. The strobe comes
+    // late, so the choice applies it at the pick registers.
+    assign fit_block = i_step_valid && i_sched_running;
+
+    // The choice hold is not applied while the port drains
+    assign hold = hold_choice && link_up_r;
+
     nk_egress_guard #(
         .GMII    (GMII),
         .T_FIX_NS(T_FIX_NS)
@@ -155,7 +164,6 @@ module nk_egress
         .o_step_clear    (o_step_clear),
         .i_synced        (i_synced),
         .i_sched_running (i_sched_running),
-        .i_link_up       (link_up_r),
         .i_win_valid     (i_win_valid),
         .i_win           (i_win),
         .o_win_take      (o_win_take),
@@ -171,8 +179,7 @@ module nk_egress
         .o_rq_drop       (rq_drop),
         .o_rc_first      (rc_first),
         .o_first_pass    (first_pass),
-        .o_fit_block     (fit_block),
-        .o_hold          (hold),
+        .o_hold          (hold_choice),
         .i_deq_valid     (o_deq_valid),
         .i_deq_qid       (o_deq_qid),
         .i_deq_drop      (pick_drop),

@@ -23,7 +23,6 @@ module nk_egress_guard
     output logic                        o_step_clear,
     input  logic                        i_synced,
     input  logic                        i_sched_running,
-    input  logic                        i_link_up,
 
     // Window stream
     input  logic           i_win_valid,
@@ -45,7 +44,6 @@ module nk_egress_guard
     output logic      [  NUM_REG_QUEUES-1:0] o_rq_drop,
     output logic      [NUM_CLASS_QUEUES-1:0] o_rc_first,
     output logic                             o_first_pass,
-    output logic                             o_fit_block,
     output logic                             o_hold,
 
     // Choices and timed placements
@@ -99,19 +97,16 @@ module nk_egress_guard
   logic [31:0] now_lead_fix_r;
   logic [31:0] step_delta_r;
 
-  (* keep *) logic step_r;
-  (* keep *) logic step_take_r;
+  logic step_r;
   logic step_fwd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_r      <= 1'b0;
-      step_take_r <= 1'b0;
-      step_fwd_r  <= 1'b0;
+      step_r     <= 1'b0;
+      step_fwd_r <= 1'b0;
     end else begin
-      step_r      <= i_step_valid;
-      step_take_r <= i_step_valid;
-      step_fwd_r  <= i_step_valid && !i_step_delta[TIME_NS_W-1];
+      step_r     <= i_step_valid;
+      step_fwd_r <= i_step_valid && !i_step_delta[TIME_NS_W-1];
     end
   end
 
@@ -126,10 +121,28 @@ module nk_egress_guard
   // good. The choice itself can take 16 cycles, rounded up to 32 ns.
   localparam int GAP_LOSS_NS = T_FIX_NS + D_START_NS + CHOICE_LAG_NS + 32;
 
-  logic [31:0] usable_gap_r;
+  logic [31:0] max_gap_r;
+  logic [31:0] usable_gap;
+  wm_t         usable_gap_r;
+  logic        gap_short_r;
+
+  assign usable_gap = (max_gap_r > 32'(GAP_LOSS_NS)) ? max_gap_r - 32'(GAP_LOSS_NS) : '0;
 
   always_ff @(posedge i_clk) begin
-    usable_gap_r <= (i_max_gap > 32'(GAP_LOSS_NS)) ? i_max_gap - 32'(GAP_LOSS_NS) : '0;
+    max_gap_r    <= i_max_gap;
+    usable_gap_r <= usable_gap[WM_W-1:0];
+    gap_short_r  <= (usable_gap[31:WM_W] == '0);
+  end
+
+  // Running state for the fit outputs
+  logic running_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= i_sched_running;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -149,13 +162,11 @@ module nk_egress_guard
     logic [31:0] finish;
   } res_t;
 
-  logic [31:0] take_at_r;
   logic [31:0] win_start_r;
   logic [31:0] win_len_r;
   logic [31:0] win_end_r;
   logic [31:0] win_free_r;
   logic        take_due_r;
-  logic        passed_r;
   logic [ 1:0] win_age_r;
   logic        res_room;
   logic        tt_room;
@@ -171,28 +182,59 @@ module nk_egress_guard
   logic [31:0] cycle_len_r;
   res_t        res_in;
   logic        take;
-  logic        take_ready;
   logic [ 3:0] res_count;
   logic [ 3:0] tt_count;
+  logic        res_pop_r;
+  logic        tt_pop_r;
 
-  // The take leaves on its own gates, apart from the load of the window
-  // FIFOs and the job push. Both copies are formed from flops and the two
-  // stream inputs, and each reads its own kept copy of the step flag so that
-  // synthesis does not merge them. FIFO room is taken from the counts,
-  // because the ready flags also carry the flush.
+  // Every term of the take but the stream valid is formed a cycle ahead in
+  // flops, so that the take leaves on one gate. A head offered in two cycles
+  // without a take is the same head, because the schedule changes it only
+  // after a take or a flush and a flush also drops the valid. The job FIFO
+  // room is judged a cycle early in a cycle in which o_take_near holds off
+  // every other job push, so it can only have grown. The schedule has no
+  // head in the first cycle without a running schedule, so a registered
+  // running flag is enough. The output copies are kept apart from the copy
+  // that loads the window FIFOs.
   //
   // A forward step drops the taken windows, which the schedule offers again.
   // A backward step keeps them, because they keep their starts in local time
   // and the schedule does not offer them again.
+  logic        take_due_nxt;
+  logic        passed_nxt;
+  logic        take_nxt;
+
+  (* keep *) logic take_r;
+  (* keep *) logic take_out_r;
+  (* keep *) logic tt_out_r;
+
+  assign take_due_nxt = !later(win_start_r, now_lead_r);
+  assign passed_nxt = later(now_r, win_start_r);
+
+  assign take_nxt = i_win_valid && !take && (win_age_r != 2'd0) && take_due_nxt
+                  && (flush || res_pop_r || (res_count < 4'(RES_DEPTH)))
+                  && (flush || tt_pop_r || (tt_count < 4'(RES_DEPTH)))
+                  && i_sched_running && !i_step_valid && i_job_room && o_take_near;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r     <= 1'b0;
+      take_out_r <= 1'b0;
+      tt_out_r   <= 1'b0;
+    end else begin
+      take_r     <= take_nxt;
+      take_out_r <= take_nxt;
+      tt_out_r   <= take_nxt && !i_win.sync && !passed_nxt;
+    end
+  end
+
   assign res_in = '{start: i_win.start[31:0], finish: win_free_r};
   assign flush = step_fwd_r || !i_sched_running;
-  assign take_ready = take_due_r && (win_age_r == 2'd2) && (res_count < 4'(RES_DEPTH))
-                    && (tt_count < 4'(RES_DEPTH)) && i_job_room;
-  assign o_win_take = i_win_valid && i_sched_running && take_ready && !step_r;
-  assign take = i_win_valid && i_sched_running && take_ready && !step_take_r;
+  assign o_win_take = i_win_valid && take_out_r;
+  assign o_tt_win_valid = i_win_valid && tt_out_r;
+  assign take = i_win_valid && take_r;
   assign res_push = take;
   assign tt_push = take && !i_win.sync;
-  assign o_tt_win_valid = take && !i_win.sync && !passed_r;
 
   // A take needs the head offered for two cycles and due, so this register
   // pair is set in every cycle that can take a window
@@ -209,13 +251,11 @@ module nk_egress_guard
   assign o_take_near = take_due_r && win_valid_r;
 
   always_ff @(posedge i_clk) begin
-    take_at_r   <= i_win.start[31:0] - 32'(L_TT_NS);
     win_start_r <= i_win.start[31:0];
     win_len_r   <= i_win.len;
     win_end_r   <= win_start_r + win_len_r;
     win_free_r  <= win_start_r + win_len_r + 32'(T_FIX_NS);
-    take_due_r  <= !later(take_at_r, now_r);
-    passed_r    <= later(now_r, win_start_r);
+    take_due_r  <= take_due_nxt;
   end
 
   // The registered checks follow a new stream head two cycles late, so a
@@ -270,8 +310,6 @@ module nk_egress_guard
 
   // A started window leaves its FIFO a cycle after the compare, and the head
   // is not compared again in that cycle
-  logic        res_pop_r;
-  logic        tt_pop_r;
   logic [31:0] res_finish_r;
 
   always_ff @(posedge i_clk) begin
@@ -410,9 +448,33 @@ module nk_egress_guard
 
   wm_t  [NUM_REG_QUEUES-1:0] wm_r;
 
-  assign deq_event = i_deq_valid && !i_deq_drop;
-  assign deq_sync  = (i_deq_qid == QID_SYNC);
-  assign deq_wm    = wm_r[i_deq_qid];
+  // A choice is registered with the start of its cycle, and its margin is
+  // added a cycle later, away from the pins. Like the candidate, the register
+  // keeps its choice through the cycle after a step, and moves its start.
+  logic                      deq_in_r;
+  logic [   REG_QUEUE_W-1:0] deq_qid_r;
+  logic [              31:0] deq_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deq_in_r <= 1'b0;
+    end else if (!step_r) begin
+      deq_in_r <= i_deq_valid && !i_deq_drop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_r) begin
+      deq_base_r <= deq_base_r + step_delta_r;
+    end else begin
+      deq_qid_r  <= i_deq_qid;
+      deq_base_r <= (i_deq_qid == QID_SYNC) ? now_lead_fix_r : start_r;
+    end
+  end
+
+  assign deq_event = deq_in_r;
+  assign deq_sync  = (deq_qid_r == QID_SYNC);
+  assign deq_wm    = wm_r[deq_qid_r];
 
   // Candidates wait a cycle in registers so that each update is one compare
   always_ff @(posedge i_clk) begin
@@ -530,7 +592,7 @@ module nk_egress_guard
       end else if (res_past_r) begin
         free_res_r <= now_r;
       end
-      deq_cand_r   <= (deq_sync ? now_lead_fix_r : start_r) + 32'(deq_wm);
+      deq_cand_r   <= deq_base_r + 32'(deq_wm);
       timed_cand_r <= timed_launch_a_r + 32'(timed_wm_a_r);
     end
   end
@@ -665,14 +727,12 @@ module nk_egress_guard
   logic                      sync_late;
   logic                      synced_ok;
   logic                      unsynced_ok;
-  logic                      gap_short_r;
 
   // The end of a sync frame launched L_TT from now is summed from the lead
   // time of the cycle before, plus 2 ns for the cycle, so it is never early.
   // Its head is judged a cycle after it settles.
   always_ff @(posedge i_clk) begin
-    sync_end_r  <= now_lead_r + 32'(wm_r[QID_SYNC]) + 32'd2;
-    gap_short_r <= (usable_gap_r[31:WM_W] == '0);
+    sync_end_r <= now_lead_r + 32'(wm_r[QID_SYNC]) + 32'd2;
   end
 
   always_ff @(posedge i_clk) begin
@@ -723,7 +783,7 @@ module nk_egress_guard
       fit_r <= fit_nxt;
       for (int q = 0; q < NUM_REG_QUEUES; q++) begin
         drop_r[q] <= i_sched_running && settled[q] && i_rq_nonempty[q] && gap_short_r
-                   && (wm_r[q] > usable_gap_r[WM_W-1:0]);
+                   && (wm_r[q] > usable_gap_r);
       end
       drop_r[QID_SYNC] <= 1'b0;
     end
@@ -768,14 +828,9 @@ module nk_egress_guard
   assign step_hold  = step_r || after_step_r;
 
   // Without a running schedule every head passes at once
-  assign o_rq_fit   = i_sched_running ? (step_hold ? '0 : (fit_r & current)) : '1;
-  assign o_be_known = i_sched_running ? (known_r & current[QID_BE0+:NUM_CLASS_QUEUES]) : '1;
+  assign o_rq_fit   = running_r ? (step_hold ? '0 : (fit_r & current)) : '1;
+  assign o_be_known = running_r ? (known_r & current[QID_BE0+:NUM_CLASS_QUEUES]) : '1;
   assign o_rq_drop  = drop_r & current;
-
-  // No head fits in the cycle of the step strobe either. The strobe arrives
-  // late, so it is sent apart from the fit bits and the choice applies it at
-  // the pick registers.
-  assign o_fit_block = i_step_valid && i_sched_running;
 
   // ==========================================================================
   // Choice hold
@@ -795,7 +850,7 @@ module nk_egress_guard
     end
   end
 
-  assign o_hold = (hold_r != '0) && i_link_up;
+  assign o_hold = (hold_r != '0);
 
   // ==========================================================================
   // RC heads passed over for a whole cycle
@@ -870,6 +925,11 @@ module nk_egress_guard
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_take |-> i_win_valid)
   else $error("nk_egress_guard: window taken with none offered");
 
+  a_win_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_win_valid && !take |=> !i_win_valid || $stable(i_win))
+  else $error("nk_egress_guard: stream head changed without a take");
+
   a_res_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !res_push || res_room)
   else $error("nk_egress_guard: reservation FIFO overflow");
@@ -888,7 +948,7 @@ module nk_egress_guard
 
   a_hold_after_choice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_deq_valid && i_sched_running && i_link_up |=> o_hold)
+                   i_deq_valid && i_sched_running |=> o_hold)
   else $error("nk_egress_guard: no hold after a choice");
 `endif
 
