@@ -171,7 +171,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
 | 21 | `test-top-reset_phase` and its `-s3` and `-min` runs fail. A receive reset that cuts a frame 37 to 56 ns (XGMII) or 277 ns (GMII) after its start sample, before any word of it has entered the crossing, counts it in no counter, where section 4.1 of the Interface Specification gives CNT_RX_CODE_ERR. A TT frame queued 2.6 us before a transmit reset of one port cycle is sent in its window after the reset, where section 6.6 drains it. With seed 3 the chip's assertion a_good_end_held of nk_mac_tx_count fires 714 ns into a receive reset of port 2, that port cuts two frames in the one reset, and its CNT_TX_FRAMES ends one below the frames it sent whole. | On this tree, seed 1: 25,380 checks passed and 7 failed (3 frames of 8 receive resets counted nowhere, 1 TT frame sent after a one-cycle transmit reset). The drain of section 6.6 appears to stop when the link returns before it reaches the queue of that VL. Not yet mended. |
-| 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) these layouts miss on such paths: nk_ingress_rest -528.6 ps (the grant of one port's request to another), nk_buf_write -481.3 ps, nk_sched_port -420.0 ps, nk_host_tx -365.5 ps, nk_sched_rest -270.5 ps, nk_egress_guard -267.9 ps (also deep logic behind `i_deq_qid`), nk_buffer_rest -28.9 ps (event wires passed through), and nk_time -45.5 ps (deep logic behind `i_cmd`). In layout, nk_buf_write ends at -492.3 ps and nk_hostport_rest at -84.3 ps (the stop of nk_host_tx into nk_host_desc, which takes it in the same cycle). | Registering these paths changes the cycle timing between units, and was not done. Paths from a unit's reset into its outputs were measured at half the period and are not in this list, because a unit's reset now comes straight from its stage flop. |
+| 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) these layouts miss on such paths: nk_ingress_rest -528.6 ps (the grant of one port's request to another), nk_buf_write -481.3 ps, nk_sched_port -420.0 ps, nk_host_tx -365.5 ps, nk_sched_rest -270.5 ps, nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take, because the schedule can withdraw its head in any cycle), nk_egress_tt -223.6 ps and nk_egress_rest -173.9 ps (the read, release and TT request handshakes of the timed path), nk_buffer_rest -28.9 ps (event wires passed through), and nk_time -45.5 ps (deep logic behind `i_cmd`). In layout, nk_buf_write ends at -492.3 ps and nk_hostport_rest at -84.3 ps (the stop of nk_host_tx into nk_host_desc, which takes it in the same cycle). | Registering these paths changes the cycle timing between units, and was not done. Paths from a unit's reset into its outputs were measured at half the period and are not in this list, because a unit's reset now comes straight from its stage flop. |
 | 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering and TT request ready. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
 | 25 | After SYNC_PERIOD is written from A to B and back to A with no close at B in between, the backward-step guard compares against the last close made at A. | It can misfire only when about 65,528 or more cycles of A pass during one cycle of B. |
