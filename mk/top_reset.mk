@@ -8,3 +8,6 @@ $(eval $(call top_targets,$(RESET_NAMES),,$(RESET_NAMES),))
 
 # Seed 3 draws other resets, phases, holds and port clock offsets
 $(eval $(call top_target,reset_phase,default,-s3,3))
+
+# Seed 5 places a receive reset inside the preamble of a GMII frame
+$(eval $(call top_target,reset_phase,default,-s5,5))
