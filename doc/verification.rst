@@ -694,6 +694,39 @@ test-top-reset_phase, -min, -s3     BE, RC and TT both ways on every port while 
 test-top-csr_sweep, -min            reads of every unit and of tables under their sweep from
                                     the first cycle after a core reset, answered OKAY with reset
                                     values inside half the register time-out, no fault record
+test-top-drain_rc_be, -min          a 9,000-byte BE frame (2,000 on GMII) on the pins of XGMII
+                                    port 0 and of GMII port 6, a second one behind it, and 30
+                                    RC and BE frames from four ports waiting in three RC
+                                    queues and two BE queues, when a transmit reset of one
+                                    port cycle or of six core cycles hits: LINK_STATUS clear
+                                    after the release and set again no sooner than 192 core
+                                    cycles and within 3 us, only the frame on the pins cut,
+                                    none of the 32 queued frames sent afterwards, CNT_DROP_DRAIN
+                                    raised by exactly 32, and 16 frames of the same streams
+                                    committed after the return each sent once in commit order
+test-top-drain_tt, -min             two TT frames queued for each of 16 VLs of XGMII port 0
+                                    and 8 VLs of GMII port 6, spread up to the highest VL
+                                    number, across a transmit reset of one port cycle (port 0)
+                                    or six core cycles (port 6): every queued frame drained and
+                                    counted once, none sent in the windows after the return,
+                                    and TT frames committed right after the return for the
+                                    highest VL (first window, 3.5 us later), a low one and the
+                                    last window's VL each launched in their windows this cycle
+test-top-drain_repeat, -min         three, four and five transmit resets of one port cycle in
+                                    a row on XGMII port 0, each return before a walk of the TT
+                                    queues could end: TT, RC and BE frames queued at the first
+                                    down drained and counted; a TT frame committed right after
+                                    the last return sent in its window after three returns and
+                                    drained (CNT_DROP_DRAIN) after four or five; RC and BE
+                                    frames committed then sent in order; TT frames of two VLs
+                                    committed 12 us after the return sent in their windows
+test-top-drain_host                 27 TT, RC and BE frames from three ports waiting at port 8
+                                    behind a held AXI4 write address channel when
+                                    HOST_CTRL.ENABLE is cleared and set again by two writes:
+                                    port 8 up again within 5 us, every waiting frame drained
+                                    and counted CNT_DROP_DRAIN except at most one that port 8
+                                    may have begun to write, and 18 frames of the same streams
+                                    committed right after the return each written once, in order
 =================================== ==========================================================
 
 ``scripts/pcap_check.py`` decodes the capture of every port with tshark after

@@ -1255,6 +1255,7 @@ module nk_tb_test
 `include "dv/tests/nk_tb_host_wb_tests.svh"
 `include "dv/tests/nk_tb_sync_tests.svh"
 `include "dv/tests/nk_tb_reset_tests.svh"
+`include "dv/tests/nk_tb_drain_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -1307,6 +1308,7 @@ module nk_tb_test
         if (!found) run_host_wb_test(test_name, found);
         if (!found) run_sync_test(test_name, found);
         if (!found) run_reset_test(test_name, found);
+        if (!found) run_drain_test(test_name, found);
         if (!found) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase
