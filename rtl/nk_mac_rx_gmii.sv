@@ -35,13 +35,17 @@ module nk_mac_rx_gmii
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rxd_r <= '0;
-      dv_r  <= 1'b0;
       er_r  <= 1'b0;
     end else begin
       rxd_r <= i_rxd;
-      dv_r  <= i_rx_dv;
       er_r  <= i_rx_er;
     end
+  end
+
+  // The valid is sampled in reset too. Framing leaves reset dropping, so a
+  // frame whose preamble began inside the reset is ignored to its end.
+  always_ff @(posedge i_clk) begin
+    dv_r <= i_rx_dv;
   end
 
   // ==========================================================================
@@ -62,7 +66,7 @@ module nk_mac_rx_gmii
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= RX_IDLE;
+      state_r       <= RX_DROP;
       index_r       <= '0;
       error_r       <= 1'b0;
       first_r       <= 1'b0;
