@@ -283,8 +283,9 @@ CABLE_DELAY itself. It drives the rate, offset and step commands of nk_time
 generates (nk_sync_gen_t, with its launch instant) to the egress of every
 port in SYNC_PORTS at once, holding it until every one of them has taken
 it. Each valid bit of nk_time_cmd_t is a command of one
-cycle. The step is a signed delta in ns, the offset replaces the remaining
-slew, and the rate replaces RATE. Only a client sends rate commands, and
+cycle, which nk_time registers before it decodes it. The step is a signed
+delta in ns, the offset replaces the remaining slew, and the rate replaces
+RATE. Only a client sends rate commands, and
 the CM's oscillator is the rate reference of the network. The CM subtracts
 its bias estimate from the midpoint before it rounds the CP launch and its
 own slew, and updates the estimate eight core cycles after each decision,

@@ -95,7 +95,6 @@ module nk_time
   logic                        slew_neg_r;
   logic        [         31:0] slew_left_r;
   logic                        slewing;
-  logic                        adjust_host;
   logic signed [         31:0] adjust_value;
   logic                        adjust_load;
 
@@ -154,6 +153,54 @@ module nk_time
   end
 
   // ==========================================================================
+  // Command and step request registers
+  // ==========================================================================
+
+  // Commands from synchronization and host step and offset writes are
+  // registered before they are decoded, because the clamps and the slew
+  // magnitude behind them do not fit in the half cycle left after the input
+  // delay. The register port cannot tell, because its next access is
+  // accepted two cycles after a write.
+  logic                        cmd_rate_valid_r;
+  logic signed [         31:0] cmd_rate_r;
+  logic                        cmd_offset_valid_r;
+  logic signed [         47:0] cmd_offset_r;
+  logic                        cmd_step_valid_r;
+  logic signed [TIME_NS_W-1:0] cmd_step_ns_r;
+  logic                        host_step_r;
+  logic signed [TIME_NS_W-1:0] host_step_ns_r;
+  logic                        host_adjust_r;
+  logic signed [         31:0] host_adjust_ns_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_rate_valid_r   <= 1'b0;
+      cmd_offset_valid_r <= 1'b0;
+      cmd_step_valid_r   <= 1'b0;
+      host_step_r        <= 1'b0;
+      host_adjust_r      <= 1'b0;
+    end else begin
+      cmd_rate_valid_r   <= i_cmd.rate_valid;
+      cmd_offset_valid_r <= i_cmd.offset_valid;
+      cmd_step_valid_r   <= i_cmd.step_valid;
+      host_step_r        <= host_write && offset == OFF_STEP_HI;
+      host_adjust_r      <= host_write && offset == OFF_ADJUST;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cmd_rate_r    <= i_cmd.rate;
+    cmd_offset_r  <= i_cmd.offset;
+    cmd_step_ns_r <= i_cmd.step_ns;
+    if (host_write && offset == OFF_STEP_HI) begin
+      host_step_ns_r <= {i_req.wdata, step_lo_r};
+    end
+    if (host_write && offset == OFF_ADJUST) begin
+      host_adjust_ns_r <= i_req.wdata;
+    end
+  end
+
+  // ==========================================================================
   // Rate, slew limit and step requests
   // ==========================================================================
 
@@ -173,7 +220,7 @@ module nk_time
   // replaces it, so the older one is not applied as well. Steps are kept 16
   // cycles apart because each MAC takes only the last step off a receive
   // stamp taken within 12 cycles of its SFD.
-  assign step_new = (host_write && offset == OFF_STEP_HI) || i_cmd.step_valid;
+  assign step_new = host_step_r || cmd_step_valid_r;
   assign step_settled = (step_age_r == '1) || (step_req_r <= 0);
   assign step_apply = step_pend_r && step_settled && !step_new && !i_step_hold && !inject_inc_r
                     && !inject_low_r && step_gap_r == '1;
@@ -214,8 +261,8 @@ module nk_time
       if (host_write && offset == OFF_RATE) begin
         rate_r <= clamp_rate(i_req.wdata);
       end
-      if (i_cmd.rate_valid) begin
-        rate_r <= clamp_rate(i_cmd.rate);
+      if (cmd_rate_valid_r) begin
+        rate_r <= clamp_rate(cmd_rate_r);
       end
 
       if (host_write && offset == OFF_SLEW_LIMIT) begin
@@ -227,16 +274,21 @@ module nk_time
       end
 
       if (step_apply) begin
-        step_pend_r  <= 1'b0;
+        step_pend_r <= 1'b0;
+      end
+
+      // Counted a cycle after it is applied, to keep the hold input off the
+      // count's carry chain
+      if (inject_inc_r) begin
         step_count_r <= step_count_r + 1'b1;
       end
 
-      if (host_write && offset == OFF_STEP_HI) begin
-        step_req_r  <= {i_req.wdata, step_lo_r};
+      if (host_step_r) begin
+        step_req_r  <= host_step_ns_r;
         step_pend_r <= 1'b1;
       end
-      if (i_cmd.step_valid) begin
-        step_req_r  <= i_cmd.step_ns;
+      if (cmd_step_valid_r) begin
+        step_req_r  <= cmd_step_ns_r;
         step_pend_r <= 1'b1;
       end
     end
@@ -254,9 +306,8 @@ module nk_time
   logic        slew_carry_r;
   logic [32:0] slew_frac_sum;
 
-  assign adjust_host   = host_write && (offset == OFF_ADJUST);
-  assign adjust_load   = adjust_host || i_cmd.offset_valid;
-  assign adjust_value  = i_cmd.offset_valid ? clamp_adjust(i_cmd.offset) : i_req.wdata;
+  assign adjust_load   = host_adjust_r || cmd_offset_valid_r;
+  assign adjust_value  = cmd_offset_valid_r ? clamp_adjust(cmd_offset_r) : host_adjust_ns_r;
 
   assign slewing       = (slew_left_r != '0) && !((slew_left_r == 32'd1) && slew_carry_r);
   assign slew_frac_sum = {1'b0, slew_frac_r} + {9'd0, slew_limit_r};
