@@ -263,6 +263,13 @@ because the guard band registers the choice before it adds the wire time.
 Each held instant that has passed is moved up to local time, because the
 instants are kept modulo 2^32 ns.
 
+The timed path (nk_egress_tt) meets the port's shared read, release and TT
+request ports through two-entry FIFOs whose ready comes from their counts, so
+each of its requests and releases leaves a cycle later, and no combinational
+path runs between the timed path and those ports. The guard band learns of a
+staged frame once its first word waits at the gate with its stale verdict,
+which is never later than the frame's launch entry.
+
 3.2 Acceptance windows
 ----------------------
 

@@ -366,20 +366,22 @@ module nk_egress
   logic                        st_tt_req_valid;
   logic                        tt_req_ready;
   nk_tt_req_t                  st_tt_req;
+  logic                        t_tt_req_ready;
   logic                        t_rd_valid;
   nk_rd_req_t                  t_rd_req;
   logic                        t_rd_ready;
-  logic                        t_rsp_valid;
   logic                        t_rel_valid;
   logic       [CELL_IDX_W-1:0] t_rel_head;
   logic                        t_rel_drain;
   logic                        t_rel_long;
+  logic                        t_rel_ready;
   logic                        rel_take_timed;
   logic                        t_ecc_abort;
   logic                        t_abort_eof;
   logic                        t_stale;
   logic       [      VL_W-1:0] t_stale_vl;
   logic                        sweep_idle;
+  logic                        owner_timed;
 
   if (IS_HOST) begin : g_no_timed
     assign job_room        = 1'b0;
@@ -412,8 +414,8 @@ module nk_egress
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_timed;
-    assign unused_timed = ^{i_now_mono, i_gen_valid, i_gen, i_ttx_ready, t_rd_ready, t_rsp_valid,
-                            rel_take_timed, tt_win_valid, take_near, sweep_idle};
+    assign unused_timed = ^{i_now_mono, i_gen_valid, i_gen, i_ttx_ready, t_rd_ready, t_rel_ready,
+                            t_tt_req_ready, tt_win_valid, take_near, sweep_idle};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_timed
     nk_egress_tt #(
@@ -431,7 +433,8 @@ module nk_egress
         .i_step_valid    (i_step_valid),
         .i_step_back     (i_step_delta[TIME_NS_W-1]),
         .i_link_up       (i_link_up),
-        .i_tt_active     (i_tt_active && tt_settled),
+        .i_tt_active     (i_tt_active),
+        .i_tt_settled    (tt_settled),
         .i_win_valid     (tt_win_valid),
         .i_take_near     (take_near),
         .i_win           (i_win),
@@ -446,19 +449,20 @@ module nk_egress
         .o_busy          (tt_busy),
         .o_tt_req_valid  (st_tt_req_valid),
         .o_tt_req        (st_tt_req),
-        .i_tt_req_ready  (tt_req_ready),
+        .i_tt_req_ready  (t_tt_req_ready),
         .i_tt_rsp_valid  (i_tt_rsp_valid),
         .i_tt_rsp        (i_tt_rsp),
         .o_rd_req_valid  (t_rd_valid),
         .o_rd_req        (t_rd_req),
         .i_rd_req_ready  (t_rd_ready),
-        .i_rd_rsp_valid  (t_rsp_valid),
+        .i_rd_rsp_valid  (i_rd_rsp_valid),
+        .i_rd_rsp_timed  (owner_timed),
         .i_rd_rsp        (i_rd_rsp),
         .o_rel_valid     (t_rel_valid),
         .o_rel_head      (t_rel_head),
         .o_rel_drain     (t_rel_drain),
         .o_rel_long      (t_rel_long),
-        .i_rel_ready     (rel_take_timed),
+        .i_rel_ready     (t_rel_ready),
         .o_ttx_valid     (o_ttx_valid),
         .o_ttx_word      (o_ttx_word),
         .i_ttx_ready     (i_ttx_ready),
@@ -484,20 +488,42 @@ module nk_egress
 
   // A request stays on the port until it is granted. Responses return in
   // grant order, so the owner of each is queued at its grant.
-  logic lock_r;
-  logic lock_timed_r;
-  logic sel_timed;
-  logic grant;
-  logic owner_valid;
-  logic owner_timed;
-  logic owner_room;
-  logic owner_pop;
+  logic       lock_r;
+  logic       lock_timed_r;
+  logic       sel_timed;
+  logic       grant;
+  logic       owner_valid;
+  logic       owner_room;
+  logic       owner_pop;
 
-  assign sel_timed = lock_r ? lock_timed_r : t_rd_valid;
-  assign o_rd_req_valid = sel_timed ? t_rd_valid : u_rd_valid;
-  assign o_rd_req = sel_timed ? t_rd_req : u_rd_req;
+  logic       tq_rd_valid;
+  nk_rd_req_t tq_rd_req;
+  logic       tq_rd_pop;
+
+  // Timed requests wait in a register pair, so that no path runs from the
+  // timed path through the port choice and back
+  nk_fifo #(
+      .WIDTH($bits(nk_rd_req_t)),
+      .DEPTH(2)
+  ) u_timed_rd_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(t_rd_valid),
+      .i_wr_data (t_rd_req),
+      .o_wr_ready(t_rd_ready),
+      .o_rd_valid(tq_rd_valid),
+      .o_rd_data (tq_rd_req),
+      .i_rd_ready(tq_rd_pop),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count   ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign sel_timed = lock_r ? lock_timed_r : tq_rd_valid;
+  assign o_rd_req_valid = sel_timed ? tq_rd_valid : u_rd_valid;
+  assign o_rd_req = sel_timed ? tq_rd_req : u_rd_req;
   assign grant = o_rd_req_valid && i_rd_req_ready;
-  assign t_rd_ready = i_rd_req_ready && sel_timed;
+  assign tq_rd_pop = i_rd_req_ready && sel_timed;
   assign u_rd_ready = i_rd_req_ready && !sel_timed;
 
   always_ff @(posedge i_clk) begin
@@ -527,8 +553,8 @@ module nk_egress
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  // The timed path selects its own responses by the owner bit
   assign owner_pop   = i_rd_rsp_valid && i_rd_rsp.word_idx;
-  assign t_rsp_valid = i_rd_rsp_valid && owner_timed;
   assign u_rsp_valid = i_rd_rsp_valid && !owner_timed;
 
   // ==========================================================================
@@ -569,10 +595,33 @@ module nk_egress
       .i_out_take   (tt_take)
   );
 
+  // Timed TT requests wait in a register pair, as the timed reads do. The
+  // sweep starts only while the timed path is idle, so the two never share
+  // the request port.
+  logic       tq_tt_valid;
+  nk_tt_req_t tq_tt_req;
+
+  nk_fifo #(
+      .WIDTH($bits(nk_tt_req_t)),
+      .DEPTH(2)
+  ) u_timed_tt_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(st_tt_req_valid),
+      .i_wr_data (st_tt_req),
+      .o_wr_ready(t_tt_req_ready),
+      .o_rd_valid(tq_tt_valid),
+      .o_rd_data (tq_tt_req),
+      .i_rd_ready(tt_req_ready && sweep_idle),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count   ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
   // The queue takes no TT request in a cycle of a register dequeue
   assign tt_req_ready   = i_tt_req_ready && !o_deq_valid;
-  assign o_tt_req_valid = sweep_idle ? st_tt_req_valid : sweep_req_valid;
-  assign o_tt_req       = sweep_idle ? st_tt_req : sweep_req;
+  assign o_tt_req_valid = sweep_idle ? tq_tt_valid : sweep_req_valid;
+  assign o_tt_req       = sweep_idle ? tq_tt_req : sweep_req;
 
   // ==========================================================================
   // Release merge
@@ -587,6 +636,37 @@ module nk_egress
   logic                  rel_guard;
   logic                  rel_ring;
   logic                  rel_long;
+
+  typedef struct packed {
+    logic [CELL_IDX_W-1:0] head;
+    logic                  drain;
+    logic                  long_head;
+  } timed_rel_t;
+
+  timed_rel_t t_rel;
+  logic       tq_rel_valid;
+  timed_rel_t tq_rel;
+
+  assign t_rel = '{head: t_rel_head, drain: t_rel_drain, long_head: t_rel_long};
+
+  // Timed releases wait in a register pair, so that the timed path never
+  // sees the release handshake of the buffer
+  nk_fifo #(
+      .WIDTH($bits(timed_rel_t)),
+      .DEPTH(2)
+  ) u_timed_rel_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(t_rel_valid),
+      .i_wr_data (t_rel),
+      .o_wr_ready(t_rel_ready),
+      .o_rd_valid(tq_rel_valid),
+      .o_rd_data (tq_rel),
+      .i_rd_ready(rel_take_timed),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count   ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   nk_fifo #(
       .WIDTH(CELL_IDX_W),
@@ -609,24 +689,24 @@ module nk_egress
   assign rel_load = !o_rel_valid || i_rel_ready;
   assign rel_take_refuse = rel_load && refuse_valid;
   assign rel_take_fetch = rel_load && !refuse_valid && fetch_rel_valid;
-  assign rel_take_timed = rel_load && !refuse_valid && !fetch_rel_valid && t_rel_valid;
-  assign rel_take_tt = rel_load && !refuse_valid && !fetch_rel_valid && !t_rel_valid
+  assign rel_take_timed = rel_load && !refuse_valid && !fetch_rel_valid && tq_rel_valid;
+  assign rel_take_tt = rel_load && !refuse_valid && !fetch_rel_valid && !tq_rel_valid
                      && tt_out_drain;
-  assign rel_take_pick   = rel_load && !refuse_valid && !fetch_rel_valid && !t_rel_valid
+  assign rel_take_pick   = rel_load && !refuse_valid && !fetch_rel_valid && !tq_rel_valid
                          && !tt_out_drain && pick_valid && pick_release;
 
-  assign rel_drain = (rel_take_fetch && fetch_rel_drain) || (rel_take_timed && t_rel_drain)
+  assign rel_drain = (rel_take_fetch && fetch_rel_drain) || (rel_take_timed && tq_rel.drain)
                    || (rel_take_tt && !tt_out_for_ring)
                    || (rel_take_pick && pick_drain && !pick_guard);
   assign rel_guard = rel_take_pick && pick_guard;
   assign rel_ring = (rel_take_pick && pick_ring) || (rel_take_tt && tt_out_for_ring);
-  assign rel_long = rel_take_timed && t_rel_long;
+  assign rel_long = rel_take_timed && tq_rel.long_head;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rel_valid <= 1'b0;
     end else if (rel_load) begin
-      o_rel_valid <= refuse_valid || fetch_rel_valid || t_rel_valid || tt_out_drain
+      o_rel_valid <= refuse_valid || fetch_rel_valid || tq_rel_valid || tt_out_drain
                    || (pick_valid && pick_release);
     end
   end
@@ -637,8 +717,8 @@ module nk_egress
         o_rel.head <= refuse_head;
       end else if (fetch_rel_valid) begin
         o_rel.head <= fetch_rel_head;
-      end else if (t_rel_valid) begin
-        o_rel.head <= t_rel_head;
+      end else if (tq_rel_valid) begin
+        o_rel.head <= tq_rel.head;
       end else if (tt_out_drain) begin
         o_rel.head <= tt_out.head;
       end else begin

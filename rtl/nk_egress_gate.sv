@@ -30,6 +30,7 @@ module nk_egress_gate
     input logic [TIME_NS_W-1:0] i_stale_limit,
     input logic [         63:0] i_sfd_base,
 
+    output logic     o_sof_wait,
     output logic     o_sof,
     output logic     o_stale,
     output logic     o_eof,
@@ -155,12 +156,13 @@ module nk_egress_gate
     end
   end
 
-  assign o_sof   = i_advance && g2_r.valid && g2_r.word.sof;
-  assign o_stale = g2_r.stale;
-  assign o_eof   = i_advance && g3_r.valid && g3_r.word.eof;
-  assign o_valid = g3_r.valid;
-  assign o_word  = g3_r.word;
-  assign o_cut   = g3_r.cut;
+  assign o_sof_wait = g2_r.valid && g2_r.word.sof;
+  assign o_sof      = i_advance && o_sof_wait;
+  assign o_stale    = g2_r.stale;
+  assign o_eof      = i_advance && g3_r.valid && g3_r.word.eof;
+  assign o_valid    = g3_r.valid;
+  assign o_word     = g3_r.word;
+  assign o_cut      = g3_r.cut;
 
   // ==========================================================================
   // Assertions

@@ -25,6 +25,7 @@ module nk_egress_tt
     input logic     i_step_back,
     input logic     i_link_up,
     input logic     i_tt_active,
+    input logic     i_tt_settled,
 
     // Taken TT windows
     input  logic    i_win_valid,
@@ -60,6 +61,7 @@ module nk_egress_tt
     output nk_rd_req_t                  o_rd_req,
     input  logic                        i_rd_req_ready,
     input  logic                        i_rd_rsp_valid,
+    input  logic                        i_rd_rsp_timed,
     input  nk_rd_rsp_t                  i_rd_rsp,
     output logic                        o_rel_valid,
     output logic       [CELL_IDX_W-1:0] o_rel_head,
@@ -159,6 +161,7 @@ module nk_egress_tt
   // ==========================================================================
 
   logic                link_up_r;
+  logic                tt_active;
   logic [        31:0] now_r;
   logic [TS_LOW_W-1:0] local_minus_mono_r;
 
@@ -169,6 +172,8 @@ module nk_egress_tt
       link_up_r <= i_link_up;
     end
   end
+
+  assign tt_active = i_tt_active && i_tt_settled;
 
   // Local time minus the monotonic count changes only by slew and step, so
   // its registered value is used for the residence time. It is taken in two
@@ -258,7 +263,7 @@ module nk_egress_tt
     };
     job_push = 1'b0;
     if (i_win_valid) begin
-      job_push = link_up_r && i_tt_active;
+      job_push = link_up_r && tt_active;
     end else if (i_gen_valid && gen_due_r) begin
       job_push    = o_gen_ready && link_up_r;
       job_in.kind = JOB_GEN;
@@ -325,8 +330,11 @@ module nk_egress_tt
   logic                                   pick_valid;
   nk_qhead_t                              pick;
   logic                                   pick_ready;
+  logic                                   gate_sof_wait;
   logic                                   gate_sof;
   logic                                   gate_stale;
+  logic                                   placed;
+  logic                                   placed_r;
   logic                                   gate_eof;
   logic                                   long_rel;
   logic                                   drain_rel;
@@ -389,7 +397,7 @@ module nk_egress_tt
           end else if (!link_up_r) begin
             state_r <= ST_IDLE;
           end else if (job_r.kind == JOB_TT) begin
-            state_r <= i_tt_active ? ST_PEEK : ST_IDLE;
+            state_r <= tt_active ? ST_PEEK : ST_IDLE;
           end else begin
             state_r <= ST_GEN0;
           end
@@ -401,7 +409,7 @@ module nk_egress_tt
         end
         ST_PEEK_WAIT: begin
           if (i_tt_rsp_valid) begin
-            state_r <= (i_tt_rsp.count == '0 || !link_up_r || !i_tt_active || stage_late_r
+            state_r <= (i_tt_rsp.count == '0 || !link_up_r || !tt_active || stage_late_r
                         || step_early_r) ? ST_IDLE : ST_CHECK;
           end
         end
@@ -574,7 +582,24 @@ module nk_egress_tt
 
   assign placed_wm = (job_r.kind == JOB_GEN) ? GEN_WM : frame_wm;
 
-  assign o_placed_valid = launch_push;
+  // The guard band learns of a frame from registers only, once its first
+  // word waits at the gate with its stale verdict, and so never later than
+  // the launch entry. Nothing but a link down stops such a frame.
+  assign placed = link_up_r && !placed_r
+                && (((state_r == ST_WAIT_SOF) && gate_sof_wait && !gate_stale)
+                    || (state_r == ST_GEN1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      placed_r <= 1'b0;
+    end else if (state_r == ST_IDLE) begin
+      placed_r <= 1'b0;
+    end else if (placed) begin
+      placed_r <= 1'b1;
+    end
+  end
+
+  assign o_placed_valid = placed;
   assign o_placed_launch = launch_at;
   assign o_placed_wm = placed_wm;
 
@@ -631,7 +656,7 @@ module nk_egress_tt
       .o_rd_req_valid(o_rd_req_valid),
       .o_rd_req      (o_rd_req),
       .i_rd_req_ready(i_rd_req_ready),
-      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .i_rd_rsp_valid(i_rd_rsp_valid && i_rd_rsp_timed),
       .i_rd_rsp      (i_rd_rsp),
       .o_rel_valid   (fetch_rel_valid),
       .o_rel_head    (fetch_rel_head),
@@ -684,6 +709,7 @@ module nk_egress_tt
       .i_patch      (job_r.kind == JOB_SYNC),
       .i_stale_limit(stale_limit_r),
       .i_sfd_base   (sfd_base_r),
+      .o_sof_wait   (gate_sof_wait),
       .o_sof        (gate_sof),
       .o_stale      (gate_stale),
       .o_eof        (gate_eof),
@@ -692,8 +718,18 @@ module nk_egress_tt
       .o_cut        (gate_cut)
   );
 
-  assign o_stale    = gate_sof && gate_stale;
-  assign o_stale_vl = job_r.vl;
+  // Stale heads are counted a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stale <= 1'b0;
+    end else begin
+      o_stale <= gate_sof && gate_stale;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_stale_vl <= job_r.vl;
+  end
 
   // ==========================================================================
   // Timed stream
@@ -848,6 +884,14 @@ module nk_egress_tt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    launch_push && (job_r.kind == JOB_TT) |-> later(launch_at, now_r))
   else $error("nk_egress_tt: TT frame of VL %03h placed after its launch on port %0d", job_r.vl, PORT_ID);
+
+  a_placed_before_launch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_push |-> placed || placed_r)
+  else $error("nk_egress_tt: launch entered for a frame the guard band has not seen");
+
+  a_placed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_push |=> !placed)
+  else $error("nk_egress_tt: frame placed twice");
 
   a_one_frame_in_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gen_push && gate_valid && advance))
