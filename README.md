@@ -172,7 +172,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
 | 21 | `test-top-reset_phase` and its `-s3` run fail. A receive reset that cuts a frame 37 to 56 ns (XGMII) or 277 ns (GMII) after its start sample, before any word of it has entered the crossing, counts it in no counter, where section 4.1 of the Interface Specification gives CNT_RX_CODE_ERR. With seed 3 the chip's assertion a_good_end_held of nk_mac_tx_count fires 714 ns into a receive reset of port 2, that port cuts two frames in the one reset, and its CNT_TX_FRAMES ends one below the frames it sent whole. | On this tree, seed 1: 25,370 checks passed and 3 failed, each a frame of a receive reset counted nowhere. Not yet mended. |
-| 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) these layouts miss on such paths: nk_host_rx -99.2 ps (`o_ring_ok`, from the descriptor counts of nk_host_desc and its own pop and stop, which the port 8 egress takes in the same cycle), nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take, because the schedule can withdraw its head in any cycle), nk_egress_tt -223.6 ps and nk_egress_rest -173.9 ps (the read, release and TT request handshakes of the timed path), and nk_time -45.5 ps (deep logic behind `i_cmd`). nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_host_tx (+269.0 ps), nk_host_desc (+181.2 ps) and nk_hostport_rest (+104.7 ps), nk_sched_port (+57.4 ps) and nk_sched_rest (+398.8 ps) meet after synthesis alone, because the cell writer registers its allocation, the buffer registers the writer's quota drops before the counters, the ingress registers its grants, the host units take each other's stop and transmit start from flops, and each port scheduler registers its register access and withdraws its window after a step from a flop, with the step announced a cycle ahead by nk_time. | Registering these paths changes the cycle timing between units, and was not done. Paths from a unit's reset into its outputs were measured at half the period and are not in this list, because a unit's reset now comes straight from its stage flop. |
+| 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) these layouts miss on such paths: nk_host_rx -99.2 ps (`o_ring_ok`, from the descriptor counts of nk_host_desc and its own pop and stop, which the port 8 egress takes in the same cycle), nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take, because the schedule can withdraw its head in any cycle), nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle), and nk_time -45.5 ps (deep logic behind `i_cmd`). nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_desc (+181.2 ps) and nk_hostport_rest (+104.7 ps), nk_sched_port (+57.4 ps) and nk_sched_rest (+398.8 ps) meet after synthesis alone, because the cell writer registers its allocation, the buffer registers the writer's quota drops before the counters, the ingress registers its grants, the timed egress path meets the port's read, release and TT request ports through two-entry FIFOs, the host units take each other's stop and transmit start from flops, and each port scheduler registers its register access and withdraws its window after a step from a flop, with the step announced a cycle ahead by nk_time. | Registering these paths changes the cycle timing between units, and was not done. Paths from a unit's reset into its outputs were measured at half the period and are not in this list, because a unit's reset now comes straight from its stage flop. |
 | 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering and TT request ready. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
 | 25 | The backward-step guard of nk_sync holds back only the last close and the eight collections before it, compared as 16-bit cycle numbers. After a step back across ten or more closes, every collection of those closes is closed a second time. A step forward that passes 65,527 to 65,535 closes, or that many more than a multiple of 65,536, also skips the next one to nine collections, whose closes still lie ahead. | Reasoned from the RTL, not tested. Section 9.3 of the Interface Specification closes each collection once whatever the step. A SYNC_PERIOD write that changes the period clears the guard. |
