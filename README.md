@@ -176,4 +176,4 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
 | 25 | The backward-step guard of nk_sync holds back only the last close and the eight collections before it, compared as 16-bit cycle numbers. After a step back across ten or more closes, every collection of those closes is closed a second time. A step forward that passes 65,527 to 65,535 closes, or that many more than a multiple of 65,536, also skips the next one to nine collections, whose closes still lie ahead. | Reasoned from the RTL, not tested. Section 9.3 of the Interface Specification closes each collection once whatever the step. A SYNC_PERIOD write that changes the period clears the guard. |
 | 26 | The fault-time check of the top-level tests (every record after zero and no later than the latest local time reached) has not been shown to fail on the old check's false case. | No present test logs a fault while local time is ahead of simulation time. |
-| 27 | `test-top-drain_host` fails. With the AXI4 write address channel held, 27 TT, RC and BE frames wait at port 8 when HOST_CTRL.ENABLE is cleared and set again. 19 are drained and counted, but 8 are written to the host after port 8 is back, where section 6.6 of the Interface Specification drains every frame committed before the link returns. The first TT and RC frame of each of three ports committed right after the return are then counted CNT_DROP_HOST_RING with at least 45 descriptors free on their rings, and section 6.9 drops frames only at a stopped ring or one with no free descriptor. | Seed 1: 1,399 checks passed and 15 failed. The specification does not say how many frames port 8 may have begun to write, and the test allows one. Not yet mended. |
+| 27 | `test-top-drain_host` fails. With the AXI4 write address channel held, 27 TT, RC and BE frames wait at port 8 when HOST_CTRL.ENABLE is cleared and set again. 19 are drained and counted, but 8 are written to the host after port 8 is back, where section 6.6 of the Interface Specification drains every frame committed before the link returns. The first TT and RC frame of each of three ports committed right after the return are then counted CNT_DROP_HOST_RING with at least 45 descriptors free on their rings, and section 6.9 drops frames only at a stopped ring or one with no free descriptor. | Seed 1: 1,410 checks passed and 15 failed. nk_host_rx has already taken descriptors for up to eight frames whose data waits behind the held write channel, and finishes them, and a receive ring is resynchronized after ENABLE returns only once those frames have finished, so port 8 refuses frames until then. A mend that drained those frames left their data in the buffers of descriptors used again, against section 6.9, and was not kept. The specification does not say how many frames port 8 may have begun to write, and the test allows one. |
