@@ -900,6 +900,8 @@ test-top-step_load-s17       17    A host step of -1 ns, whose low 16 ns bits ar
 test-top-reset_phase-s3      3     Other resets, offsets, hold times and port clocks: the
                                    receive reset of port 5 is asserted 2 ps after a core
                                    edge and held 3 port cycles.
+test-top-reset_phase-s5      5     A receive reset of GMII port 6 ends inside the preamble
+                                   of a frame, which must be ignored and counted nowhere.
 test-top-step_load-s20       20    A step of +14,825 ns passes the staging instants of five
                                    windows of every XGMII port, each of which sends its
                                    frame or leaves it for the VL's next window by the
