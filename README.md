@@ -63,8 +63,9 @@ fresh clone of this tree, which shared the machine with two layouts. The
 rows of the precision and network runs, full-size synthesis and the
 gate-level netlist were measured on the RTL before this tree's unit reset
 stages, port reset crossings, bounded schedule catch-up, host ring stop,
-SYNC_PERIOD numbering and TT request ready, and have not been repeated
-(known issue 23).
+SYNC_PERIOD numbering, TT request ready, drain across a short link down,
+receive reset counting and the registered paths between units of known issue
+22, and have not been repeated (known issue 23).
 
 | Target or check | Figure | Make target |
 |---|---|---|
@@ -92,7 +93,7 @@ SYNC_PERIOD numbering and TT request ready, and have not been repeated
 | Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,472,133 cells, 216,682 flops, 981 macros; Icarus compile 12 minutes and 8.92 GB (RTL before this tree, known issue 23) | `make gate-synth`, `make gate-sim` |
 | Gate-level netlist from unknown state | every control output known for 1,000 core cycles (RTL before this tree, known issue 23) | `make gate-x` |
 | Gate-level netlist with traffic of every class | passes, 9,846 core cycles, TT first word within its allowed span (RTL before this tree, known issue 23) | `make gate-traffic` |
-| Scheduler layouts alone, slow corner, before placement | nk_sched_port +57.4 ps (worst path from `i_now` to the boundary compare), nk_sched_rest +398.8 ps (from the register request to a scheduler strobe), no path from an input to an output through gates alone | `make synth-unit UNIT=nk_sched_port`, `UNIT=nk_sched_rest` |
+| Layouts alone after synthesis, slow corner, before placement, for the units whose paths between units were registered | nk_buf_write +255.8 ps, nk_buffer_rest +39.3 ps, nk_ingress_rest +38.5 ps, nk_egress_rest +93.5 ps, nk_host_tx +269.0 ps, nk_host_desc +181.2 ps, nk_hostport_rest +104.7 ps, nk_sched_port +57.4 ps, nk_sched_rest +398.8 ps, nk_time +236.1 ps; nk_egress_tt -270.0 ps, nk_host_rx -99.2 ps and nk_egress_guard -23.4 ps miss (known issue 22) | `make synth-unit UNIT=<layout>` |
 | Layout | see section 4 | `make pnr` |
 
 ## 4 Layout
@@ -108,18 +109,21 @@ period. A layout meets its targets when every net is routed, no DRC
 violation is left, and setup and hold slack are not negative at the slow and
 fast corners.
 
-The layouts made on these constraints are listed in the table below, with
-the cells of the finished layout. Layouts made before, on budgets of 40% on
-each side and with the reset timed as a chip pin, no longer count, and the
-other layouts have not been completed on this tree.
+The layouts completed on these constraints and on the RTL of this tree are
+listed in the table below, with the cells of the finished layout. The RTL of
+each is that of this tree for every file of its unit, although several ran
+from earlier commits of the tree. Layouts made before, on budgets of 40% on
+each side, with the reset timed as a chip pin or on earlier RTL, no longer
+count. The layouts not completed on this tree are listed in known issue 1.
 
 | Layout | Unit | Cells and macros | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
 |---|---|---|---|---|---|---|
 | nk_ingress_port | nk_ingress | 11,969 and 15 | +162.6/+305.8 | +83.9/+29.2 | 0 | met in 52 minutes and 6.6 GB (second attempt; the first, with the unit reset at half the period, missed by 161.2 ps from the reset to its outputs) |
-| nk_queue | nk_queue (`NUM_VLS` 128, `NUM_CELLS` 256) | 7,739 and 3 | +36.8/+470.2 | +55.8/+14.3 | 0 | met in 28 minutes and 5.1 GB (second attempt; the first missed by 115.5 ps on the path from the register dequeue to the TT request ready, which the RTL no longer has) |
-| nk_time | nk_time | 6,711 and 0 | -0.8/+453.9 | +87.5/+40.8 | 0 | missed by 0.8 ps from `i_cmd` to `slew_left_r`; the second attempt, with setup repaired to a 20 ps margin, ended at -1.6 ps |
-| nk_buf_write | nk_buffer (`NUM_CELLS` 2,048) | 22,923 and 0 | -492.3/-250.3 | +80.3/+30.0 | 0 | missed, from `i_under_quota` to the bank outputs, 95 minutes and 11.8 GB, on the RTL before the writer registered its allocation (not laid out since) |
-| nk_hostport_rest | nk_hostport | 4,808 and 0 | -84.3/-38.9 | +43.7/+50.7 | 0 | missed on the earlier RTL, from the stop of nk_host_tx to the stop input of nk_host_desc, 17 minutes, and not laid out again |
+| nk_queue | nk_queue (`NUM_VLS` 128, `NUM_CELLS` 256) | 8,934 and 3 | +59.1/+479.1 | +53.7/+13.1 | 0 | met in 19 minutes and 5.5 GB |
+| nk_host_tx | nk_hostport | 14,009 and 14 | +64.7/+335.8 | +60.8/+22.5 | 0 | met in 54 minutes and 7.4 GB |
+| nk_csr_stats_port | nk_csr | 6,580 and 0 | +208.2/+512.9 | +97.9/+50.9 | 0 | met in 36 minutes and 4.2 GB |
+| nk_csr_stats_rest | nk_csr | 1,069 and 0 | +545.4/+699.7 | +66.8/+33.2 | 0 | met in 9 minutes and 1.9 GB |
+| nk_csr_rest | nk_csr | 25,621 and 2 | +152.5/+364.3 | +66.5/+12.4 | 0 | met in 73 minutes and 10.1 GB (second attempt; the first was stopped in detailed routing when the machine ran out of memory) |
 
 ## 5 Building and testing
 
@@ -151,7 +155,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 21 layouts of `syn/units.mk`, nk_ingress_port and nk_queue meet every target on the constraints of this tree, nk_time and nk_hostport_rest miss, nk_buf_write missed on earlier RTL (section 4), and no other layout has been completed on these constraints. nk_csr_stats is 59,208 cells at its only size, over the 40,000-cell layout size. | Detailed routing needs 5 to 14 GB a layout, so at most two run at once on the 23 GB machine, and they shared it with the changes and the CI run of this tree. Several layouts cannot meet before the RTL changes of known issue 22. nk_time is at -0.8 ps after two attempts. nk_sync was at 2 DRC violations on the earlier constraints after two attempts. |
+| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, the 6 in section 4 meet every target on this tree. These 16 were not laid out on the RTL of this tree: nk_mac_xgmii, nk_mac_gmii, nk_ingress_rest, nk_lookup, nk_buf_write, nk_buffer_rest, nk_egress_guard, nk_egress_tt, nk_egress_rest, nk_sched_port, nk_sched_rest, nk_time, nk_sync, nk_host_rx, nk_host_desc and nk_hostport_rest. | Detailed routing needs 2 to 14 GB a layout, so at most two run at once on the 23 GB machine, and eleven units changed in this tree while the layouts ran. nk_egress_tt, nk_host_rx and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_time missed by 0.8 ps and 1.6 ps in two attempts (`i_cmd` to `slew_left_r`, now registered), nk_buf_write by 492.3 ps and nk_hostport_rest by 84.3 ps (input-to-output paths, now registered). nk_sync was at 2 DRC violations on the earlier constraints after two attempts. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
 | 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 35 minutes and 220 CPU-minutes on 8 cores beside two layouts. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
 | 4 | The mutant rows take a tenth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 22.6 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
@@ -172,7 +176,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
 | 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) three layouts still miss on such paths: nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle), nk_host_rx -99.2 ps (`o_ring_ok`, from the descriptor counts of nk_host_desc and its own pop and stop, which the port 8 egress takes in the same cycle) and nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take). nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_desc (+181.2 ps), nk_hostport_rest (+104.7 ps), nk_sched_port (+57.4 ps), nk_sched_rest (+398.8 ps) and nk_time (+236.1 ps) meet after synthesis alone, with their paths between units registered. | Removing the last three paths needs a change of the handshakes between the egress, nk_sched, nk_sync and the host port: the schedule can withdraw its head in any cycle, the guard band keeps sync frames out of the job FIFO in a cycle when a window may be taken, and the port 8 egress must see a stopped ring in the cycle it stops. This is the second attempt on these paths. |
-| 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering and TT request ready. |
+| 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering, TT request ready, drain across a short link down, receive reset counting and the registered paths between units of known issue 22. The machine's memory went to the layouts. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
 | 25 | The backward-step guard of nk_sync holds back only the last close and the eight collections before it, compared as 16-bit cycle numbers. After a step back across ten or more closes, every collection of those closes is closed a second time. A step forward that passes 65,527 to 65,535 closes, or that many more than a multiple of 65,536, also skips the next one to nine collections, whose closes still lie ahead. | Reasoned from the RTL, not tested. Section 9.3 of the Interface Specification closes each collection once whatever the step. A SYNC_PERIOD write that changes the period clears the guard. |
 | 26 | The fault-time check of the top-level tests (every record after zero and no later than the latest local time reached) has not been shown to fail on the old check's false case. | No present test logs a fault while local time is ahead of simulation time. |
