@@ -155,7 +155,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, the 6 in section 4 meet every target on this tree. These 16 were not laid out on the RTL of this tree: nk_mac_xgmii, nk_mac_gmii, nk_ingress_rest, nk_lookup, nk_buf_write, nk_buffer_rest, nk_egress_guard, nk_egress_tt, nk_egress_rest, nk_sched_port, nk_sched_rest, nk_time, nk_sync, nk_host_rx, nk_host_desc and nk_hostport_rest. | Detailed routing needs 2 to 14 GB a layout, so at most two run at once on the 23 GB machine, and eleven units changed in this tree while the layouts ran. nk_egress_tt, nk_host_rx and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_time missed by 0.8 ps and 1.6 ps in two attempts (`i_cmd` to `slew_left_r`, now registered), nk_buf_write by 492.3 ps and nk_hostport_rest by 84.3 ps (input-to-output paths, now registered). nk_sync was at 2 DRC violations on the earlier constraints after two attempts. |
+| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, the 6 in section 4 meet every target on this tree. These 16 were not laid out on the RTL of this tree: nk_mac_xgmii, nk_mac_gmii, nk_ingress_rest, nk_lookup, nk_buf_write, nk_buffer_rest, nk_egress_guard, nk_egress_tt, nk_egress_rest, nk_sched_port, nk_sched_rest, nk_time, nk_sync, nk_host_rx, nk_host_desc and nk_hostport_rest. | Detailed routing needs 2 to 14 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of ten units changed in this tree while the layouts ran. nk_egress_tt, nk_host_rx and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_time missed by 0.8 ps and 1.6 ps in two attempts (`i_cmd` to `slew_left_r`, now registered), nk_buf_write by 492.3 ps and nk_hostport_rest by 84.3 ps (input-to-output paths, now registered). nk_sync was at 2 DRC violations on the earlier constraints after two attempts. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
 | 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 35 minutes and 220 CPU-minutes on 8 cores beside two layouts. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
 | 4 | The mutant rows take a tenth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 22.6 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
