@@ -69,10 +69,10 @@ receive reset counting and the registered paths between units of known issue
 
 | Target or check | Figure | Make target |
 |---|---|---|
-| Whole CI run, aim 30 minutes | 126 passed, 0 failed, 3 failed as listed known issues (`test-top-reset_phase`, `-s3`, `-min`), in 35 minutes of wall time and 220 CPU-minutes (prebuild included) on 8 cores | `bash .ci/run` (`make ci`) |
+| Whole CI run, aim 30 minutes | 136 passed, 0 failed, 1 failed as a listed known issue (`test-top-drain_host`), in 82 minutes of wall time and 272 CPU-minutes (prebuild included) on 8 cores beside two layouts. 14 targets were killed by the out-of-memory killer while a layout took 13 GB, and were run again in the same clone before the coverage and mutant steps; all 14 passed | `bash .ci/run` (`make ci`) |
 | Lint, both builds | clean | `make lint` |
 | Elaboration, both builds | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests | 121 targets pass in the CI run, and the 3 listed ones fail | `make test` |
+| Unit and top-level tests | 131 targets pass in the CI run, and the listed one fails | `make test` |
 | Dispatch: first word within one port clock of window start plus T_FIX, every port under RC and BE load | 10,184 TT frames, worst 4.131 ns on XGMII (limit 6.4 ns) and 4.389 ns on GMII (limit 8.0 ns), RC and BE offered at 103.6 to 107.9% of line rate on XGMII and 304.6 to 306.9% on GMII, no TT or RC loss, no frame in another class's window, 84,651 checks | `make test-dispatch` |
 | Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 99,036 checks | `make test-dispatch-overload` |
 | Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 7.66 ns (round 66), synchronized after 7 integration cycles, mean rate of the nodes +14.1 to +77.0 ppm, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks (RTL before this tree, known issue 23) | `make test-precision` |
@@ -86,8 +86,8 @@ receive reset counting and the registered paths between units of known issue
 | Choice to first word under buffer read contention, bound D_START + 38 ns after the window end | 106.9 ns on XGMII, 102.0 ns on GMII after the window end (68.9 and 64.0 ns after the latest choice, D_START 190 and 200 ns) | `make test-top-dstart_load` |
 | Quota drops on a 4,096-cell build | 406 drops left to timing, 406 counted, random mix passes | `make test-top-random_mix-reduced` |
 | Formal proofs | 13 of 13 pass | `make formal` |
-| Coverage, limit 90% | 97.7% of lines, 96.2% of branches, every cover point hit, no exclusion | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, 28 killed, 2 waived, 22.6 CPU-minutes | `make mutants` |
+| Coverage, limit 90% | 97.8% of lines, 96.2% of branches, every cover point hit, no exclusion | `make coverage` |
+| Mutants (deliberate test bugs on copies) | 30 rows, 28 killed, 2 waived, 44.4 CPU-minutes | `make mutants` |
 | Sync startup model | no error in 264 states, the three variants that break a limit fail | `make model` |
 | Full-size synthesis, slow corner, before placement, core at 600 MHz | every clock met, core clock +268.97 ps, no failing endpoint, 1,497,441 cells, 247,670 flops, 5,184 macros (per unit in section 8 of the Verification Plan), 7.4 GB (RTL before this tree, known issue 23) | `make synth` |
 | Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,472,133 cells, 216,682 flops, 981 macros; Icarus compile 12 minutes and 8.92 GB (RTL before this tree, known issue 23) | `make gate-synth`, `make gate-sim` |
@@ -119,6 +119,7 @@ count. The layouts not completed on this tree are listed in known issue 1.
 | Layout | Unit | Cells and macros | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
 |---|---|---|---|---|---|---|
 | nk_ingress_port | nk_ingress | 11,969 and 15 | +162.6/+305.8 | +83.9/+29.2 | 0 | met in 52 minutes and 6.6 GB (second attempt; the first, with the unit reset at half the period, missed by 161.2 ps from the reset to its outputs) |
+| nk_mac_xgmii | nk_mac (one XGMII port) | 25,042 and 24 | -10.8/+275.1 | +52.4/+24.9 | 0 | missed by 10.8 ps from `i_tx_word` into the pending FIFO of the transmit counter (`u_tx_count`), 63 minutes and 11.4 GB, first attempt |
 | nk_queue | nk_queue (`NUM_VLS` 128, `NUM_CELLS` 256) | 8,934 and 3 | +59.1/+479.1 | +53.7/+13.1 | 0 | met in 19 minutes and 5.5 GB |
 | nk_host_tx | nk_hostport | 14,009 and 14 | +64.7/+335.8 | +60.8/+22.5 | 0 | met in 54 minutes and 7.4 GB |
 | nk_csr_stats_port | nk_csr | 6,580 and 0 | +208.2/+512.9 | +97.9/+50.9 | 0 | met in 36 minutes and 4.2 GB |
@@ -155,10 +156,10 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, the 6 in section 4 meet every target on this tree. These 16 were not laid out on the RTL of this tree: nk_mac_xgmii, nk_mac_gmii, nk_ingress_rest, nk_lookup, nk_buf_write, nk_buffer_rest, nk_egress_guard, nk_egress_tt, nk_egress_rest, nk_sched_port, nk_sched_rest, nk_time, nk_sync, nk_host_rx, nk_host_desc and nk_hostport_rest. | Detailed routing needs 2 to 14 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of ten units changed in this tree while the layouts ran. nk_egress_tt, nk_host_rx and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_time missed by 0.8 ps and 1.6 ps in two attempts (`i_cmd` to `slew_left_r`, now registered), nk_buf_write by 492.3 ps and nk_hostport_rest by 84.3 ps (input-to-output paths, now registered). nk_sync was at 2 DRC violations on the earlier constraints after two attempts. |
+| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, six meet every target on this tree and nk_mac_xgmii misses by 10.8 ps (section 4). These 15 were not laid out on the RTL of this tree: nk_mac_gmii, nk_ingress_rest, nk_lookup, nk_buf_write, nk_buffer_rest, nk_egress_guard, nk_egress_tt, nk_egress_rest, nk_sched_port, nk_sched_rest, nk_time, nk_sync, nk_host_rx, nk_host_desc and nk_hostport_rest. | Detailed routing needs 2 to 14 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of ten units changed in this tree while the layouts ran. nk_egress_tt, nk_host_rx and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_time missed by 0.8 ps and 1.6 ps in two attempts (`i_cmd` to `slew_left_r`, now registered), nk_buf_write by 492.3 ps and nk_hostport_rest by 84.3 ps (input-to-output paths, now registered). nk_sync was at 2 DRC violations on the earlier constraints after two attempts, and on this tree its layout was killed in detailed routing at 13.3 GB when the machine ran out of memory. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
-| 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 35 minutes and 220 CPU-minutes on 8 cores beside two layouts. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
-| 4 | The mutant rows take a tenth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 22.6 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
+| 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 82 minutes and 272 CPU-minutes on 8 cores beside two layouts, with 14 targets run again after the out-of-memory killer stopped them. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
+| 4 | The mutant rows take a tenth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 44.4 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
 | 5 | `test-top-dstart_load` does not reach the worst count of D_START. | The host port is not loaded. The worst first word came 105.9 ns (XGMII) and 102.8 ns (GMII) after the window end, against 228 and 238 ns. |
 | 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD). | A bound from the FIFO depths, not measured. |
 | 7 | A constant error on the CP path of a node leaves it at a fixed offset from the compression master. | About 20 ns for each CABLE_DELAY register 20 ns short (`make test-precision-short_cable`). |
