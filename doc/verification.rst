@@ -1677,13 +1677,15 @@ without counters, with the flags of their own fragments.
 9.2 Measured times
 ------------------
 
-``make ci`` counts 129 targets: ``lint``, ``elab`` and ``formal``, 14 unit
-targets, 110 top-level targets, ``coverage`` and ``mutants``. One run of
-``.ci/run`` on a fresh clone on eight cores, beside two layouts, took 35
-minutes of wall time and 220 CPU-minutes, with the prebuild at 283 s (1,685
-CPU-s), the formal proofs at 477 CPU-s and the mutant rows at 7.1 minutes
-(22.6 CPU-minutes). No run held to two cores (``taskset -c 0,1``) has been
-made on the present targets.
+``make ci`` counts 137 targets: ``lint``, ``elab`` and ``formal``, 14 unit
+targets, 118 top-level targets, ``coverage`` and ``mutants``. One run of
+``.ci/run`` on a fresh clone on eight cores, beside two layouts, took 82
+minutes of wall time and 272 CPU-minutes, with the prebuild at 805 s (2,005
+CPU-s), the formal proofs at 649 CPU-s and the mutant rows at 7.9 minutes
+(44.4 CPU-minutes). In that run 14 targets were killed by the out-of-memory
+killer while a layout took 13 GB, and they were run again in the same clone
+before the coverage and mutant steps. No run held to two cores (``taskset
+-c 0,1``) has been made on the present targets.
 
 A top-level run costs about the same at any table size, because every core
 and port clock edge evaluates the whole chip model, copies the sampled values
