@@ -101,17 +101,19 @@ module nk_mac_tx_count
   assign word = {i_timed_word, i_untimed_word};
 
   for (genvar stream = 0; stream < 2; stream++) begin : g_pend
-    assign len_frame[stream] = (word[stream].sof ? '0 : len_acc_r[stream])
+    // The count starts at the FCS length, so one adder lies between the
+    // word input and the pending FIFO.
+    assign len_frame[stream] = (word[stream].sof ? LEN_W'(FCS_BYTES) : len_acc_r[stream])
                              + LEN_W'(word[stream].nbytes);
     assign push[stream] = take[stream] && word[stream].eof;
     assign pend_in[stream] = '{
-            len: len_frame[stream] + LEN_W'(FCS_BYTES),
+            len: len_frame[stream],
             poisoned: word[stream].err
         };
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        len_acc_r[stream] <= '0;
+        len_acc_r[stream] <= LEN_W'(FCS_BYTES);
       end else if (take[stream]) begin
         len_acc_r[stream] <= len_frame[stream];
       end
