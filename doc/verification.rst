@@ -1321,8 +1321,15 @@ early (``EARLY_CTRL`` and ``EARLY_READ``), so the copies add no latency.
 The copies carry the keep attribute, which ``syn/keep_copies.tcl`` moves onto
 their flops so that Yosys does not merge them. A one-bit copy is a flop of
 its own, because wreduce cuts a vector of identical bits to one bit whatever
-its attributes. Reset ports are left out of the pre-placement report, because
-their fan-out is buffered only at placement.
+its attributes.
+
+The core reset paths are timed like any other path. The report gives the path
+from ``i_core_rst_n`` to the stage flops of nk_top and the path from each
+stage flop into its unit in a section of their own (``reset_paths.txt``), and
+a unit alone gives the paths from its ``i_rst_n``. The report fails when
+nk_top has no stage flop or when either path is not timed. The exceptions that
+remain on the reset ports are given with their reasons in
+``syn/constraint.sdc``.
 
 ``make synth-unit SYNTH_UNIT=<module>`` synthesizes one unit alone in the
 same flow, at its layout size of ``syn/units.mk``, mapped flat, with its ``i_clk`` at the core period and the port
@@ -1336,26 +1343,30 @@ core clock endpoints and the worst path through the time base adder
 Where the host port is present, it also gives the worst setup slack of the
 paths from the read pointers of the descriptor ring FIFOs and of the paths
 into the ring FIFO counts and in-flight counts, with both paths in
-``ring_pointer_path.txt`` and ``ring_count_path.txt``.
+``ring_pointer_path.txt`` and ``ring_count_path.txt``. It also gives the
+worst setup and hold slack of the two core reset paths.
 
 The front-end passes, not only ABC, set the run time, and most of the flop
 bits that they handle would be the arrays of ``nk_fifo`` and the crossing
 FIFOs of ``nk_async_fifo``, each under the 4,096-bit macro threshold. FIFOs
 of 1,024 bits or more are therefore held in fakeregfile macros.
 
-The full-size ``make synth`` meets every clock before placement, with no
-failing endpoint. The core clock has +268.97 ps, on the path from the state
-of the TT egress of port 3 to the step count of nk_time. The time base adder
-has +498.7 ps, the host descriptor ring paths +649.03 ps from the FIFO read
-pointers and +455.89 ps into the counts, and every port clock +3,742 ps or
-more. The worst core hold slack is -2.28 ps, a flop driving a macro enable
-pin directly at the fast corner with ideal clocks, which is left to the hold
-repair after clock tree synthesis. The run took 2 hours 14 minutes of wall
-time and 7.4 GB on a machine shared with the CI run and the gate-level and
-network runs. The netlist holds 1,497,441 cells, 247,670 flops and 5,184
-macros, which the flow's hierarchy divides among the units as listed in the
-table below. Each row counts every instance of the unit. nk_time and the
-top-level logic of nk_hostport are flattened into nk_top.
+The full-size ``make synth`` was last run on the RTL before the unit reset
+stages, when the reset ports were still left out of the report, and has not
+been repeated, so no core reset path has been measured at full size. That run
+met every clock before placement, with no failing endpoint. The core clock
+has +268.97 ps, on the path from the state of the TT egress of port 3 to the
+step count of nk_time. The time base adder has +498.7 ps, the host descriptor
+ring paths +649.03 ps from the FIFO read pointers and +455.89 ps into the
+counts, and every port clock +3,742 ps or more. The worst core hold slack is
+-2.28 ps, a flop driving a macro enable pin directly at the fast corner with
+ideal clocks, which is left to the hold repair after clock tree synthesis.
+The run took 2 hours 14 minutes of wall time and 7.4 GB on a machine shared
+with the CI run and the gate-level and network runs. The netlist holds
+1,497,441 cells, 247,670 flops and 5,184 macros, which the flow's hierarchy
+divides among the units as listed in the table below. Each row counts every
+instance of the unit. nk_time and the top-level logic of nk_hostport are
+flattened into nk_top.
 
 ==================================== ========= ======== ======
 Unit                                 Cells     Flops    Macros
@@ -1599,10 +1610,10 @@ recovery and removal checks of these paths, because the release is resampled
 by two flops of the receiving clock. Without the cut, the 2,560 ps port delay
 of a PHY reset is counted against the 1,667 ps crossing bound into core_clk.
 nk_mac alone then missed recovery by 1,063 ps before placement (``make
-synth-unit SYNTH_UNIT=nk_mac``, timed without the reset exception of
-``syn/sta.tcl``) and by 977 ps in the floorplan report of its layout. With the
-cut, its worst path is the core clock path of +140.18 ps, and the recovery
-checks from synchronizer outputs stay timed (+1,426.84 ps).
+synth-unit SYNTH_UNIT=nk_mac``, with no exception on the reset ports) and by
+977 ps in the floorplan report of its layout. With the cut, its worst path is
+the core clock path of +140.18 ps, and the recovery checks from synchronizer
+outputs stay timed (+1,426.84 ps).
 
 The pins of a unit that meet a neighbour's core logic are timed from the
 clock pin of one flop of the unit's own clock tree, because the neighbour
