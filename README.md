@@ -166,7 +166,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 8 | The lead check of a generated sync frame is exact only while COMP_DELAY plus one cycle stays below 2^31 ns. | It compares 32 bits of launch minus local time. |
 | 9 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set. | Completions after the error are discarded to keep CONS in order, and software posts them again before it restarts the ring. |
 | 10 | The proofs on nk_queue, nk_buffer and the sync midpoint are bounded at 13 to 24 cycles, and the guard band has no proof. | The deeper runs did not finish. |
-| 11 | The port side of every crossing takes a core reset, and the core's hold on a port reset, with asynchronous assertion. The destination side of the pulse crossings (fault start and frame end into the core) and the launch path's view of a transmit reset also assert asynchronously. The SFD and refusal crossings take the core reset alone. | A stopped port clock must still be cleared, and the logic read from that side is held in reset with it. The core sees each port reset through a two-flop synchronizer of the core clock (`test-top-reset` edge checkers), but the pulse crossings are not watched by those checkers. |
+| 11 | The core side of the pulse crossings from a port into the core (the local and remote fault starts, and the frame ends on the transmit pins that `nk_mac_tx_count` counts) takes that port's reset with asynchronous assertion, and so does the core side of the launch crossing for a transmit reset. A port reset that falls in the core cycle in which such a crossing delivers its event can drop the event, or, with unequal path delays, deliver it to some of its flops only. A CNT_LOCAL_FAULT or CNT_REMOTE_FAULT event can then be lost, or a frame that ended on the transmit pins can be counted CNT_DROP_DRAIN in place of CNT_TX_FRAMES, or the reverse. A launch in that cycle is lost with the transmit reset in any case. | Reasoned from the RTL, not tested. The edge checkers of `test-top-reset` watch the receive, transmit and timed crossings, which take a port reset into the core only through a two-flop synchronizer of the core clock, but not the pulse crossings, and a zero-delay simulation cannot show unequal path delays. The port side of every crossing takes the core reset, and the core's hold on a port reset, with asynchronous assertion, because a stopped port clock must still be cleared, and the port logic that reads that side is held in reset with it. The SFD and refusal crossings take the core reset alone. |
 | 12 | The register ports of nk_time and nk_sync are ready while their logic is in reset. | The AXI4-Lite slave holds its ready signals low during a core reset. |
 | 13 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank. | No test walks a bank with thousands of skipped entries. |
 | 14 | The register time-out is tested only in the unit testbench of nk_csr. | No unit of the chip can be made to hang. |
