@@ -97,7 +97,8 @@ NK_UTILIZATION_nk_sched_rest := 3
 
 # Unit pins that are pins of the chip keep the timing of the whole-chip
 # constraints. The core reset of a unit comes from its own stage flop in
-# nk_top, so it is timed like any other pin between units.
+# nk_top, so it is timed as a pin between units, with a quarter of the
+# period outside the unit (syn/constraint.sdc).
 NK_CHIP_PINS                  :=
 NK_CHIP_PINS_nk_mac           := i_phy_link_up
 NK_CHIP_PINS_nk_mac_xgmii     := i_phy_link_up
