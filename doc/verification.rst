@@ -83,9 +83,14 @@ where the model leaves an outcome to timing, lie within its bounds, and every
 fault log record must match one that the model expects. The time of each
 record must be non-zero and no later than the latest local time the chip has
 reached since its core reset, because a backward step can leave it ahead of
-local time now. No port may show a wire error or cut a frame on the wire
-unless the test allows it, and the DMA master must stay idle where the host
-port is absent or unused.
+local time now. In a test whose model follows local time from the steps it
+applies, a record must also lie no earlier than the local time at which its
+cause began (the start of the frame on the receive pins, or the register
+write), and no later than the latest local time that the model gives. Both
+model bounds allow 10 ns, the most by which the chip's local time may lag
+simulation time from the end of the core reset. No port may show a wire
+error or cut a frame on the wire unless the test allows it, and the DMA
+master must stay idle where the host port is absent or unused.
 
 ================================= ==================================================================
 Target                            Covers
@@ -270,6 +275,15 @@ test-top-policing, -min           local time stepped 10 s forward and then 5 s b
                                   VL within 100 ns of the model
 test-top-port_enable, -min        a disabled port neither sends nor forwards, and passes the same
                                   traffic once it is enabled again
+test-top-fault_time, -min         fault records of the ingress (unknown VL, wrong ingress port,
+                                  DA[15:12] not zero, TT frame outside its window, on XGMII and
+                                  GMII ports) and of nk_csr (quota write over NUM_CELLS) caused
+                                  before any step, after a host step of +6,000,000,007 ns and
+                                  after one of -4,000,000,003 ns, so that local time is seconds
+                                  ahead of simulation time and the last records lie below those
+                                  before them; TIME_NS after each step within 10 ns of the
+                                  model's local time, and every record's time within the model's
+                                  bounds
 test-top-link_fault, -min         XGMII local and remote fault on one port: link down and up in
                                   LINK_STATUS and IRQ_CAUSE.LINK, remote fault or idles sent, frames
                                   to the port pruned, link up 128 columns after the last set, runs
@@ -1688,12 +1702,13 @@ without counters, with the flags of their own fragments.
 9.2 Measured times
 ------------------
 
-``make ci`` counts 137 targets: ``lint``, ``elab`` and ``formal``, 14 unit
-targets, 118 top-level targets, ``coverage`` and ``mutants``. One run of
-``.ci/run`` on a fresh clone on eight cores, beside two layouts, took 82
-minutes of wall time and 272 CPU-minutes, with the prebuild at 805 s (2,005
-CPU-s), the formal proofs at 649 CPU-s and the mutant rows at 7.9 minutes
-(44.4 CPU-minutes). In that run 14 targets were killed by the out-of-memory
+``make ci`` counts 139 targets: ``lint``, ``elab`` and ``formal``, 14 unit
+targets, 120 top-level targets, ``coverage`` and ``mutants``. The run below
+was made on 137 targets, before ``test-top-fault_time`` and its ``-min`` run
+were added. One run of ``.ci/run`` on a fresh clone on eight cores, beside
+two layouts, took 82 minutes of wall time and 272 CPU-minutes, with the
+prebuild at 805 s (2,005 CPU-s), the formal proofs at 649 CPU-s and the
+mutant rows at 7.9 minutes (44.4 CPU-minutes). In that run 14 targets were killed by the out-of-memory
 killer while a layout took 13 GB, and they were run again in the same clone
 before the coverage and mutant steps. No run held to two cores (``taskset
 -c 0,1``) has been made on the present targets.

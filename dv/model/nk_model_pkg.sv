@@ -215,10 +215,20 @@ package nk_model_pkg;
     longint unsigned      group_min[NUM_PORTS][2];
     longint unsigned      group_max[NUM_PORTS][2];
     nk_fault_t            faults[$];
+    real                  fault_after[$];
     int                   faults_may;
     int unsigned          vl_accepted[int];
     int unsigned          vl_window_drops[int];
     int unsigned          vl_police_drops[int];
+
+    // Local time of a test that follows it: simulation time from the origin
+    // plus every step applied. The chip's local time may start a few core
+    // cycles after the origin, so it lags this by up to local_slack_ns.
+    bit                   local_known;
+    realtime              local_origin;
+    real                  local_steps_ns;
+    real                  local_peak_ns;
+    real                  local_slack_ns = 10.0;
 
     // Schedules, TT dispatch and the guard band
     nk_tt_hook            tt_hook;
@@ -290,7 +300,9 @@ package nk_model_pkg;
       hold_reset();
       clear_counters();
       faults.delete();
-      faults_may = 0;
+      fault_after.delete();
+      faults_may  = 0;
+      local_known = 0;
     endfunction
 
     function void clear_counters();
@@ -360,7 +372,7 @@ package nk_model_pkg;
       int sum = value;
       for (int c = 0; c < NUM_QCLASSES; c++) if (c != int'(qclass)) sum += quota[c];
       if (sum > num_cells) begin
-        add_fault(FAULT_QUOTA_CONFIG, 0, 0);
+        add_fault(FAULT_QUOTA_CONFIG, 0, 0, $realtime);
         return 0;
       end
       quota[qclass] = value;
@@ -379,13 +391,50 @@ package nk_model_pkg;
       end
     endfunction
 
-    function void add_fault(nk_fault_e code, int port, logic [VL_W-1:0] vl);
+    // The cause is the instant at which the case began (the start of the
+    // frame, or the register write), or 0 when the model does not know it
+    function void add_fault(nk_fault_e code, int port, logic [VL_W-1:0] vl, realtime cause = 0);
       nk_fault_t fault;
       fault.code = code;
       fault.port = PORT_W'(port);
       fault.vl   = vl;
       faults.push_back(fault);
+      fault_after.push_back(fault_floor(cause));
       if (ledger_frame != null) ledger_frame.ledger_fault.push_back(fault);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Local time and fault record times
+    // ------------------------------------------------------------------------
+
+    function void follow_local(realtime origin);
+      local_known    = 1;
+      local_origin   = origin;
+      local_steps_ns = 0.0;
+      local_peak_ns  = 0.0;
+    endfunction
+
+    function real local_at(realtime t);
+      return (t - local_origin) / 1ns + local_steps_ns;
+    endfunction
+
+    // A step seen applied at now. Local time may have reached its value at
+    // now before a backward step, which keeps older records below the peak.
+    function void local_step(longint delta, realtime now);
+      if (local_at(now) > local_peak_ns) local_peak_ns = local_at(now);
+      local_steps_ns += real'(delta);
+    endfunction
+
+    // Earliest local time of a record whose cause began at t, 0 when unknown
+    function real fault_floor(realtime t);
+      if (!local_known || t == 0) return 0.0;
+      return local_at(t) - local_slack_ns;
+    endfunction
+
+    // Latest local time that a record can hold at now, or -1 when unknown
+    function real fault_ceiling(realtime now);
+      if (!local_known) return -1.0;
+      return ((local_at(now) > local_peak_ns) ? local_at(now) : local_peak_ns) + local_slack_ns;
     endfunction
 
     // Takes back the commit counts of a frame that the quota dropped, or
@@ -399,6 +448,7 @@ package nk_model_pkg;
         foreach (faults[j]) begin
           if (faults[j] == frame.ledger_fault[i]) begin
             faults.delete(j);
+            fault_after.delete(j);
             break;
           end
         end
@@ -886,17 +936,17 @@ package nk_model_pkg;
       entry = vl_table.exists(int'(vl)) ? vl_table[int'(vl)] : '0;
       if (!entry.valid || entry.cls == CLASS_BE) begin
         drop(frame, frame.in_port, CNT_DROP_VL);
-        add_fault(FAULT_VL_UNKNOWN, frame.in_port, vl);
+        add_fault(FAULT_VL_UNKNOWN, frame.in_port, vl, frame.t_start);
         return;
       end
       if (int'(entry.in_port) != frame.in_port) begin
         drop(frame, frame.in_port, CNT_DROP_VL);
-        add_fault(FAULT_VL_PORT, frame.in_port, vl);
+        add_fault(FAULT_VL_PORT, frame.in_port, vl, frame.t_start);
         return;
       end
       if (da[15:12] != 0) begin
         drop(frame, frame.in_port, CNT_DROP_VL);
-        add_fault(FAULT_VL_DA, frame.in_port, vl);
+        add_fault(FAULT_VL_DA, frame.in_port, vl, frame.t_start);
         return;
       end
       frame.cls   = entry.cls;
@@ -908,7 +958,7 @@ package nk_model_pkg;
           (tt_hook == null || !tt_hook.window_inside(frame, entry))) begin
         drop(frame, frame.in_port, CNT_DROP_WINDOW);
         vl_window_drops[int'(vl)]++;
-        add_fault(FAULT_TT_WINDOW, frame.in_port, vl);
+        add_fault(FAULT_TT_WINDOW, frame.in_port, vl, frame.t_start);
         return;
       end
 

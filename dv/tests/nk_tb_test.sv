@@ -429,13 +429,17 @@ module nk_tb_test
                  $sformatf("VL %03h policing drops", vl));
     endtask
 
-    // Records are compared as a multiset, because sources may log in any order
+    // Records are compared as a multiset, because sources may log in any
+    // order. Each record's time must lie between the local time at which its
+    // cause began, where the model knows it, and the latest local time
+    // reached, which a backward step can leave above local time now.
     static task check_faults();
       logic [31:0] status;
       logic [31:0] info;
       logic [31:0] time_low;
       logic [31:0] time_high;
       nk_fault_t   expected[$] = ref_model.faults;
+      real         after[$] = ref_model.fault_after;
       int          records;
       int          total = expected.size();
 
@@ -453,22 +457,32 @@ module nk_tb_test
       end
 
       for (int i = 0; i < records; i++) begin
-        nk_fault_t fault;
-        int        found = -1;
+        nk_fault_t       fault;
+        int              found = -1;
+        longint unsigned stamp;
+        real             earliest = 0.0;
+        real             latest;
         rd(REG_FAULT_INFO, info);
         rd(REG_FAULT_TIME_LO, time_low);
         rd(REG_FAULT_TIME_HI, time_high);
         fault.code = nk_fault_e'(info[7:0]);
         fault.port = info[11:8];
         fault.vl   = info[27:16];
+        stamp      = {time_high, time_low};
+        latest     = ref_model.fault_ceiling($realtime);
+
+        // Of equal records, the latest cause at or before this one's time
         foreach (expected[j]) begin
-          if (expected[j] == fault) begin
+          if (expected[j] != fault) continue;
+          if (found < 0 || (after[j] <= real'(stamp) &&
+                            (after[found] > real'(stamp) || after[j] > after[found]))) begin
             found = j;
-            break;
           end
         end
         if (found >= 0) begin
+          earliest = after[found];
           expected.delete(found);
+          after.delete(found);
           check(1, "fault record expected");
         end else begin
           check(ref_model.faults_may > 0 &&
@@ -477,9 +491,15 @@ module nk_tb_test
                           fault.port, fault.vl));
         end
         // Stamped with local time when its unit reported it
-        check({time_high, time_low} != 0 && {time_high, time_low} <= local_ns_max,
-              $sformatf("fault time %0d ns is zero or later than the latest local time %0d ns",
-                        {time_high, time_low}, local_ns_max));
+        check(stamp != 0 && real'(stamp) >= earliest && stamp <= local_ns_max &&
+              (latest < 0.0 || real'(stamp) <= latest),
+              $sformatf("fault time %0d ns of code %02h port %0d is zero, before its cause at %.0f ns or later than the latest local time %0d ns (model %.0f ns)",
+                        stamp, fault.code, fault.port, earliest, local_ns_max, latest));
+        if (ref_model.local_known) begin
+          note($sformatf("fault record code %02h port %0d VL %03h at %0d ns, cause from %.0f ns, latest %.0f ns, simulation %.0f ns",
+                         fault.code, fault.port, fault.vl, stamp, earliest, latest,
+                         ($realtime - time_origin) / 1ns));
+        end
         wr(REG_FAULT_POP, 32'd1);
       end
       if (total <= 16) begin
@@ -491,6 +511,7 @@ module nk_tb_test
       rd(REG_FAULT_STATUS, status);
       check(status[4:0] == 0, "fault log empty after popping every record");
       ref_model.faults.delete();
+      ref_model.fault_after.delete();
       ref_model.faults_may = 0;
     endtask
 
@@ -1256,6 +1277,7 @@ module nk_tb_test
 `include "dv/tests/nk_tb_sync_tests.svh"
 `include "dv/tests/nk_tb_reset_tests.svh"
 `include "dv/tests/nk_tb_drain_tests.svh"
+`include "dv/tests/nk_tb_fault_time.svh"
 
   // ==========================================================================
   // Test selection
@@ -1309,6 +1331,7 @@ module nk_tb_test
         if (!found) run_sync_test(test_name, found);
         if (!found) run_reset_test(test_name, found);
         if (!found) run_drain_test(test_name, found);
+        if (!found) run_fault_time_test(test_name, found);
         if (!found) check(0, $sformatf("unknown test %s", test_name));
       end
     endcase

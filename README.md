@@ -72,7 +72,7 @@ receive reset counting and the registered paths between units of known issue
 | Whole CI run, aim 30 minutes | 136 passed, 0 failed, 1 failed as a listed known issue (`test-top-drain_host`), in 82 minutes of wall time and 272 CPU-minutes (prebuild included) on 8 cores beside two layouts. 14 targets were killed by the out-of-memory killer while a layout took 13 GB, and were run again in the same clone before the coverage and mutant steps; all 14 passed | `bash .ci/run` (`make ci`) |
 | Lint, both builds | clean | `make lint` |
 | Elaboration, both builds | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests | 131 targets pass in the CI run, and the listed one fails | `make test` |
+| Unit and top-level tests | 131 targets pass in the CI run, and the listed one fails. `test-top-fault_time` and `test-top-fault_time-min`, added after that run, pass alone (831 checks each) | `make test` |
 | Dispatch: first word within one port clock of window start plus T_FIX, every port under RC and BE load | 10,184 TT frames, worst 4.131 ns on XGMII (limit 6.4 ns) and 4.389 ns on GMII (limit 8.0 ns), RC and BE offered at 103.6 to 107.9% of line rate on XGMII and 304.6 to 306.9% on GMII, no TT or RC loss, no frame in another class's window, 84,651 checks | `make test-dispatch` |
 | Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 99,036 checks | `make test-dispatch-overload` |
 | Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 7.66 ns (round 66), synchronized after 7 integration cycles, mean rate of the nodes +14.1 to +77.0 ppm, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks (RTL before this tree, known issue 23) | `make test-precision` |
@@ -180,5 +180,4 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering, TT request ready, drain across a short link down, receive reset counting and the registered paths between units of known issue 22. The machine's memory went to the layouts. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
 | 25 | The backward-step guard of nk_sync holds back only the last close and the eight collections before it, compared as 16-bit cycle numbers. After a step back across ten or more closes, every collection of those closes is closed a second time. A step forward that passes 65,527 to 65,535 closes, or that many more than a multiple of 65,536, also skips the next one to nine collections, whose closes still lie ahead. | Reasoned from the RTL, not tested. Section 9.3 of the Interface Specification closes each collection once whatever the step. A SYNC_PERIOD write that changes the period clears the guard. |
-| 26 | The fault-time check of the top-level tests (every record after zero and no later than the latest local time reached) has not been shown to fail on the old check's false case. | No present test logs a fault while local time is ahead of simulation time. |
 | 27 | `test-top-drain_host` fails. With the AXI4 write address channel held, 27 TT, RC and BE frames wait at port 8 when HOST_CTRL.ENABLE is cleared and set again. 19 are drained and counted, but 8 are written to the host after port 8 is back, where section 6.6 of the Interface Specification drains every frame committed before the link returns. The first TT and RC frame of each of three ports committed right after the return are then counted CNT_DROP_HOST_RING with at least 45 descriptors free on their rings, and section 6.9 drops frames only at a stopped ring or one with no free descriptor. | Seed 1: 1,410 checks passed and 15 failed. nk_host_rx has already taken descriptors for up to eight frames whose data waits behind the held write channel, and finishes them, and a receive ring is resynchronized after ENABLE returns only once those frames have finished, so port 8 refuses frames until then. A mend that drained those frames left their data in the buffers of descriptors used again, against section 6.9, and was not kept. The specification does not say how many frames port 8 may have begun to write, and the test allows one. |
