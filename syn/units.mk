@@ -91,9 +91,11 @@ NK_MACRO_ROOM := nk_lookup nk_buffer_rest nk_egress_tt nk_egress_rest
 # Layouts whose pins, not their cells, set the size of the core. Its edge
 # holds about 18 pins per um on M4 to M7 at two tracks, and the utilization
 # below leaves at least 15% to spare (nk_buf_write has 6,707 pins and 2,150
-# um2 of cells, nk_sched_rest 3,258 pins and 452 um2).
-NK_UTILIZATION_nk_buf_write  := 18
-NK_UTILIZATION_nk_sched_rest := 3
+# um2 of cells, nk_ingress_rest 11,699 pins and 4,520 um2, nk_sched_rest
+# 3,258 pins and 452 um2).
+NK_UTILIZATION_nk_buf_write    := 18
+NK_UTILIZATION_nk_ingress_rest := 2
+NK_UTILIZATION_nk_sched_rest   := 3
 
 # Unit pins that are pins of the chip keep the timing of the whole-chip
 # constraints. The core reset of a unit comes from its own stage flop in
