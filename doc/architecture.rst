@@ -304,6 +304,18 @@ cycles after the request, and nk_sync derives its cycle again from there.
 The egress builds the 64-byte frame from these fields, CT_MARKER and the VL,
 stages it in the timed FIFO and launches it at the given instant.
 
+nk_sync_cycle derives the cycle by a restoring division of local time by
+SYNC_PERIOD, one quotient bit per core cycle, backs off two cycles and then
+walks forward past the closes that already lie behind, closing none of them.
+Every close records the start instant of the next collection in 64-bit local
+time together with its number. A walk that meets a collection starting
+before that instant moves straight to the recorded collection, so a step
+back of any size neither closes a collection twice nor walks through the
+cycles it crossed. The walk makes at most three moves, which keeps a restart
+within 100 core cycles. The tracker pauses four core cycles after every move
+for the close instant to settle, so the 64-bit compare with the record is
+registered in 32-bit halves. A change of SYNC_PERIOD clears the record.
+
 The egress patches the transparent clock of a forwarded sync frame as its
 first word passes to the timed FIFO. It adds the ingress port's CABLE_DELAY
 and the residence time, the monotonic count at the SFD out minus the

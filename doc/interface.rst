@@ -1508,20 +1508,25 @@ a master is not used, and one outside the window still counts SYNC_OUTSIDE and
 logs FAULT_SYNC_WINDOW. A CS frame received while the CM is not in COLDSTART
 is ignored and is not its master's first frame.
 
-Each collection is closed once. A step that moves local time back across a
-close resumes with the next cycle, and a step forward skips the closes it
-passes. A collection whose close a forward step skipped has not been closed,
-so a later backward step to before its close instant opens it again and it
-is closed there. A SYNC_PERIOD write of a value other than the one in force
-numbers the cycles afresh, also when it returns to an earlier value, and the
-collection open after it is the first whose close at the new period lies
-ahead, whatever was closed before the write. A write of the value in force
-leaves the numbering and the last close as they were. INTEG_CYCLE shows
-the number of the collection now open, which advances at each close. A step
-or a SYNC_PERIOD write that takes effect while a collection is being closed,
-in the few core cycles between its close and the application of the rules of
-section 9.4, drops that collection with its frames, and its rules are not
-applied.
+Each collection is closed once, and collections are closed in the order of
+their cycles. After a step, the collection open is the later of two: the
+first collection whose close lies ahead of local time, and the collection
+after the last one closed. Cycles are compared by n, not by their cycle
+number, so the rule holds for a step of any size. A step back across any
+number of closes therefore keeps the collection that was open, and a step
+forward skips the closes it passes. A collection whose close a forward step
+skipped opens again after a step back to before its close, provided that no
+later collection has been closed.
+
+A SYNC_PERIOD write of a value other than the one in force numbers the cycles
+afresh, also when it returns to an earlier value, and the collection open
+after it is the first whose close at the new period lies ahead, whatever was
+closed before the write. A write of the value in force leaves the numbering
+and the last close as they were. INTEG_CYCLE shows the number of the
+collection now open, which advances at each close. A step or a SYNC_PERIOD
+write that takes effect while a collection is being closed, in the few core
+cycles between its close and the application of the rules of section 9.4,
+drops that collection with its frames, and its rules are not applied.
 
 A frame is inside the acceptance window when its cycle field equals c and
 its deviation lies within +/-ACC_WINDOW, so a frame of a cycle number out of

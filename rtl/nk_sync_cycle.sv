@@ -71,11 +71,15 @@ module nk_sync_cycle
   logic         [          2:0] fresh_r;
   logic                         passed;
   logic                         advance;
-  logic                         catch_up;
+  logic                         closed_before;
+  logic         [TIME_NS_W-1:0] next_start;
+  logic         [TIME_NS_W-1:0] resume_start_r;
+  logic         [         15:0] resume_num_r;
 
-  assign rem_shift = {rem_r[31:0], num_r[TIME_NS_W-1]};
-  assign rem_ge    = rem_shift >= {1'b0, i_cfg.period};
-  assign advance   = (trk_r == TRK_RUN) && (fresh_r == '0) && passed;
+  assign rem_shift  = {rem_r[31:0], num_r[TIME_NS_W-1]};
+  assign rem_ge     = rem_shift >= {1'b0, i_cfg.period};
+  assign advance    = (trk_r == TRK_RUN) && (fresh_r == '0) && passed;
+  assign next_start = col_start_r + TIME_NS_W'(i_cfg.period);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -128,8 +132,12 @@ module nk_sync_cycle
         default: begin
           if (fresh_r != '0) begin
             fresh_r <= fresh_r - 1'b1;
-          end else if (passed || catch_up) begin
-            col_start_r <= col_start_r + TIME_NS_W'(i_cfg.period);
+          end else if (closed_before) begin
+            col_start_r <= resume_start_r;
+            col_num_r   <= resume_num_r;
+            fresh_r     <= 3'(FRESH_CYCLES);
+          end else if (passed) begin
+            col_start_r <= next_start;
             col_num_r   <= col_num_r + 1'b1;
             fresh_r     <= 3'(FRESH_CYCLES);
           end else begin
@@ -156,22 +164,28 @@ module nk_sync_cycle
   logic [TIME_NS_W-1:0] expect_r;
   logic [         15:0] expect_num_r;
   logic [TIME_NS_W-1:0] close_at_r;
-  logic [         15:0] closed_num_r;
-  logic                 closed_valid_r;
   logic [         31:0] period_r;
   logic                 period_changed;
-  logic [         15:0] since_closed;
-  logic                 repeat_close;
+  logic                 resume_valid_r;
+  logic                 high_below_r;
+  logic                 high_equal_r;
+  logic                 low_below_r;
 
-  // A step back would otherwise close the last cycles a second time. The
-  // tracker moves on over a collection already closed, so that the one open
-  // after the step is the next cycle's. A change of SYNC_PERIOD forgets the
-  // last close, even on a return to an earlier value, because the cycles are
-  // then numbered afresh.
+  // A collection that starts before the one after the last close has been
+  // closed, and the tracker moves straight on to that one. Starts are 64-bit
+  // local time, which never wraps, unlike the 16-bit number. A change of
+  // SYNC_PERIOD clears the record, even on a return to an earlier value,
+  // because the cycles are then numbered afresh.
   assign period_changed = i_cfg.period != period_r;
-  assign since_closed   = expect_num_r - closed_num_r;
-  assign repeat_close   = closed_valid_r && (since_closed == '0 || since_closed >= 16'hFFF8);
-  assign catch_up       = repeat_close;
+  assign closed_before  = resume_valid_r && (high_below_r || (high_equal_r && low_below_r));
+
+  // The tracker waits FRESH_CYCLES after every move, so the compare is
+  // registered in halves to keep the 64-bit carry out of the cycle.
+  always_ff @(posedge i_clk) begin
+    high_below_r <= col_start_r[TIME_NS_W-1:32] < resume_start_r[TIME_NS_W-1:32];
+    high_equal_r <= col_start_r[TIME_NS_W-1:32] == resume_start_r[TIME_NS_W-1:32];
+    low_below_r  <= col_start_r[31:0] < resume_start_r[31:0];
+  end
 
   always_ff @(posedge i_clk) begin
     expect_r     <= col_start_r + TIME_NS_W'(expect_offset_r);
@@ -196,8 +210,9 @@ module nk_sync_cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       compare_en_r   <= 1'b0;
-      closed_num_r   <= '0;
-      closed_valid_r <= 1'b0;
+      resume_start_r <= '0;
+      resume_num_r   <= '0;
+      resume_valid_r <= 1'b0;
       period_r       <= RESET_PERIOD;
       o_close        <= 1'b0;
       o_close_num    <= '0;
@@ -205,12 +220,13 @@ module nk_sync_cycle
     end else begin
       compare_en_r <= 1'b1;
       period_r     <= i_cfg.period;
-      o_close      <= advance && !settling_r && !repeat_close;
+      o_close      <= advance && !settling_r && !closed_before;
       if (period_changed) begin
-        closed_valid_r <= 1'b0;
-      end else if (advance && !settling_r && !repeat_close) begin
-        closed_num_r   <= expect_num_r;
-        closed_valid_r <= 1'b1;
+        resume_valid_r <= 1'b0;
+      end else if (advance && !settling_r && !closed_before) begin
+        resume_start_r <= next_start;
+        resume_num_r   <= col_num_r + 1'b1;
+        resume_valid_r <= 1'b1;
       end
       if (advance) begin
         o_close_num    <= expect_num_r;
@@ -233,6 +249,12 @@ module nk_sync_cycle
 
   a_period_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) period_changed |-> i_restart);
+
+  // The registered guard matches a full compare whenever the tracker acts
+  a_guard_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   trk_r == TRK_RUN && fresh_r == '0 |->
+                   closed_before == (resume_valid_r && col_start_r < resume_start_r));
 
   a_period_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.period >= MIN_PERIOD_NS);
