@@ -57,7 +57,12 @@ SYNCED, the frames sent (type, cycle, membership, VL, SA and launch to the
 ns), the slew, step and rate commands and the window faults, and the status
 registers are read back against it. Frames are held back for 250 cycles after
 each close and for 110 cycles after each step, and groups that the unit steps
-to are placed ahead of it, so every step moves local time forward.
+to are placed ahead of it, so every step moves local time forward. The model
+also numbers the collections from local time as section 9.3 of the Interface
+Specification states. It closes the open collection when local time passes
+its close, resumes after a step with the collection after the last close or
+with the first whose close lies ahead, whichever is later, and numbers afresh
+after a SYNC_PERIOD write of a new value.
 
 2 Tests
 =======
@@ -220,8 +225,17 @@ test-nk_sync                      register rules and refusals (SYNC_K of 3, thre
                                   compression master with IN frames 40 ns late (SYNC_BIAS loads
                                   40 ns and the CM never slews), the delay then raised to 100 ns
                                   (SYNC_BIAS 1/64 of the way per collection, still no slew) and a
-                                  host step that clears SYNC_BIAS, and a random mix; 43 runs on
-                                  fixed seeds
+                                  host step that clears SYNC_BIAS, a client in INTEGRATE stepped
+                                  back across 2 to 40 closes (first across those of collections 9
+                                  to 19 with collection 20 open) and forward across 65,534 closes
+                                  from collection 7 and across counts up to about 400,000, most of
+                                  them 65,527 to 65,535 more than a multiple of 65,536, each
+                                  landing 3 to 6 us from a close, also at a random period after a
+                                  SYNC_PERIOD write, with a forward step followed by a step back
+                                  before a close that it passed, INTEG_CYCLE read 100 core cycles
+                                  after each step and then without pause against the model's
+                                  numbering, every change of it a close that the model must make,
+                                  and a random mix; 49 runs on fixed seeds
 test-regs                         ``sw/nk_regs.h`` against ``nk_pkg`` and ``nk_csr_pkg``: every
                                   register, block and table address and size, the port register
                                   offsets and interrupt bits, the port and counter counts, the

@@ -16,7 +16,8 @@ NK_SYNC_RUNS := regs:1 regs:2 cs_threshold:1 int_threshold:1 cs_window:1 cs_wind
                 random:3 random:4 random:5 random:6 random:7 random:8 random:9 random:10 \
                 random:11 random:12 random:50 ctrl:1 tentative_count:1 host_step:1 \
                 late_close:1 period_write:1 period_write:2 period_return:1 period_return:2 \
-                bias:1 bias:2
+                bias:1 bias:2 step_back:1 step_back:2 step_wrap:1 step_wrap:2 \
+                period_step:1 period_step:2
 
 NK_SYNC_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
                   -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 -j 2 -Idv/unit/nk_sync

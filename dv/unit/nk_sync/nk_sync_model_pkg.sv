@@ -140,6 +140,16 @@ package nk_sync_model_pkg;
     longint             bias;
     int                 bias_count;
 
+    // Collection numbering from local time
+    longint             open_collection;
+    longint             last_closed;
+    bit                 closed_any;
+    bit                 renumber_due;
+    longint             close_log_number[$];
+    longint             close_log_at[$];
+    // First close of the numbering now in force
+    int                 close_log_start;
+
     function new();
       reset();
     endfunction
@@ -179,6 +189,13 @@ package nk_sync_model_pkg;
       rate_value        = 0;
       bias              = 0;
       bias_count        = 0;
+      open_collection   = 0;
+      last_closed       = 0;
+      closed_any        = 0;
+      renumber_due      = 0;
+      close_log_number.delete();
+      close_log_at.delete();
+      close_log_start   = 0;
     endfunction
 
     // SYNCED follows the last collection in SYNC that was full
@@ -216,6 +233,7 @@ package nk_sync_model_pkg;
         end
         R_PERIOD: begin
           if (data < 1000) return 1;
+          if (data != period) renumber_due = 1;
           period = data;
         end
         R_K: begin
@@ -430,6 +448,48 @@ package nk_sync_model_pkg;
       rate_value             = int'(sum);
       expected.rate_expected = 1;
       expected.rate          = rate_value;
+    endfunction
+
+    // ========================================================================
+    // Collection numbering
+    // ========================================================================
+
+    // Close of collection n in local time, ns
+    function longint close_instant(longint n);
+      longint offset;
+      offset = cm ? longint'(max_tx_delay) + longint'(acc_window) + 1000 :
+          2 * longint'(max_tx_delay) + longint'(comp_delay) + longint'(acc_window) + 1000;
+      return n * longint'(period) + offset;
+    endfunction
+
+    // First collection whose close lies ahead of local time
+    function longint close_ahead(longint local_ns);
+      return floor_div(local_ns - close_instant(0), longint'(period)) + 1;
+    endfunction
+
+    // Local time moved on by one core cycle, which passes at most one close
+    function void time_passed(longint local_ns);
+      if (local_ns < close_instant(open_collection)) return;
+      close_log_number.push_back(open_collection);
+      close_log_at.push_back(close_instant(open_collection));
+      last_closed = open_collection;
+      closed_any  = 1;
+      open_collection++;
+    endfunction
+
+    // A step resumes after the last close, or with the first close ahead
+    // when the step passed it
+    function void time_stepped(longint local_ns);
+      open_collection = close_ahead(local_ns);
+      if (closed_any && open_collection <= last_closed) open_collection = last_closed + 1;
+    endfunction
+
+    // A new period numbers the cycles afresh and forgets the last close
+    function void renumber(longint local_ns);
+      closed_any      = 0;
+      open_collection = close_ahead(local_ns);
+      renumber_due    = 0;
+      close_log_start = close_log_number.size();
     endfunction
 
     // ========================================================================

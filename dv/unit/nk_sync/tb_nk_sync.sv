@@ -125,6 +125,8 @@ module tb_nk_sync;
   logic signed [95:0] slew_rem;
   bit                 step_pending;
   longint             step_value;
+  // Core cycle in which the last step was applied
+  longint             step_cyc;
   int                 step_wait;
   int                 step_wait_max = 12;
 
@@ -770,7 +772,9 @@ module tb_nk_sync;
       last_ready = 0;
     end else if (run_on) begin
       longint close_time;
+      bit     stepped;
       reset_edges = 0;
+      stepped     = 1'b0;
       collect();
       // A fault may be reported when its frame arrives or at the close
       if (fault_valid) begin
@@ -794,6 +798,8 @@ module tb_nk_sync;
           else model.clear_bias();
           step_delta   = step_value;
           step_pending = 1'b0;
+          stepped      = 1'b1;
+          step_cyc     = cyc;
           // Frames held over the step were received in the old time base
           for (int i = arrivals.size() - 1; i >= 0; i--) begin
             if (arrivals[i].due <= cyc) arrivals.delete(i);
@@ -805,6 +811,11 @@ module tb_nk_sync;
       end
       now      = '{ns: now_r[95:32], frac: now_r[31:0]};
       now_mono = '{ns: mono_r[95:32], frac: mono_r[31:0]};
+
+      // Collection the model has open at the local time of the next edge
+      if (model.renumber_due) model.renumber(now_ns());
+      if (stepped) model.time_stepped(now_ns());
+      else model.time_passed(now_ns());
 
       // Frames of the virtual nodes
       foreach (masters[i]) master_tick(masters[i]);

@@ -913,6 +913,258 @@ task automatic test_period_return();
 endtask
 
 // ==========================================================================
+// Long steps
+// ==========================================================================
+
+// A client in INTEGRATE with no CP generates nothing, so its closes are
+// followed in INTEG_CYCLE. The collection open and every close come from the
+// model, which numbers the collections from local time.
+task automatic client_start();
+  reg_write(R_PERIOD, PERIOD);
+  reg_write(R_MAX_TX_DELAY, MAX_TX);
+  reg_write(R_ACC_WINDOW, ACC);
+  reg_write(R_COMP_DELAY, COMP);
+  reg_write(R_PORTS, 'h0F);
+  reg_write(R_CP_VL, CP_VL);
+  bench_ports = 'h0F;
+  reg_write(R_CTRL, 32'h1);
+endtask
+
+// Reads INTEG_CYCLE until local time reaches until_ns. A read must show the
+// collection that the model has open when it starts or ends, or the one
+// before if the model closed it less than CLOSE_SLACK ns ago. Each change of
+// the value is a close, which must be one the model makes, seen no earlier
+// than its instant and within CLOSE_SLACK ns of it.
+task automatic follow_closes(longint until_ns, string what);
+  localparam longint CLOSE_SLACK = 40;
+  bit     [31:0] data;
+  bit     [31:0] shown;
+  longint        open_before;
+  int            logged;
+  int            found;
+  int            reads;
+  int            wrong;
+  int            last;
+  bit            recent;
+  string         first_wrong;
+  string         again;
+  logged = model.close_log_number.size();
+  reads  = 0;
+  wrong  = 0;
+  reg_read(R_INTEG_CYCLE, shown);
+  while (now_ns() < until_ns) begin
+    open_before = model.open_collection;
+    reg_read(R_INTEG_CYCLE, data);
+    reads++;
+
+    // Collection shown
+    last = model.close_log_number.size() - 1;
+    recent = last >= 0 && model.close_log_at[last] + CLOSE_SLACK > now_ns()
+        && data == 32'(model.close_log_number[last] % 65536);
+    if (data != 32'(open_before % 65536) && data != 32'(model.open_collection % 65536) && !recent)
+    begin
+      if (wrong == 0)
+        first_wrong = $sformatf("%0d at %0d ns, expected %0d", data, now_ns(),
+                                model.open_collection % 65536);
+      wrong++;
+    end
+    if (data == shown) continue;
+
+    // A close, matched with the model's
+    found = -1;
+    for (int i = logged; i < model.close_log_number.size() && found < 0; i++) begin
+      if (32'(model.close_log_number[i] % 65536) == shown
+          && 32'((model.close_log_number[i] + 1) % 65536) == data
+          && now_ns() >= model.close_log_at[i] && now_ns() < model.close_log_at[i] + CLOSE_SLACK)
+        found = i;
+    end
+    again = "out of turn";
+    for (int i = model.close_log_start; i < model.close_log_number.size(); i++) begin
+      if (32'(model.close_log_number[i] % 65536) == shown)
+        again = $sformatf("a second time (collection %0d closed at %0d ns)",
+                          model.close_log_number[i], model.close_log_at[i]);
+    end
+    check(found >= 0, $sformatf(
+          "%s: INTEG_CYCLE went from %0d to %0d at %0d ns, closing number %0d %s, with collection %0d open until %0d ns",
+          what, shown, data, now_ns(), shown, again, model.open_collection,
+          model.close_instant(model.open_collection)));
+    if (found >= 0) begin
+      for (int i = logged; i < found; i++) missed_close(i, what);
+      logged = found + 1;
+    end
+    shown = data;
+  end
+
+  for (int i = logged; i < model.close_log_number.size(); i++) begin
+    if (model.close_log_at[i] + CLOSE_SLACK <= now_ns()) missed_close(i, what);
+  end
+  check(wrong == 0, $sformatf("%s: %0d of %0d reads of INTEG_CYCLE differ from the model, first %s",
+                              what, wrong, reads, first_wrong));
+endtask
+
+function automatic void missed_close(int index, string what);
+  check(0, $sformatf("%s: close of collection %0d (number %0d) at %0d ns not seen", what,
+                     model.close_log_number[index], model.close_log_number[index] % 65536,
+                     model.close_log_at[index]));
+endfunction
+
+// Follows the closes up to a random point of the open collection's cycle,
+// at least 1,500 ns from either close, once collection first is open
+task automatic follow_to_step(longint first, string what);
+  longint follow_end;
+  follow_end = model.close_instant(model.open_collection + 1);
+  if (follow_end < model.close_instant(first - 1)) follow_end = model.close_instant(first - 1);
+  follow_closes(follow_end + $urandom_range(1500, model.period - 1500), what);
+endtask
+
+// Steps local time to landing and checks the collection open 100 core cycles
+// after the step
+task automatic step_to(longint landing, string what);
+  bit [31:0] data;
+  longint    issued;
+  issued = now_ns();
+  if ($test$plusargs("dbg")) $display("TB %0d %s, landing at %0d", issued, what, landing);
+  host_step(landing - issued);
+  while (step_pending) @(negedge clk);
+  while (cyc < step_cyc + 99) @(negedge clk);
+  reg_read(R_INTEG_CYCLE, data);
+  check(data == 32'(model.open_collection % 65536), $sformatf(
+        "INTEG_CYCLE %0d 100 core cycles after %s (step of %0d ns at %0d ns), expected %0d",
+        data, what, landing - issued, issued, model.open_collection % 65536));
+endtask
+
+// Steps back across count closes from the middle of a cycle, once collection
+// first is open, landing 3 to 6 us before a close. The collection open before
+// the step stays open until local time passes its close again.
+task automatic step_back_across(int count, longint first = 0);
+  longint open;
+  string  what;
+  follow_to_step((first > count + 2) ? first : count + 2, "before the step");
+  open = model.open_collection;
+  what = $sformatf("a step back across %0d closes from collection %0d", count, open);
+  step_to(model.close_instant(open - count) - $urandom_range(3000, 6000), what);
+  follow_closes(model.close_instant(open + 1) + 1000, $sformatf("after %s", what));
+endtask
+
+// Steps forward across count closes, landing 3 to 6 us after a close, and
+// follows the next four closes
+task automatic step_forward_across(longint count);
+  longint open;
+  string  what;
+  follow_to_step(2, "before the step");
+  open = model.open_collection;
+  what = $sformatf("a step forward across %0d closes from collection %0d", count, open);
+  step_to(model.close_instant(open + count - 1) + $urandom_range(3000, 6000), what);
+  follow_closes(model.close_instant(open + count + 3) + 1000, $sformatf("after %s", what));
+endtask
+
+// A step back across many closes keeps the collection open after the last
+// close. The first step is back across the closes of collections 9 to 19
+// with collection 20 open. The last two follow earlier steps, the others
+// start from reset.
+task automatic test_step_back();
+  client_start();
+  step_back_across(11, 20);
+  repeat (3) begin
+    segment_restart();
+    client_start();
+    step_back_across($urandom_range(2, 40));
+  end
+  repeat (2) step_back_across($urandom_range(10, 40));
+  check(dut_state == ST_INTEGRATE, "client without CP left INTEGRATE");
+endtask
+
+// A count of closes that brings the cycle number to 1 to 9 below the number
+// of the last close
+function automatic longint wrap_count(int most);
+  return 65536 * longint'($urandom_range(0, most)) + longint'($urandom_range(65527, 65535));
+endfunction
+
+// Forward steps, mostly of counts that bring the cycle number just below
+// the last close's. The first goes from collection 7 across 65,534 closes
+// into collection 65,541 (number 5). The last lands just after the close of
+// a collection that it passed and steps back before that close, which opens
+// the collection again.
+task automatic test_step_wrap();
+  longint open;
+  longint count;
+  longint back;
+  client_start();
+  follow_to_step(7, "before the first step");
+  open = model.open_collection;
+  step_to(model.close_instant(open + 65534 - 1) + $urandom_range(3000, 6000),
+          "a step forward across 65534 closes from collection 7");
+  follow_closes(model.close_instant(open + 65534 + 3) + 1000,
+                "after a step forward across 65534 closes from collection 7");
+
+  // From reset
+  for (int i = 0; i < 4; i++) begin
+    segment_restart();
+    client_start();
+    case (i)
+      0, 1: step_forward_across(wrap_count(3));
+      2: step_forward_across(65536 * longint'($urandom_range(1, 3)) + $urandom_range(0, 8));
+      default: step_forward_across($urandom_range(9, 400000));
+    endcase
+  end
+
+  // After earlier steps
+  step_forward_across(wrap_count(3));
+  follow_to_step(2, "before the step");
+  open  = model.open_collection;
+  count = wrap_count(2);
+  step_to(model.close_instant(open + count - 1) + $urandom_range(3000, 6000), $sformatf(
+          "a step forward across %0d closes from collection %0d", count, open));
+  back = $urandom_range(1, 8);
+  step_to(model.close_instant(open + count - back) - $urandom_range(3000, 6000), $sformatf(
+          "a step back before the close of collection %0d, which was skipped", open + count - back));
+  follow_closes(model.close_instant(open + count - back + 3) + 1000, $sformatf(
+                "after a step back to collection %0d, which was skipped", open + count - back));
+  check(dut_state == ST_INTEGRATE, "client without CP left INTEGRATE");
+endtask
+
+// Whether local_ns lies less than 1,500 ns from a close at period
+function automatic bit near_close(longint local_ns, longint period);
+  longint phase;
+  phase = (local_ns - model.close_instant(0)) % period;
+  if (phase < 0) phase += period;
+  return phase < 1500 || period - phase < 1500;
+endfunction
+
+// Writes SYNC_PERIOD away from every close at both periods and checks the
+// collection open 100 core cycles later
+task automatic period_to(longint new_period);
+  bit [31:0] data;
+  longint    target;
+  longint    written;
+  target = now_ns() + 2000 + $urandom_range(0, model.period);
+  while (near_close(target, model.period) || near_close(target, new_period)) target += 100;
+  while (now_ns() < target) @(negedge clk);
+  reg_write(R_PERIOD, 32'(new_period));
+  written = cyc;
+  while (cyc < written + 99) @(negedge clk);
+  reg_read(R_INTEG_CYCLE, data);
+  check(data == 32'(model.open_collection % 65536), $sformatf(
+        "INTEG_CYCLE %0d 100 core cycles after a write of SYNC_PERIOD %0d, expected %0d", data,
+        new_period, model.open_collection % 65536));
+endtask
+
+// Long steps at a period other than the first, after a SYNC_PERIOD write,
+// and again at the first period after a second write
+task automatic test_period_step();
+  client_start();
+  follow_to_step(4, "before the SYNC_PERIOD write");
+  period_to($urandom_range(7000, 25000));
+  step_back_across($urandom_range(10, 30));
+  step_forward_across(wrap_count(2));
+  step_back_across($urandom_range(10, 30));
+  period_to(PERIOD);
+  step_forward_across(wrap_count(2));
+  step_back_across($urandom_range(10, 40));
+  check(dut_state == ST_INTEGRATE, "client without CP left INTEGRATE");
+endtask
+
+// ==========================================================================
 // Random mix
 // ==========================================================================
 
@@ -982,6 +1234,9 @@ task automatic run_test(string name);
     "late_close": test_late_close();
     "period_write": test_period_write();
     "period_return": test_period_return();
+    "step_back": test_step_back();
+    "step_wrap": test_step_wrap();
+    "period_step": test_period_step();
     "random": test_random();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
