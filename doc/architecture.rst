@@ -328,11 +328,12 @@ nk_hostport presents host frames to the ingress as port 8 on the receive
 stream of a network port, with the local time and monotonic count of entry
 in the receive timestamps. It takes port 8's untimed transmit stream, with
 the frame's class, ingress port, VL and timestamp (nk_host_meta_t) beside
-the first word of each frame. It tells the port 8 egress which receive
-rings can take a frame (o_ring_ok, ring 0 for TT and sync, 1 for RC, 2 for
-BE). The port 8 egress releases a frame whose ring cannot take it, counts
+the first word of each frame. It tells the port 8 egress from a flop which
+receive rings take frames (o_ring_ok, ring 0 for TT and sync, 1 for RC, 2
+for BE). The port 8 egress releases a frame whose ring takes none, counts
 CNT_DROP_HOST_RING, and does not count CNT_TX_FRAMES, which the host port
-counts at write-back together with the TX byte count.
+counts at write-back together with the TX byte count. A frame that it passes
+on waits at its first word in nk_host_rx until its ring shows a descriptor.
 
 A frame for a receive ring takes its descriptor from a copy of the ring head
 registered a cycle earlier, and the pop of a receive descriptor is registered
@@ -340,17 +341,40 @@ too. This keeps the read of the descriptor FIFO out of the pop, beat and count
 logic. The copy is stale for two cycles after its ring's descriptor is taken
 and for one cycle after the ring's descriptor FIFO was empty, and a frame that
 would start meanwhile waits at its first word. Frames of one ring that follow
-each other closely therefore take up to two extra cycles each. The ready of a
-receive ring (o_ring_ok) leaves out a descriptor whose pop is under way.
+each other closely therefore take up to two extra cycles each.
 
-An AXI error stops its ring through a registered stop pulse, and the ring's
-drain and resync flags in nk_host_desc follow the pulse a cycle later. The
-pulse itself therefore counts as stopped in the ring's head valid, usable
-and drain, so that no answer taken in the cycle after the error advances
-CONS and no frame starts on the ring in that cycle. Each of nk_host_tx,
-nk_host_rx and nk_host_desc folds its own pulses into what it reads from
-the rings. nk_host_desc also takes a copy of the transmit and receive
-pulses straight from their flops for its fetch choice and flags.
+A receive ring takes frames while it is active and PROD differs from the next
+descriptor that a frame will take. nk_host_rx counts that index itself from
+its own pops, because the descriptor FIFO of nk_host_desc is empty while a
+fetch is outstanding and is flushed while the ring waits to resync. The index
+is loaded with CONS while the ring drains after a stop, and in every cycle in
+which no frame of the ring lies between its pop and its write-back answer, so
+it also follows a SIZE write. The flag is registered, so the egress sees a
+change a cycle late. A frame that it sends to a ring that has just stopped or
+run out is released at its first word in nk_host_rx, and a register write that
+lets a ring take frames is answered on AXI4-Lite two cycles after the register
+changes, a cycle after the flag has followed. The same flag decides at the
+first word whether a frame with no descriptor shown waits or is released.
+
+nk_host_rx lets at most eight frames hold a descriptor, from the first word
+of each to its write-back answer or its release, so that no more than eight
+frames complete after port 8 goes link down. nk_host_rx registers
+HOST_CTRL.ENABLE once, as the egress does, and a word that it holds while the
+enable is seen clear marks its frame as cut. While the port 8 egress ends the
+frames of a link down, it sets the error bit of every word that it passes,
+not only of the last, so a frame whose first word carries an error is cut as
+well. A cut frame takes no descriptor and waits for none. It is released and
+counted CNT_DROP_DRAIN on nk_hostport's own counter events, unless the egress
+has ended it with an error and counted it.
+
+An AXI error stops its ring through a registered stop pulse, and the
+ring's drain and resync flags in nk_host_desc follow the pulse a cycle
+later. The pulse itself therefore counts as stopped in the ring's head
+valid and drain, so that no answer taken in the cycle after the error
+advances CONS and no frame starts on the ring in that cycle. Each of
+nk_host_tx, nk_host_rx and nk_host_desc folds its own pulses into what it
+reads from the rings. nk_host_desc also takes a copy of the transmit and
+receive pulses straight from their flops for its fetch choice and flags.
 
 The ring heads reach nk_host_tx late in the cycle, so its frame start
 cannot go back to nk_host_desc in the same cycle. nk_host_desc pops a

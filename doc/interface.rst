@@ -733,8 +733,8 @@ Host ring                      When port 8 takes it in the order of section
                                commit and the last write data beat of the frame
                                that port 8 took before it (or the release of
                                that frame, if it was dropped too). A frame that
-                               reaches the host port after its ring has
-                               stopped is released as a sent frame.
+                               reaches the host port when its ring no longer
+                               takes frames is released as a sent frame.
 Drain (CNT_DROP_DRAIN)         As section 6.6 gives.
 ============================== ================================================
 
@@ -1108,7 +1108,9 @@ drained. A multicast frame continues on the other ports, because each port
 releases only its own reference. After the link comes back, the port sends
 frames committed from then on. Every frame committed to the port before the
 link came back is drained, however short the link down, and this includes
-the frames still queued or chosen when the link returns.
+the frames still queued or chosen when the link returns. At port 8, the
+frames whose write to host memory has begun when the link goes down, at most
+eight, are completed and counted as sent.
 
 When TT dispatch becomes inactive on a network port, every TT queue of that
 port is drained the same way, counted CNT_DROP_DRAIN, and TT frames are
@@ -1192,12 +1194,27 @@ without any schedule or guard band. The TT queue limit and the staleness and
 length checks of TT frames do not apply at port 8. Each frame is written to
 the buffer of the next free descriptor of its class's receive ring, and the
 descriptor is written back with the frame length, the ingress port, the VL and
-the SFD timestamp. The frame may start at any byte address. Port 8 counts the
-frame as sent (CNT_TX_FRAMES), with L taken as its stored length plus 4, when
-the write-back has been answered. While a class's receive ring is stopped or
-has no free descriptor, port 8 releases that class's frames as it takes them
-and counts them CNT_DROP_HOST_RING. A stalled host therefore does not block
-the switch.
+the SFD timestamp. The frame may start at any byte address. Its bytes are
+written to the buffer as they arrive, and it takes the descriptor once its
+last word has arrived, which is when its write to host memory has begun. Port
+8 counts the frame as sent (CNT_TX_FRAMES), with L taken as its stored length
+plus 4, when the write-back has been answered. At most eight frames are
+being written at a time, each from its first word until its write-back has
+been answered or it is released.
+
+A receive ring takes frames while it is active and has a free descriptor. A
+descriptor is free when the host has posted it and no frame has taken it, so
+the ring has none when PROD equals its next descriptor. The next descriptor is
+CONS plus the frames of the ring whose write has begun and not yet completed,
+or CONS itself once the ring has stopped. This holds while a descriptor fetch
+waits for its answer and while the ring waits to restart. A descriptor that a
+frame is being written to stays free until the frame takes it. While a class's
+receive ring does not take frames, port 8 releases that class's frames as it
+takes them and counts them CNT_DROP_HOST_RING. A stalled host therefore does
+not block the switch. While the ring takes frames, a frame for which no
+descriptor has been fetched yet waits at port 8 until one has been, however
+long the fetch takes, and every frame that port 8 takes after it and does not
+release waits as well.
 
 The receive ring of each class is given in the table below.
 
@@ -1218,11 +1235,23 @@ CONS is complete when the host reads CONS. The HOST_IRQ_CAUSE bit of a ring
 is set when its consumer index advances. Writes to a receive buffer carry
 strobes only for the bytes of the frame.
 
-A frame that reaches port 8 while its ring cannot take it (the egress had
-already chosen it) is released here and also counted CNT_DROP_HOST_RING. A
-frame longer than the posted buffer may have written the buffer up to its
-size before it is dropped. A frame that the egress ends with an error is
+Port 8 sees a change of a ring one core cycle late. A write of PROD, RING_CTRL
+or HOST_CTRL that lets a ring take frames applies to every frame that port 8
+takes once the write has been answered. A frame that port 8 took while its
+ring took frames is released, and also counted CNT_DROP_HOST_RING, if its ring
+no longer takes frames when the frame's first word reaches the host port
+(another frame took the last free descriptor, or the ring stopped or its
+ENABLE bit was cleared), or if the ring stops or its ENABLE bit is cleared
+before the frame takes its descriptor. So is a frame longer than the posted
+buffer. Each of these frames may have written part of the buffer, up to its
+size, before it is dropped. A frame that the egress ends with an error is
 dropped and not counted here.
+
+When port 8 goes link down, the frames whose write has begun complete as
+section 6.6 gives. A frame that port 8 has begun to take and whose write has
+not begun is the frame in flight of section 6.6, counted CNT_DROP_DRAIN, even
+if all of it has reached the host port. Part of it may already have been
+written to the buffer of its ring's next descriptor.
 
 An AXI response other than OKAY stops the ring concerned, logs FAULT_AXI_ERROR
 (port 8, VL 0), and sets IRQ_CAUSE.HOST through HOST_IRQ_CAUSE. The consumer
@@ -1237,16 +1266,16 @@ with an error, and it is dropped there and counted CNT_RX_CODE_ERR at port 8.
 The restarted ring reads the descriptors and the frames again.
 
 On a receive ring the frame is lost and counted CNT_DROP_HOST_RING, and so is
-every later frame of that ring whose write had already started. Their
+every later frame of that ring whose write had already begun. Their
 descriptors are used again after the restart. A descriptor beyond CONS may
 nevertheless have been written back, because the write-back of a later frame
 can be under way when the error arrives.
 
 A ring is active while HOST_CTRL.ENABLE, its ENABLE bit and a valid SIZE are
 set and it is not stopped. An inactive ring fetches no descriptor and starts
-no frame. Frames it had already started complete normally, and the
-descriptors it fetched ahead are dropped and fetched again from the consumer
-index when it becomes active.
+no frame. Frames it had already started (on a receive ring, those whose write
+has begun) complete normally, and the descriptors it fetched ahead are
+dropped and fetched again from the consumer index when it becomes active.
 
 7 Errors
 ========
@@ -2566,8 +2595,9 @@ the same bit
 STATS_CLEAR or a counter read    Order free. The event is counted before or after.
 and a counter event
 Two events of one counter of a   Both are counted. This holds for the host port and
-port in one cycle                the port 8 egress on CNT_DROP_HOST_RING, and for the
-                                 MAC and the egress on CNT_DROP_DRAIN.
+port in one cycle                the port 8 egress on CNT_DROP_HOST_RING and
+                                 CNT_DROP_DRAIN, and for the MAC and the egress on
+                                 CNT_DROP_DRAIN.
 Host write of RATE or ADJUST     The synchronization unit's value is kept.
 and a sync update
 Step request and a staged timed  The step waits until no timed frame is staged.

@@ -187,7 +187,13 @@ test-nk_host                      a receive write-back answered SLVERR and the w
                                   FAULT_AXI_ERROR), and a transmit frame read failing at its last
                                   beat in the cycle that frees the next frame's start (the frames
                                   already started end with an error, the next descriptor is not
-                                  read); 4 runs on fixed seeds
+                                  read). A frame that arrives while the fetch of newly posted
+                                  receive descriptors waits at the read address channel waits
+                                  and is written, and the next one finds no free descriptor and
+                                  is released. Frames that arrive after HOST_CTRL.ENABLE returns,
+                                  while earlier frames wait for their write answers, are all
+                                  written. While eight frames wait for their write-back answers,
+                                  a ninth does not start its write. 10 runs on fixed seeds
 test-nk_time                      host steps (STEP_LO then STEP_HI) and steps of the synchronization
                                   command: 20 edge sizes (every step whose low 16 ns bits are all
                                   ones, their neighbours, 0 and both extremes) from both sources at
@@ -1167,8 +1173,8 @@ c_step_in_sync        nk_sync_fsm      a step while synchronized
 c_reads_full          nk_hostport      eight DMA reads outstanding
 c_read_error          nk_hostport      a read answered SLVERR or DECERR
 c_write_error         nk_hostport      a write answered SLVERR or DECERR
-c_head_wait           nk_host_rx       a frame start waits for the registered
-                                       copy of its ring head
+c_head_wait           nk_host_rx       a frame start waits for its ring head or
+                                       its descriptor
 ===================== ================ =============================================
 
 5 Formal proofs

@@ -9,7 +9,9 @@ NK_HOST_RTL   := $(shell grep -E '^rtl/(common/nk_ram|common/nk_fifo|nk_pkg|nk_h
 NK_HOST_TB    := dv/unit/nk_host/tb_nk_host.sv
 
 # Runs as test:seed
-NK_HOST_RUNS := rx_writeback_error:1 rx_writeback_error:2 tx_read_error:1 tx_read_error:2
+NK_HOST_RUNS := rx_writeback_error:1 rx_writeback_error:2 tx_read_error:1 tx_read_error:2 \
+                rx_fetch_wait:1 rx_fetch_wait:2 rx_link_return:1 rx_link_return:2 \
+                rx_begun_limit:1 rx_begun_limit:2
 
 NK_HOST_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
                   -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 -CFLAGS -O1 -j 2

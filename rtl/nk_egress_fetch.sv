@@ -365,9 +365,11 @@ module nk_egress_fetch
   assign tx_pop     = tx_valid && i_tx_ready;
   assign o_tx_valid = tx_valid;
 
+  // The host port marks every word of an aborted frame, so that it can tell
+  // at a frame's first word that the frame was committed before a link down
   always_comb begin
     o_tx_word     = tx_head.word;
-    o_tx_word.err = tx_head.word.err || (abort_r && tx_head.word.eof);
+    o_tx_word.err = tx_head.word.err || (abort_r && (tx_head.word.eof || WITH_META));
   end
 
   assign o_tx_meta = tx_head.meta;

@@ -41,7 +41,6 @@ module nk_host_desc
     input  logic [NUM_HOST_RINGS-1:0] i_tx_stop,
     input  logic [NUM_HOST_RINGS-1:0] i_rx_stop,
     output logic [     NUM_RINGS-1:0] o_stop,
-    output logic [     NUM_RINGS-1:0] o_usable,
     output logic [     NUM_RINGS-1:0] o_drain
 );
 
@@ -308,7 +307,6 @@ module nk_host_desc
     // The outputs come from flops alone, so a register write that turns the
     // ring off reaches them a cycle later, with the resync flag.
     assign o_head_valid[r] = fifo_valid && cfg_ok_r[r] && !need_sync_r[r] && !o_stop[r];
-    assign o_usable[r]     = cfg_ok_r[r] && !need_sync_r[r] && !o_stop[r];
     assign o_drain[r]      = drain_r[r] || o_stop[r];
   end
 

@@ -20,9 +20,15 @@ module nk_host_rx
     input  nk_host_desc_t [NUM_HOST_RINGS-1:0]                 i_head,
     input  logic          [NUM_HOST_RINGS-1:0][DESC_CNT_W-1:0] i_head_count,
     output logic          [NUM_HOST_RINGS-1:0]                 o_pop,
-    input  logic          [NUM_HOST_RINGS-1:0]                 i_usable,
     input  logic          [NUM_HOST_RINGS-1:0]                 i_drain,
+    input  logic          [NUM_HOST_RINGS-1:0]                 i_desc_stop,
     output logic          [NUM_HOST_RINGS-1:0]                 o_ring_ok,
+
+    // Receive ring registers, of which the base is not needed here
+    input logic                              i_host_enable,
+    // verilator lint_off UNUSEDSIGNAL
+    input nk_ring_cfg_t [NUM_HOST_RINGS-1:0] i_ring_cfg,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Write channels
     output logic                           o_aw_valid,
@@ -44,6 +50,7 @@ module nk_host_rx
     output logic       [NUM_HOST_RINGS-1:0] o_desc_stop,
     output logic                            o_axi_error,
     output logic                            o_drop,
+    output logic                            o_drain_drop,
     output nk_len_ev_t                      o_tx_len_ev
 );
 
@@ -53,6 +60,7 @@ module nk_host_rx
   localparam int CHUNK_W = AXI_DATA_W;
   localparam int STRB_W = AXI_DATA_W / 8;
   localparam int POS_W = LEN_W + 1;
+  localparam int CLAIM_W = $clog2(FRAME_DEPTH + 1);
 
   typedef struct packed {
     logic [CHUNK_W-1:0] data;
@@ -63,7 +71,9 @@ module nk_host_rx
   typedef struct packed {
     logic [1:0]                     ring;
     logic                           keep;
+    logic                           claimed;
     logic                           count_drop;
+    logic                           count_cut;
     logic                           has_data;
     logic [IDX_W-1:0]               idx;
     logic [AXI_ADDR_W-1:DESC_OFF_W] slot;
@@ -164,14 +174,31 @@ module nk_host_rx
   logic                               end_ok;
   logic          [NUM_HOST_RINGS-1:0] pop_next;
   logic          [NUM_HOST_RINGS-1:0] head_valid;
-  logic          [NUM_HOST_RINGS-1:0] usable;
   logic          [NUM_HOST_RINGS-1:0] drain;
+  logic          [NUM_HOST_RINGS-1:0] takes_r;
+  logic          [       CLAIM_W-1:0] claims_r;
+  logic                               claims_full;
+  logic                               down_r;
+  logic                               in_cut_r;
+  logic                               skid_cut_r;
+  logic                               fr_cut_r;
+  logic                               cut;
+  logic                               sof_wait;
 
   // The descriptor unit leaves out this unit's stop pulse, so that none of its
   // inputs reaches its ring outputs, and it is folded in here
   assign head_valid = i_head_valid & ~o_stop;
-  assign usable     = i_usable & ~o_stop;
   assign drain      = i_drain | o_stop;
+
+  // Port 8 is down while HOST_CTRL.ENABLE is clear. The enable is registered
+  // first, as the egress does, to keep it off the input ready.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      down_r <= 1'b1;
+    end else begin
+      down_r <= !i_host_enable;
+    end
+  end
 
   // Input stage
   // The egress word and its metadata are registered before the ring choice,
@@ -212,18 +239,47 @@ module nk_host_rx
     end
   end
 
+  // Words held while the link is down
+  // A frame that has not taken its descriptor when port 8 goes down is cut,
+  // even if all of it is already here, so that it is not written once the
+  // ring comes back. The egress marks every word that it passes after the
+  // link down with an error, so a frame whose first word carries one is cut
+  // too.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_cut_r   <= 1'b0;
+      skid_cut_r <= 1'b0;
+      fr_cut_r   <= 1'b0;
+    end else begin
+      if (in_free && skid_valid_r) begin
+        in_cut_r <= skid_cut_r || down_r;
+      end else if (in_free && i_tx_valid) begin
+        in_cut_r <= down_r;
+      end else begin
+        in_cut_r <= in_cut_r || down_r;
+      end
+      if (!skid_valid_r && i_tx_valid) begin
+        skid_cut_r <= down_r;
+      end else begin
+        skid_cut_r <= skid_cut_r || down_r;
+      end
+      if (step && sof_now) begin
+        fr_cut_r <= cut;
+      end else begin
+        fr_cut_r <= fr_cut_r || down_r;
+      end
+    end
+  end
+
   // Registered ring heads
   // A frame takes its descriptor from a copy of its ring head made a cycle
   // earlier, because the descriptor FIFO read is too long to reach the beat
   // FIFO in the same cycle. The copy is stale for two cycles after a pop (the
   // pop is registered) and for one after the FIFO was empty, and a frame of
-  // that ring waits at its first chunk meanwhile. The wait follows the FIFO
-  // count rather than the head valid, whose ring settings arrive too late for
-  // the input ready.
+  // that ring waits at its first chunk meanwhile.
   nk_host_desc_t [NUM_HOST_RINGS-1:0] shown_r;
   logic          [NUM_HOST_RINGS-1:0] shown_ok_r;
   logic          [NUM_HOST_RINGS-1:0] filled;
-  logic          [NUM_HOST_RINGS-1:0] shown_stale;
 
   for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_filled
     assign filled[c] = (i_head_count[c] != '0);
@@ -238,24 +294,23 @@ module nk_host_rx
     shown_r <= i_head;
   end
 
-  assign shown_stale = filled & ~shown_ok_r;
-
   // A word outside any frame is taken and ignored
-  assign single      = in_word_r.eof && (in_word_r.nbytes <= WORD_NB_W'(BEAT_BYTES));
-  assign sof_now     = (phase_r == PH_LOW) && in_word_r.sof;
-  assign sof_ring    = rx_ring_of(in_meta_r.cls);
-  assign head_wait   = sof_now && shown_stale[sof_ring];
-  assign room        = beat_room && frame_room && start_room && end_room && !head_wait;
-  assign stray       = (phase_r == PH_LOW) && !in_word_r.sof && !fr_active_r;
-  assign step        = (phase_r == PH_FLUSH) ? room : (in_valid_r && room && !stray);
-  assign in_ready    = stray || (room && ((phase_r == PH_HIGH) || ((phase_r == PH_LOW) && single)));
+  assign single    = in_word_r.eof && (in_word_r.nbytes <= WORD_NB_W'(BEAT_BYTES));
+  assign sof_now   = (phase_r == PH_LOW) && in_word_r.sof;
+  assign sof_ring  = rx_ring_of(in_meta_r.cls);
+  assign cut       = (sof_now ? (in_cut_r || in_word_r.err) : fr_cut_r) || down_r;
+  assign head_wait = sof_now && !cut && sof_wait;
+  assign room      = beat_room && frame_room && start_room && end_room && !head_wait;
+  assign stray     = (phase_r == PH_LOW) && !in_word_r.sof && !fr_active_r;
+  assign step      = (phase_r == PH_FLUSH) ? room : (in_valid_r && room && !stray);
+  assign in_ready  = stray || (room && ((phase_r == PH_HIGH) || ((phase_r == PH_LOW) && single)));
 
   // Ring and descriptor are chosen at the first chunk of a frame
-  assign ring        = sof_now ? sof_ring : fr_ring_r;
-  assign keep        = sof_now ? head_valid[sof_ring] : fr_keep_r;
-  assign desc        = sof_now ? shown_r[sof_ring] : fr_desc_r;
-  assign offset      = desc.addr[BEAT_OFF_W-1:0];
-  assign pos         = sof_now ? '0 : pos_r;
+  assign ring      = sof_now ? sof_ring : fr_ring_r;
+  assign keep      = sof_now ? (head_valid[sof_ring] && !cut) : fr_keep_r;
+  assign desc      = sof_now ? shown_r[sof_ring] : fr_desc_r;
+  assign offset    = desc.addr[BEAT_OFF_W-1:0];
+  assign pos       = sof_now ? '0 : pos_r;
 
   always_comb begin
     chunk       = '0;
@@ -303,7 +358,7 @@ module nk_host_rx
   // the first chunk it is the head whenever it is kept.
   assign still_head = sof_now
                       || (head_valid[fr_ring_r] && (i_head[fr_ring_r].idx == fr_desc_r.idx));
-  assign end_ok = keep && !long && !end_err && (end_len <= POS_W'(desc.len)) && still_head;
+  assign end_ok = keep && !long && !end_err && (end_len <= POS_W'(desc.len)) && still_head && !cut;
 
   for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_pop
     assign pop_next[c] = frame_end && end_ok && (ring == 2'(c));
@@ -367,13 +422,61 @@ module nk_host_rx
     end
   end
 
-  // Receive rings that can take a frame now. The descriptor of a frame still
-  // being written counts as free, because a frame too long for it leaves it
-  // in place. A frame that finds none at its start is dropped here. A
-  // descriptor whose pop is under way is not counted.
-  for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_ring_ok
-    assign o_ring_ok[c] = usable[c] && (i_head_count[c] > DESC_CNT_W'(o_pop[c]));
+  // ==========================================================================
+  // Rings that take frames
+  // ==========================================================================
+
+  // A ring takes frames while it is active and PROD is ahead of the next
+  // descriptor that a frame will take. That index follows this unit's own
+  // pops rather than the descriptor FIFO, which is empty while a fetch is
+  // outstanding and flushed while the ring waits to resync. It is CONS while
+  // no frame of the ring waits for its write-back and while a stopped ring
+  // drains. A descriptor counts as taken at its pop, because a frame too
+  // long for it leaves it in place.
+  //
+  // The flag is registered, so the egress sees a change a cycle late. A
+  // frame that it sends to a ring that has just stopped or run out is
+  // released at its first chunk here, and a register write that lets a ring
+  // take frames is answered on AXI4-Lite after the flag has followed.
+  for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_take
+    logic [  IDX_W-1:0] take_r;
+    logic [  IDX_W-1:0] take_base;
+    logic [  IDX_W-1:0] take_next;
+    logic [CLAIM_W-1:0] inflight_r;
+    logic [CLAIM_W-1:0] inflight_left;
+    logic               active;
+
+    assign active = i_host_enable && i_ring_cfg[c].enable && i_ring_cfg[c].sized
+                    && !i_ring_cfg[c].stopped && !i_desc_stop[c] && !o_stop[c];
+    assign take_base = (drain[c] || (inflight_r == '0)) ? i_ring_cfg[c].cons : take_r;
+    assign take_next = (take_base + 1'b1) & i_ring_cfg[c].mask;
+    assign inflight_left = inflight_r - CLAIM_W'(o_done[c]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        take_r     <= '0;
+        inflight_r <= '0;
+        takes_r[c] <= 1'b0;
+      end else begin
+        take_r     <= pop_next[c] ? take_next : take_base;
+        inflight_r <= pop_next[c] ? inflight_left + 1'b1 : inflight_left;
+        takes_r[c] <= active && (i_ring_cfg[c].prod != take_r);
+      end
+    end
   end
+
+  assign o_ring_ok = takes_r;
+
+  // A frame waits at its first chunk for a fresh copy of its ring head, for
+  // a descriptor of a ring that takes frames but shows none, and while eight
+  // frames hold a descriptor. A cut frame never waits.
+  logic [NUM_HOST_RINGS-1:0] ring_wait;
+
+  for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_wait
+    assign ring_wait[c] = head_valid[c] ? !shown_ok_r[c] : takes_r[c];
+  end
+
+  assign sof_wait = claims_full || ring_wait[sof_ring];
 
   // ==========================================================================
   // Beat, start, end and frame FIFOs
@@ -397,7 +500,9 @@ module nk_host_rx
     frame_in            = '0;
     frame_in.ring       = ring;
     frame_in.keep       = end_ok;
-    frame_in.count_drop = !end_ok && !end_err;
+    frame_in.claimed    = keep;
+    frame_in.count_drop = !end_ok && !end_err && !cut;
+    frame_in.count_cut  = !end_ok && !end_err && cut;
     frame_in.has_data   = keep && (end_beats != '0);
     frame_in.idx        = desc.idx;
     frame_in.slot       = desc.slot;
@@ -490,6 +595,7 @@ module nk_host_rx
   logic                        fresh_r;
   logic    [FRAME_BEATS_W-1:0] issued_r;
   logic    [  FRAME_BEATS_W:0] avail_r;
+  logic    [  FRAME_BEATS_W:0] avail_left;
   logic    [  BEAT_ADDR_W-1:0] cur_addr;
   logic    [      BURST_W-1:0] to_boundary;
   logic    [FRAME_BEATS_W-1:0] remaining;
@@ -510,6 +616,8 @@ module nk_host_rx
   logic                        wb_issue;
   logic                        wbdata_room;
 
+  // The beat push comes late, so it picks between two sums
+  assign avail_left  = avail_r - (data_issue ? (FRAME_BEATS_W + 1)'(data_beats) : '0);
   assign cur_addr    = fresh_r ? start_addr : addr_r;
   assign to_boundary = BURST_W'(SLOT_BEATS) - BURST_W'(cur_addr[SLOT_BEAT_W-1:0]);
   assign remaining   = end_head - issued_r;
@@ -546,8 +654,7 @@ module nk_host_rx
       o_aw       <= '0;
       aw_order_r <= '0;
     end else begin
-      avail_r <= avail_r + (FRAME_BEATS_W + 1)'(beat_push)
-                 - (data_issue ? (FRAME_BEATS_W + 1)'(data_beats) : '0);
+      avail_r <= beat_push ? avail_left + 1'b1 : avail_left;
       if (end_pop) begin
         fresh_r  <= 1'b1;
         issued_r <= '0;
@@ -771,21 +878,23 @@ module nk_host_rx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_acc_r   <= 1'b0;
-      answered_r  <= '0;
-      o_done      <= '0;
-      o_cons_inc  <= '0;
-      o_stop      <= '0;
-      o_axi_error <= 1'b0;
-      o_drop      <= 1'b0;
-      o_tx_len_ev <= '0;
+      err_acc_r    <= 1'b0;
+      answered_r   <= '0;
+      o_done       <= '0;
+      o_cons_inc   <= '0;
+      o_stop       <= '0;
+      o_axi_error  <= 1'b0;
+      o_drop       <= 1'b0;
+      o_drain_drop <= 1'b0;
+      o_tx_len_ev  <= '0;
     end else begin
-      o_done      <= '0;
-      o_cons_inc  <= '0;
-      o_stop      <= '0;
-      o_axi_error <= 1'b0;
-      o_drop      <= 1'b0;
-      o_tx_len_ev <= '0;
+      o_done       <= '0;
+      o_cons_inc   <= '0;
+      o_stop       <= '0;
+      o_axi_error  <= 1'b0;
+      o_drop       <= 1'b0;
+      o_drain_drop <= 1'b0;
+      o_tx_len_ev  <= '0;
 
       if (frame_now && frame.has_data) begin
         err_acc_r  <= 1'b0;
@@ -803,6 +912,7 @@ module nk_host_rx
         if (!frame_wb) begin
           o_done[frame.ring] <= frame.keep;
           o_drop             <= frame.count_drop || frame.keep;
+          o_drain_drop       <= frame.count_cut;
         end
       end
 
@@ -820,6 +930,27 @@ module nk_host_rx
           o_tx_len_ev.len      <= tag.len + LEN_W'(FCS_BYTES);
         end
       end
+    end
+  end
+
+  // Frames holding a descriptor, from their first chunk to their write-back
+  // answer or their release. Eight at most, so that no more than eight
+  // frames complete after a link down.
+  logic claim_take;
+  logic claim_done_frame;
+  logic claim_done_wb;
+
+  assign claim_take       = step && sof_now && keep;
+  assign claim_done_frame = frame_now && frame.claimed && !frame_wb;
+  assign claim_done_wb    = b_take && tag.wb;
+  assign claims_full      = (claims_r == CLAIM_W'(FRAME_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claims_r <= '0;
+    end else begin
+      claims_r <= claims_r + CLAIM_W'(claim_take) - CLAIM_W'(claim_done_frame)
+                  - CLAIM_W'(claim_done_wb);
     end
   end
 
@@ -876,6 +1007,19 @@ module nk_host_rx
   a_wb_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_wb |-> wb_room)
   else $error("nk_host_rx: write-back FIFO overflows");
+
+  a_claims :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(claims_r) <= FRAME_DEPTH)
+  else $error("nk_host_rx: more than %0d frames hold a descriptor", FRAME_DEPTH);
+
+  // The next descriptor to take, as counted here, is the head that the
+  // descriptor unit shows once the pops under way have reached it
+  for (genvar c = 0; c < NUM_HOST_RINGS; c++) begin : g_check
+    a_take_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     head_valid[c] && !o_pop[c] |-> i_head[c].idx == g_take[c].take_r)
+    else $error("nk_host_rx: ring %0d head is not the next descriptor to take", c);
+  end
 `endif
 
 endmodule

@@ -87,10 +87,9 @@ module nk_hostport
   logic                                               tx_start_ready;
   logic          [NUM_HOST_RINGS-1:0]                 rx_pop;
   logic          [     NUM_RINGS-1:0]                 done;
-  // Counts and usability matter to the receive rings only
+  // Counts matter to the receive rings only
   // verilator lint_off UNUSEDSIGNAL
   logic          [     NUM_RINGS-1:0][DESC_CNT_W-1:0] head_count;
-  logic          [     NUM_RINGS-1:0]                 usable;
   // verilator lint_on UNUSEDSIGNAL
   logic          [     NUM_RINGS-1:0]                 drain;
 
@@ -115,6 +114,7 @@ module nk_hostport
   logic          [NUM_HOST_RINGS-1:0]                 rx_desc_stop;
   logic                                               rx_axi_error;
   logic                                               rx_drop;
+  logic                                               rx_drain_drop;
 
   logic                                               aw_valid;
   nk_axi_req_t                                        aw;
@@ -179,7 +179,6 @@ module nk_hostport
       .i_tx_stop    (tx_desc_stop),
       .i_rx_stop    (rx_desc_stop),
       .o_stop       (desc_stop),
-      .o_usable     (usable),
       .o_drain      (drain)
   );
 
@@ -224,37 +223,40 @@ module nk_hostport
   // ==========================================================================
 
   nk_host_rx u_rx (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_tx_valid  (i_tx_valid),
-      .i_tx_word   (i_tx_word),
-      .i_tx_meta   (i_tx_meta),
-      .o_tx_ready  (o_tx_ready),
-      .i_head_valid(head_valid[NUM_RINGS-1:RX_RING0]),
-      .i_head      (head[NUM_RINGS-1:RX_RING0]),
-      .i_head_count(head_count[NUM_RINGS-1:RX_RING0]),
-      .o_pop       (rx_pop),
-      .i_usable    (usable[NUM_RINGS-1:RX_RING0]),
-      .i_drain     (drain[NUM_RINGS-1:RX_RING0]),
-      .o_ring_ok   (o_ring_ok),
-      .o_aw_valid  (aw_valid),
-      .o_aw        (aw),
-      .i_aw_ready  (i_axi_awready),
-      .o_w_valid   (o_axi_wvalid),
-      .o_w_data    (o_axi_wdata),
-      .o_w_strb    (o_axi_wstrb),
-      .o_w_last    (o_axi_wlast),
-      .i_w_ready   (i_axi_wready),
-      .i_b_valid   (i_axi_bvalid),
-      .i_b_resp    (i_axi_bresp),
-      .o_b_ready   (o_axi_bready),
-      .o_done      (rx_done),
-      .o_cons_inc  (rx_cons_inc),
-      .o_stop      (rx_stop),
-      .o_desc_stop (rx_desc_stop),
-      .o_axi_error (rx_axi_error),
-      .o_drop      (rx_drop),
-      .o_tx_len_ev (o_tx_len_ev)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tx_valid   (i_tx_valid),
+      .i_tx_word    (i_tx_word),
+      .i_tx_meta    (i_tx_meta),
+      .o_tx_ready   (o_tx_ready),
+      .i_head_valid (head_valid[NUM_RINGS-1:RX_RING0]),
+      .i_head       (head[NUM_RINGS-1:RX_RING0]),
+      .i_head_count (head_count[NUM_RINGS-1:RX_RING0]),
+      .o_pop        (rx_pop),
+      .i_drain      (drain[NUM_RINGS-1:RX_RING0]),
+      .i_desc_stop  (desc_stop[NUM_RINGS-1:RX_RING0]),
+      .o_ring_ok    (o_ring_ok),
+      .i_host_enable(host_enable),
+      .i_ring_cfg   (ring_cfg[NUM_RINGS-1:RX_RING0]),
+      .o_aw_valid   (aw_valid),
+      .o_aw         (aw),
+      .i_aw_ready   (i_axi_awready),
+      .o_w_valid    (o_axi_wvalid),
+      .o_w_data     (o_axi_wdata),
+      .o_w_strb     (o_axi_wstrb),
+      .o_w_last     (o_axi_wlast),
+      .i_w_ready    (i_axi_wready),
+      .i_b_valid    (i_axi_bvalid),
+      .i_b_resp     (i_axi_bresp),
+      .o_b_ready    (o_axi_bready),
+      .o_done       (rx_done),
+      .o_cons_inc   (rx_cons_inc),
+      .o_stop       (rx_stop),
+      .o_desc_stop  (rx_desc_stop),
+      .o_axi_error  (rx_axi_error),
+      .o_drop       (rx_drop),
+      .o_drain_drop (rx_drain_drop),
+      .o_tx_len_ev  (o_tx_len_ev)
   );
 
   assign o_axi_awvalid = aw_valid;
@@ -312,6 +314,7 @@ module nk_hostport
     o_cnt_ev[CNT_RX_CODE_ERR]    = tx_code_error;
     o_cnt_ev[CNT_TX_FRAMES]      = o_tx_len_ev.valid;
     o_cnt_ev[CNT_DROP_HOST_RING] = rx_drop;
+    o_cnt_ev[CNT_DROP_DRAIN]     = rx_drain_drop;
   end
 
   // Several errors can meet in one cycle, so they queue for the fault log

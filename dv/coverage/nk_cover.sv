@@ -450,7 +450,7 @@ module nk_cover_host_rx (
     input logic head_wait
 );
 
-  // A frame start held for the copy of its ring head
+  // A frame start held for its ring head or its descriptor
   c_head_wait : cover property (@(posedge i_clk) disable iff (!i_rst_n) head_wait);
 
 endmodule

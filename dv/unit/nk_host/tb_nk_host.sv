@@ -17,6 +17,7 @@ module tb_nk_host;
   // HOST_STATUS
   localparam int TX_BE = 2;
   localparam int RX_BE = RX_RING0 + 2;
+  localparam int RX_BE_CLASS = RX_BE - RX_RING0;
   localparam int TX_STOPPED_BIT = 2;
   localparam int RX_STOPPED_BIT = 4 + 2;
 
@@ -651,6 +652,156 @@ module tb_nk_host;
     check(axi_faults == 1, $sformatf("%0d FAULT_AXI_ERROR records, expected 1", axi_faults));
   endtask
 
+  // Receive ring: descriptors are posted to an empty ring while the read
+  // address channel is held, and a frame arrives at once. The ring takes
+  // frames, so the frame waits for its descriptor and is written once the
+  // fetch is answered. The next frame finds PROD at the ring's next
+  // descriptor and is released.
+  task automatic rx_fetch_wait(int hold);
+    bit [31:0] data;
+    bit [31:0] length;
+    bit [31:0] status;
+
+    bench_reset();
+    ring_setup(RX_BE, RX_BUF_LEN);
+    repeat (20) @(negedge clk);
+    check(!ring_ok[RX_BE_CLASS], "BE receive ring takes frames with PROD equal to CONS");
+
+    // The take flag follows the register a cycle after its answer
+    hold_ar = 1;
+    reg_write(ring_reg(RX_BE, RREG_PROD), 1);
+    @(negedge clk);
+    check(ring_ok[RX_BE_CLASS], "BE receive ring takes no frame after a descriptor is posted");
+    send_frame();
+    repeat (hold) @(negedge clk);
+    check(arvalid && araddr == DESC_BASE[RX_BE], $sformatf(
+          "descriptor fetch not waiting at the read address channel (%012h)", araddr));
+    check(drops == 0 && tx_frames == 0, $sformatf(
+          "CNT_DROP_HOST_RING %0d and CNT_TX_FRAMES %0d while the fetch waits, expected 0 and 0",
+          drops,
+          tx_frames
+          ));
+
+    hold_ar = 0;
+    wait_until_cons(RX_BE, 1, 200);
+    reg_read(ring_reg(RX_BE, RREG_CONS), data);
+    check(data == 32'd1, $sformatf("CONS %0d after the fetch was answered, expected 1", data));
+    check(tx_frames == 1 && drops == 0, $sformatf(
+          "CNT_TX_FRAMES %0d and CNT_DROP_HOST_RING %0d, expected 1 and 0", tx_frames, drops));
+    length = peek32(DESC_BASE[RX_BE] + 8);
+    status = peek32(DESC_BASE[RX_BE] + 12);
+    check(length == 32'(FRAME_LEN) && status[0], $sformatf(
+          "descriptor 0 written back with length %0d and DONE %0d", length, status[0]));
+
+    check(!ring_ok[RX_BE_CLASS], "BE receive ring takes frames with its one descriptor used");
+    send_frame();
+    repeat (100) @(negedge clk);
+    check(drops == 1 && tx_frames == 1, $sformatf(
+          "CNT_DROP_HOST_RING %0d and CNT_TX_FRAMES %0d after a frame with no descriptor free, expected 1 and 1",
+          drops,
+          tx_frames
+          ));
+    reg_read(ring_reg(RX_BE, RREG_CONS), data);
+    check(data == 32'd1, $sformatf("CONS %0d after the released frame, expected 1", data));
+  endtask
+
+  // Receive ring: frames take their descriptors while the write responses
+  // are held, HOST_CTRL.ENABLE is cleared and set again, and more frames
+  // arrive. The ring resyncs only once the first frames have finished, and
+  // the later frames wait for it instead of being released.
+  task automatic rx_link_return(int first, int later);
+    bit [31:0] data;
+    int        waited;
+
+    bench_reset();
+    ring_setup(RX_BE, RX_BUF_LEN);
+    reg_write(ring_reg(RX_BE, RREG_PROD), RING_SIZE - 1);
+    repeat (50) @(negedge clk);
+
+    hold_b = 1;
+    repeat (first) send_frame();
+    waited = 0;
+    while (pending_answers(
+        0
+    ) < first && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(pending_answers(0) == first, $sformatf(
+          "%0d data writes waiting for their answers, expected %0d", pending_answers(0), first));
+
+    reg_write(HREG_CTRL, 0);
+    reg_write(HREG_CTRL, 1);
+    @(negedge clk);
+    check(ring_ok[RX_BE_CLASS], "BE receive ring takes no frame after HOST_CTRL.ENABLE returns");
+    send_frame();
+    repeat (400) @(negedge clk);
+    check(drops == 0 && tx_frames == 0, $sformatf(
+          "CNT_DROP_HOST_RING %0d and CNT_TX_FRAMES %0d before the answers, expected 0 and 0",
+          drops,
+          tx_frames
+          ));
+
+    // The rest follow while the ring waits for its resync
+    hold_b = 0;
+    repeat (later - 1) send_frame();
+    wait_until_cons(RX_BE, first + later, 400);
+    reg_read(ring_reg(RX_BE, RREG_CONS), data);
+    check(data == 32'(first + later), $sformatf(
+          "CONS %0d after the link return, expected %0d", data, first + later));
+    check(tx_frames == first + later && drops == 0, $sformatf(
+          "CNT_TX_FRAMES %0d and CNT_DROP_HOST_RING %0d, expected %0d and 0",
+          tx_frames,
+          drops,
+          first + later
+          ));
+  endtask
+
+  // Receive ring: eight frames wait for the answers to their write-backs,
+  // their data writes having been answered. A ninth frame does not start its
+  // write meanwhile, so that at most eight frames complete after a link down.
+  task automatic rx_begun_limit(int frames);
+    bit [31:0] data;
+    int        waited;
+
+    bench_reset();
+    ring_setup(RX_BE, RX_BUF_LEN);
+    reg_write(ring_reg(RX_BE, RREG_PROD), RING_SIZE - 1);
+    repeat (50) @(negedge clk);
+
+    hold_b = 1;
+    repeat (9) send_frame();
+    waited = 0;
+    while (pending_answers(
+        0
+    ) < 8 && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (B_LATENCY + 1) @(negedge clk);
+    release_b = 8;
+    repeat (300) @(negedge clk);
+    check(pending_answers(1) == 8 && pending_answers(0) == 0, $sformatf(
+          "%0d write-backs and %0d data writes waiting, expected 8 and 0",
+          pending_answers(
+              1
+          ),
+          pending_answers(
+              0
+          )
+          ));
+
+    hold_b = 0;
+    repeat (frames - 9) send_frame();
+    wait_until_cons(RX_BE, frames, 400);
+    reg_read(ring_reg(RX_BE, RREG_CONS), data);
+    check(data == 32'(frames), $sformatf("CONS %0d, expected %0d", data, frames));
+    check(
+        tx_frames == frames && drops == 0, $sformatf(
+        "CNT_TX_FRAMES %0d and CNT_DROP_HOST_RING %0d, expected %0d and 0", tx_frames, drops, frames
+        ));
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "rx_writeback_error": begin
@@ -658,6 +809,9 @@ module tb_nk_host;
         rx_writeback_error(frames, $urandom_range(1, 6));
       end
       "tx_read_error": tx_read_error($urandom_range(1, 6));
+      "rx_fetch_wait": rx_fetch_wait($urandom_range(900, 1800));
+      "rx_link_return": rx_link_return($urandom_range(1, 6), $urandom_range(1, 6));
+      "rx_begun_limit": rx_begun_limit($urandom_range(9, 14));
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
