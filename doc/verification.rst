@@ -354,6 +354,19 @@ test-top-host_wb_error            64-byte frames back to back for one receive ri
                                   frames from the failed descriptor on
 test-top-host_wb_stop             three of those cases with the next write-back answered 40 core
                                   cycles after the failed one
+test-top-host_ring_wait           eight descriptors posted to an empty receive ring of 16 while
+                                  ARREADY (the fetch) or AWREADY (the frame writes) is held low
+                                  for 1.5 to 3 us, and one to five frames of the ring's class
+                                  arriving at once, on each receive ring with each channel in a
+                                  drawn order: every frame written once the channel moves and
+                                  counted CNT_TX_FRAMES, with no CNT_DROP_HOST_RING. The rest of
+                                  the descriptors then take frames, two more frames find the
+                                  ring with no free descriptor and are released and counted
+                                  CNT_DROP_HOST_RING with every cell returned, and a ring
+                                  stopped by a write error releases and counts its frames while
+                                  three descriptors are free, then takes frames again from the
+                                  failed descriptor after the restart. Every fate and count
+                                  comes from the reference model
 test-top-host_reset, -min         core reset with DMA reads and writes open, host block read in the
                                   first cycle after it, no request until HOST_CTRL.ENABLE, and the
                                   host port working again once enabled
@@ -760,10 +773,13 @@ test-top-drain_repeat, -min         three, four and five transmit resets of one 
 test-top-drain_host                 27 TT, RC and BE frames from three ports waiting at port 8
                                     behind a held AXI4 write address channel when
                                     HOST_CTRL.ENABLE is cleared and set again by two writes:
-                                    port 8 up again within 5 us, every waiting frame drained
-                                    and counted CNT_DROP_DRAIN except at most one that port 8
-                                    may have begun to write, and 18 frames of the same streams
-                                    committed right after the return each written once, in order
+                                    port 8 up again within 5 us, the frames whose write address
+                                    was offered on the bus by the time the clear is answered
+                                    (at most eight) completed into those buffers and counted
+                                    CNT_TX_FRAMES, every other waiting frame drained and
+                                    counted CNT_DROP_DRAIN, and 18 frames of the same streams
+                                    committed right after the return, while the write channel
+                                    stays held 1 to 4 us more, each written once, in order
 =================================== ==========================================================
 
 ``scripts/pcap_check.py`` decodes the capture of every port with tshark after
@@ -1722,13 +1738,14 @@ without counters, with the flags of their own fragments.
 9.2 Measured times
 ------------------
 
-``make ci`` counts 139 targets: ``lint``, ``elab`` and ``formal``, 14 unit
-targets, 120 top-level targets, ``coverage`` and ``mutants``. The run below
-was made on 137 targets, before ``test-top-fault_time`` and its ``-min`` run
-were added. One run of ``.ci/run`` on a fresh clone on eight cores, beside
-two layouts, took 82 minutes of wall time and 272 CPU-minutes, with the
-prebuild at 805 s (2,005 CPU-s), the formal proofs at 649 CPU-s and the
-mutant rows at 7.9 minutes (44.4 CPU-minutes). In that run 14 targets were killed by the out-of-memory
+``make ci`` counts 140 targets: ``lint``, ``elab`` and ``formal``, 14 unit
+targets, 121 top-level targets, ``coverage`` and ``mutants``. The run below
+was made on 137 targets, before ``test-top-fault_time``, its ``-min`` run and
+``test-top-host_ring_wait`` were added. One run of ``.ci/run`` on a fresh
+clone on eight cores, beside two layouts, took 82 minutes of wall time and
+272 CPU-minutes, with the prebuild at 805 s (2,005 CPU-s), the formal proofs
+at 649 CPU-s and the mutant rows at 7.9 minutes (44.4 CPU-minutes). In that
+run 14 targets were killed by the out-of-memory
 killer while a layout took 13 GB, and they were run again in the same clone
 before the coverage and mutant steps. No run held to two cores (``taskset
 -c 0,1``) has been made on the present targets.

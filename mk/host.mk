@@ -14,6 +14,10 @@ HOST_WB_NAMES := host_wb_error host_wb_stop
 
 $(eval $(call top_targets,$(HOST_WB_NAMES),,,))
 
+# Receive rings behind a held descriptor fetch or write channel, and rings
+# stopped or without a free descriptor. Port 8 exists only in the full build.
+$(eval $(call top_targets,host_ring_wait,,,))
+
 .PHONY: test-top-host
 test-top-host: $(foreach name,$(HOST_NAMES),test-top-$(name) test-top-$(name)-min)
 

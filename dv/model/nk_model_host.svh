@@ -5,6 +5,9 @@
   // Receive rings of port 8, in the order TT, RC, BE
   localparam int HOST_RINGS = 3;
 
+  // Frames that port 8 may have begun to write to host memory
+  localparam int HOST_BEGUN_MAX = 8;
+
   class nk_host_model extends nk_model;
 
     // Descriptors the host has posted and the port has not used, as buffer
@@ -14,6 +17,11 @@
     bit   rx_counted[HOST_RINGS];
     int   rx_free[HOST_RINGS][$];
     int   rx_ring_drops[HOST_RINGS];
+
+    // Copies waiting at port 8 when its link went down, and the writes to
+    // host memory that had begun then, as seen on the AXI4 bus
+    nk_copy down_copies[$];
+    int     down_begun;
 
     // Receive timestamps are within 0.84 ns of the SFD instant, so any two
     // differ from the model by amounts at most 1.68 ns apart. The model's
@@ -78,6 +86,49 @@
         return;
       end
       void'(rx_free[ring].pop_front());
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Link down of port 8
+    // ------------------------------------------------------------------------
+
+    // Port 8 completes the frames whose write to host memory has begun when
+    // its link goes down, at most HOST_BEGUN_MAX, counts them as sent and
+    // drains every other frame committed before the return. A begun write is
+    // known by its buffer, and the frame it carries only once that buffer is
+    // written back, so the waiting copies stay open until the settle.
+    function void host_link_down(nk_scoreboard board, int begun);
+      down_copies.delete();
+      down_begun = (begun > HOST_BEGUN_MAX) ? HOST_BEGUN_MAX : begun;
+      foreach (board.pending[HOST_PORT][i]) begin
+        nk_copy copy = board.pending[HOST_PORT][i];
+        if (copy.arrived) continue;
+        copy.may   = 1;
+        copy.stale = 1;
+        copy_drained(copy.frame, HOST_PORT);
+        down_copies.push_back(copy);
+      end
+    endfunction
+
+    function int host_down_waiting();
+      return down_copies.size();
+    endfunction
+
+    function int host_down_drains();
+      return down_copies.size() - down_begun;
+    endfunction
+
+    // Counts the outcome of the link down once every begun write has ended.
+    // completed holds the frames found in the buffers of the begun writes.
+    function void host_down_settle(nk_frame completed[$]);
+      for (int i = 0; i < down_begun; i++) begin
+        count(HOST_PORT, CNT_TX_FRAMES);
+        if (i < completed.size()) tx_bytes[HOST_PORT] += completed[i].len();
+      end
+      for (int i = 0; i < host_down_drains(); i++) count(HOST_PORT, CNT_DROP_DRAIN);
+      foreach (down_copies[i]) copy_released(down_copies[i].frame, HOST_PORT, $realtime);
+      down_copies.delete();
+      down_begun = 0;
     endfunction
 
     // Fields of the receive descriptor written back for a frame

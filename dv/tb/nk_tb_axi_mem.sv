@@ -116,6 +116,18 @@ module nk_tb_axi_mem
   // Start address of every read burst, in the order the master gave them
   logic [AXI_ADDR_W-1:0] read_log[$];
 
+  // Every address offered on AW and AR, with the time of its first cycle.
+  // Write data follows an accepted address, so a write is seen first here.
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    realtime               at;
+  } offer_t;
+
+  offer_t write_offers[$];
+  offer_t read_offers[$];
+  bit     aw_waiting;
+  bit     ar_waiting;
+
   typedef struct {
     logic [AXI_ID_W-1:0]   id;
     logic [AXI_ADDR_W-1:0] addr;
@@ -251,6 +263,8 @@ module nk_tb_axi_mem
       read_queue[id].delete();
     end
     read_current       = -1;
+    aw_waiting         = 0;
+    ar_waiting         = 0;
     outstanding_reads  = 0;
     outstanding_writes = 0;
     pair_id            = -1;
@@ -361,6 +375,12 @@ module nk_tb_axi_mem
         requests_since_reset = 0;
       end
       if (i_awvalid === 1'b1 || i_wvalid === 1'b1 || i_arvalid === 1'b1) active_cycles++;
+
+      // Offers, logged once however long they wait
+      if (i_awvalid === 1'b1 && !aw_waiting) write_offers.push_back('{i_awaddr, $realtime});
+      if (i_arvalid === 1'b1 && !ar_waiting) read_offers.push_back('{i_araddr, $realtime});
+      aw_waiting = i_awvalid === 1'b1 && !o_awready;
+      ar_waiting = i_arvalid === 1'b1 && !o_arready;
 
       // Address channels
       if (i_awvalid && o_awready) begin

@@ -587,10 +587,13 @@
   // Port 8 is link down while HOST_CTRL.ENABLE is clear (section 3.2). With
   // the AXI4 write address channel held, TT, RC and BE frames from three
   // ports queue at port 8. HOST_CTRL.ENABLE is cleared and set again by two
-  // register writes, and every queued frame must be drained and counted,
-  // except at most one that port 8 may have begun to write, which may still
-  // complete. Frames of the same streams committed after port 8 is back are
-  // all written to the host, in order.
+  // register writes. A frame whose write address was offered on the bus by
+  // the time the clear is answered has begun its write, and those frames,
+  // at most eight, must be completed into the buffers they were offered for
+  // and counted as sent. Every other waiting frame must be drained and
+  // counted. Frames of the same streams committed right after port 8 is
+  // back, while the channel stays held 1 to 4 us more, must all be written
+  // to the host, in order.
   class drain_host_test extends host_bench;
 
     localparam int SOURCES   = 3;
@@ -608,6 +611,11 @@
       bit          up;
       nk_frame     old[$];
       nk_frame     fresh[$];
+      nk_frame     completed[$];
+      int          begun[$];
+      int          offers_from;
+      int          hold_ns;
+      int          expected_drains;
       logic [31:0] status;
       logic [31:0] drains_before;
       realtime     limit;
@@ -631,6 +639,7 @@
       rd(counter_reg(HOST_PORT, CNT_DROP_DRAIN), drains_before);
 
       // Frames queue at port 8 behind a held write address channel
+      offers_from = nk_tb_top.u_host_mem.write_offers.size();
       nk_tb_top.u_host_mem.aw_ready_pct = 0;
       for (int p = 1; p <= SOURCES; p++) begin
         for (int k = 0; k < PER_CLASS; k++) begin
@@ -647,8 +656,6 @@
       foreach (scoreboard.pending[HOST_PORT][i]) begin
         nk_copy copy = scoreboard.pending[HOST_PORT][i];
         check(!copy.arrived, $sformatf("%s waits at port 8", copy.frame.describe()));
-        copy.may = 1;
-        ref_model.copy_drained(copy.frame, HOST_PORT);
       end
       check(scoreboard.pending[HOST_PORT].size() == old.size(),
             $sformatf("%0d copies wait at port 8, %0d sent", scoreboard.pending[HOST_PORT].size(),
@@ -656,6 +663,17 @@
 
       // Down for two register writes
       wr(REG_HOST_CTRL, 32'h0);
+      rx_writes_offered(offers_from, $realtime, begun);
+      hmodel.host_link_down(scoreboard, begun.size());
+      check(begun.size() <= HOST_BEGUN_MAX,
+            $sformatf("%0d receive descriptors with a write offered at the link down, at most %0d",
+                      begun.size(), HOST_BEGUN_MAX));
+      note($sformatf("%0d write addresses offered while frames queued, AWVALID %0b at the link down",
+                     nk_tb_top.u_host_mem.write_offers.size() - offers_from, nk_tb_top.axi_awvalid));
+      foreach (begun[i]) begin
+        note($sformatf("write to RX ring %0d descriptor %0d offered before the link down",
+                       begun[i] / MAX_RING_SIZE, begun[i] % MAX_RING_SIZE));
+      end
       wr(REG_HOST_CTRL, 32'h1);
       rd(REG_LINK_STATUS, status);
       note($sformatf("LINK_STATUS %03h right after HOST_CTRL.ENABLE was set again", status[8:0]));
@@ -664,9 +682,10 @@
         rd(REG_LINK_STATUS, status);
       end while (!status[HOST_PORT] && $realtime < limit);
       check(status[HOST_PORT], "port 8 up again within 5 us of HOST_CTRL.ENABLE set");
-      nk_tb_top.u_host_mem.aw_ready_pct = 75;
 
-      // The same streams once port 8 is back
+      // The same streams at once, with the write channel held 1 to 4 us more
+      hold_ns = $urandom_range(1000, 4000);
+      note($sformatf("write address channel held %0d ns after the return", hold_ns));
       for (int p = 1; p <= SOURCES; p++) begin
         for (int k = 0; k < 2; k++) begin
           for (int c = 0; c < 3; c++) begin
@@ -675,30 +694,49 @@
           end
         end
       end
+      #(hold_ns * 1ns);
+      nk_tb_top.u_host_mem.aw_ready_pct = 75;
       wait_done(200);
       #(10us);
 
+      // Each begun write completed with a frame that waited at the link down
+      foreach (begun[i]) begin
+        int      ring = begun[i] / MAX_RING_SIZE;
+        int      slot = begun[i] % MAX_RING_SIZE;
+        nk_frame frame = slot_frame[ring][slot];
+        bit      waited = 0;
+        foreach (old[j]) if (old[j] == frame) waited = 1;
+        check(waited, $sformatf("write begun at the link down to RX ring %0d descriptor %0d completed with %s",
+                                ring, slot, frame == null ? "no frame" : frame.describe()));
+        if (waited) completed.push_back(frame);
+      end
+
       // Fates of the frames that waited at the link down
       foreach (old[i]) begin
-        if (old[i].arrived_copies != 0) begin
-          written++;
-          note($sformatf("%s waited at the link down and was written to the host", old[i].describe()));
+        bit in_begun = 0;
+        foreach (completed[j]) if (completed[j] == old[i]) in_begun = 1;
+        if (old[i].arrived_copies == 0) begin
+          drained++;
           continue;
         end
-        drained++;
-        ref_model.count(HOST_PORT, CNT_DROP_DRAIN);
-        foreach (scoreboard.pending[HOST_PORT][j]) begin
-          if (scoreboard.pending[HOST_PORT][j].frame == old[i]) scoreboard.pending[HOST_PORT][j].stale = 1;
-        end
+        written++;
+        check(in_begun && old[i].arrived_copies == 1,
+              $sformatf("%s waited at the link down and was written %0d times, its write %s begun then",
+                        old[i].describe(), old[i].arrived_copies, in_begun ? "had" : "had not"));
       end
-      check(written <= 1, $sformatf("%0d of %0d frames waiting at port 8 written after its link down, at most 1",
-                                    written, old.size()));
+      expected_drains = hmodel.host_down_drains();
+      check(written == hmodel.host_down_waiting() - expected_drains && drained == expected_drains,
+            $sformatf("%0d of %0d frames waiting at port 8 written after its link down and %0d drained, model %0d and %0d",
+                      written, old.size(), drained, hmodel.host_down_waiting() - expected_drains,
+                      expected_drains));
+      hmodel.host_down_settle(completed);
       foreach (fresh[i]) begin
         check(fresh[i].arrived_copies == 1, $sformatf("%s committed after port 8 came back written %0d times",
                                                       fresh[i].describe(), fresh[i].arrived_copies));
       end
-      expect_reg(counter_reg(HOST_PORT, CNT_DROP_DRAIN), EN_STATISTICS ? drains_before + 32'(drained) : 0,
-                 '1, "CNT_DROP_DRAIN of port 8");
+      expect_reg(counter_reg(HOST_PORT, CNT_DROP_DRAIN),
+                 EN_STATISTICS ? drains_before + 32'(expected_drains) : 0, '1,
+                 "CNT_DROP_DRAIN of port 8");
       note($sformatf("port 8: %0d waiting frames drained, %0d written, %0d later frames written",
                      drained, written, fresh.size()));
       host_checks();

@@ -80,6 +80,7 @@
     static logic [47:0] slot_addr[NUM_HOST_RINGS][MAX_RING_SIZE];
     static int          slot_size[NUM_HOST_RINGS][MAX_RING_SIZE];
     static bit          slot_optional[NUM_HOST_RINGS][MAX_RING_SIZE];
+    static nk_frame     slot_frame[NUM_HOST_RINGS][MAX_RING_SIZE];
     static int          next_offset[NUM_HOST_RINGS];
 
     // Receive handling
@@ -339,6 +340,7 @@
       slot_addr[ring][slot] = addr;
       slot_size[ring][slot] = size;
       slot_optional[ring][slot] = 0;
+      slot_frame[ring][slot]    = null;
       if (hmodel.rx_counted[ring - RING_RX_TT]) hmodel.rx_free[ring - RING_RX_TT].push_back(size);
       ring_prod[ring] = (slot + 1) % ring_size[ring];
     endtask
@@ -421,8 +423,46 @@
       else rx_line_bytes += length + 4 + 20;
       rx_last_seen = $realtime;
       rx_frames[ring]++;
+      slot_frame[ring][slot] = frame;
       scoreboard.observe(HOST_PORT, bytes, 1'b0, $realtime, $realtime);
     endtask
+
+    // Receive ring and descriptor whose buffer or descriptor holds an
+    // address, or ring -1. A burst address is aligned to its beat, so a
+    // buffer counts from the beat that holds its first byte.
+    static function void rx_slot_of(logic [47:0] addr, output int ring, output int slot);
+      ring = -1;
+      slot = -1;
+      for (int r = RING_RX_TT; r <= RING_RX_BE; r++) begin
+        for (int s = 0; s < ring_size[r]; s++) begin
+          logic [47:0] desc = ring_base[r] + 48'(32 * s);
+          logic [47:0] first = slot_addr[r][s] & ~48'hF;
+          if ((addr >= first && addr < slot_addr[r][s] + 48'(slot_size[r][s])) ||
+              (addr >= desc && addr < desc + 48'd32)) begin
+            ring = r;
+            slot = s;
+            return;
+          end
+        end
+      end
+    endfunction
+
+    // Receive descriptors with a write offered on the AXI4 bus from the
+    // start of the offer log up to an instant, each listed once as
+    // ring * MAX_RING_SIZE + slot
+    static function void rx_writes_offered(int from, realtime upto, ref int found[$]);
+      found.delete();
+      for (int i = from; i < nk_tb_top.u_host_mem.write_offers.size(); i++) begin
+        int ring;
+        int slot;
+        bit known = 0;
+        if (nk_tb_top.u_host_mem.write_offers[i].at > upto) break;
+        rx_slot_of(nk_tb_top.u_host_mem.write_offers[i].addr, ring, slot);
+        if (ring < 0) continue;
+        foreach (found[j]) if (found[j] == ring * MAX_RING_SIZE + slot) known = 1;
+        if (!known) found.push_back(ring * MAX_RING_SIZE + slot);
+      end
+    endfunction
 
     // Takes every descriptor below CONS and posts the same number again
     static task rx_service();

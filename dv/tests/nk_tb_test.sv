@@ -1274,6 +1274,7 @@ module nk_tb_test
 `include "dv/tests/nk_tb_stamp_tests.svh"
 `include "dv/tests/nk_tb_egress_tests.svh"
 `include "dv/tests/nk_tb_host_wb_tests.svh"
+`include "dv/tests/nk_tb_host_wait_tests.svh"
 `include "dv/tests/nk_tb_sync_tests.svh"
 `include "dv/tests/nk_tb_reset_tests.svh"
 `include "dv/tests/nk_tb_drain_tests.svh"
@@ -1328,6 +1329,7 @@ module nk_tb_test
         if (!found) run_stamp_test(test_name, found);
         if (!found) run_egress_test(test_name, found);
         if (!found) run_host_wb_test(test_name, found);
+        if (!found) run_host_wait_test(test_name, found);
         if (!found) run_sync_test(test_name, found);
         if (!found) run_reset_test(test_name, found);
         if (!found) run_drain_test(test_name, found);
