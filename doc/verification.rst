@@ -168,8 +168,29 @@ test-nk_sched                     the window stream of ports 0 and 6 across forw
                                   the first window that starts L_CATCH core cycles or more after
                                   it, found in the unrolled schedule, must be at the head of the
                                   stream with its VL within L_CATCH core cycles (section 10.4),
-                                  and every later window must fire. In every run no port offers a
-                                  window in the cycle that shows a stepped time or in the next
+                                  and every later window must fire. Three dense runs give ports 0
+                                  and 6 banks with windows exactly 100 ns apart, 100 to 240 ns
+                                  apart, or in runs 100 ns apart with gaps, across the cycle
+                                  boundary too, with up to 4,096 entries and cycles of 10 us to
+                                  1 s, and step 192 times within a cycle, across one, thousands
+                                  and a million boundaries, and back, half of the steps announced
+                                  in the core cycle in which a window starts or one or two cycles
+                                  after it, a third with table reads of one port meanwhile. The
+                                  egress takes every window within L_TT in the cycle in which it
+                                  is offered. After each step the first window offered on each
+                                  port must come within L_CATCH core cycles plus one for each
+                                  table read of that port, repeat no window that has fired or has
+                                  been taken, pass over none and come no earlier than the last
+                                  window whose start the step passed. The first window that starts
+                                  L_CATCH core cycles or more after the step must be offered by
+                                  then, with every window between the two offered in order, and
+                                  each table word read must be the one written. The edge run
+                                  steps in turn forward within the cycle, back across one
+                                  boundary, forward while local time is still behind the latest
+                                  reached and forward to just short of it, each announced in the
+                                  core cycle in which a window starts or one or two cycles after
+                                  it, under the same checks. In every run no port offers a window
+                                  in the cycle that shows a stepped time or in the next
 test-nk_csr                       stand-in units answering at random delays, a unit answering in
                                   the last cycle before the time-out and one cycle later, a unit
                                   that takes a request and never answers, one that never takes it,

@@ -10,7 +10,7 @@ NK_SCHED_TB    := dv/unit/nk_sched/tb_nk_sched.sv
 
 # Runs as test:seed
 NK_SCHED_RUNS := case:1 random:1 random:2 random:3 random:4 random:5 random:6 random:7 \
-                 random:8 bound:1 bound:2
+                 random:8 bound:1 bound:2 dense:1 dense:2 dense:3 edge:1
 
 NK_SCHED_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
                    --timescale 1ns/1ps -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 -j 2

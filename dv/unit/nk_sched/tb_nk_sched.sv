@@ -319,9 +319,9 @@ module tb_nk_sched;
     return 0;
   endfunction
 
-  task automatic step(longint delta);
+  task automatic step(longint delta, bit hold = 1'b1);
     @(negedge clk);
-    while (delta < 0 && back_hold()) @(negedge clk);
+    while (hold && delta < 0 && back_hold()) @(negedge clk);
     apply       = 1'b1;
     apply_delta = delta;
     @(negedge clk);
@@ -609,6 +609,540 @@ module tb_nk_sched;
   endtask
 
   // ==========================================================================
+  // Dense banks after a step
+  // ==========================================================================
+
+  // Windows 100 to 240 ns apart in bank 0, with the length, SYNC bit and
+  // entry of every offset
+  class dense_model extends port_model;
+    longint length   [$];
+    bit     sync     [$];
+    int     index_of [longint];
+
+    function new(int port_index);
+      super.new(port_index);
+      settle_fixed = L_CATCH_NS;
+    endfunction
+
+    function void add(longint at, longint window_len);
+      index_of[at] = offset.size();
+      offset.push_back(at);
+      length.push_back(window_len);
+      vl.push_back(int'($urandom_range(0, 4095)));
+      sync.push_back($urandom_range(0, 7) == 0);
+    endfunction
+
+    function longint cycle_of(longint t);
+      return (t < start) ? -1 : (t - start) / cycle_len;
+    endfunction
+
+    function longint at(longint cycle, int index);
+      return start + cycle * cycle_len + offset[index];
+    endfunction
+
+    // First window that starts after t
+    function longint start_after(longint t);
+      longint cycle;
+      int     low;
+      int     high;
+      int     middle;
+
+      cycle = (t < start) ? 0 : (t - start) / cycle_len;
+      low = 0;
+      high = offset.size();
+      while (low < high) begin
+        middle = (low + high) / 2;
+        if (at(cycle, middle) > t) high = middle;
+        else low = middle + 1;
+      end
+      return (low == offset.size()) ? at(cycle + 1, 0) : at(cycle, low);
+    endfunction
+
+    // Last window of the cycle of t that has started by t, or -1
+    function longint started_by(longint t);
+      longint after;
+
+      if (t < start) return -1;
+      after = start_after(t);
+      if (cycle_of(after) != cycle_of(t)) return at(cycle_of(t), offset.size() - 1);
+      if (after - start - cycle_of(t) * cycle_len == offset[0]) return -1;
+      return at(cycle_of(t), index_of[after - start - cycle_of(t) * cycle_len] - 1);
+    endfunction
+
+    // Entry of a window start, or -1
+    function int index_at(longint t);
+      longint cycle;
+
+      cycle = cycle_of(t);
+      if (cycle < 0 || !index_of.exists(t - start - cycle * cycle_len)) return -1;
+      return index_of[t - start - cycle * cycle_len];
+    endfunction
+  endclass
+
+  // Offsets exactly 100 ns apart (shape 0), 100 to 240 ns apart (shape 1), or
+  // in runs 100 ns apart with random gaps (shape 2). The last window also
+  // starts at least 100 ns before the first of the next cycle.
+  function automatic dense_model dense_bank(int slot, longint cycle_len, int shape, int count);
+    dense_model model;
+    longint     spacing [$];
+    longint     span;
+    longint     extra;
+    longint     first;
+    longint     at;
+    longint     next;
+    longint     gap;
+    int         run;
+
+    model = new(USED_PORT[slot]);
+    model.cycle_len = cycle_len;
+    extra = cycle_len - 100 - 100 * (longint'(count) - 1);
+    span = 0;
+    run = 0;
+    // Runs average 33 windows, so the gaps spread the spare time of the cycle
+    for (int i = 1; i < count; i++) begin
+      case (shape)
+        0: spacing.push_back(100);
+        1: spacing.push_back(longint'($urandom_range(100, 240)));
+        default: begin
+          if (run == 0) begin
+            run = $urandom_range(2, 64);
+            gap = (extra > 0) ? longint'($urandom) % (2 * extra * 33 / longint'(count) + 1) : 0;
+            spacing.push_back(100 + gap);
+          end else begin
+            run--;
+            spacing.push_back(100);
+          end
+        end
+      endcase
+      if (span + spacing[$] > cycle_len - 100) begin
+        void'(spacing.pop_back());
+        break;
+      end
+      span += spacing[$];
+    end
+
+    first = longint'($urandom) % (cycle_len - span);
+    at = first;
+    for (int i = 0; i <= spacing.size(); i++) begin
+      next = (i < spacing.size()) ? at + spacing[i] : first + cycle_len;
+      model.add(at, longint'($urandom_range(10, int'((next - at > 5000) ? 5000 : next - at))));
+      at = next;
+    end
+    return model;
+  endfunction
+
+  task automatic read_word(logic [23:0] addr, output logic [31:0] data);
+    @(negedge clk);
+    req_valid = 1'b1;
+    req       = '{write: 1'b0, addr: addr, wdata: 32'd0};
+    do @(posedge clk); while (!req_ready);
+    @(negedge clk);
+    req_valid = 1'b0;
+    while (!rsp_valid) @(posedge clk);
+    data = rsp.rdata;
+    if (rsp.err) begin
+      csr_errors++;
+      $display("FAIL read %h refused", addr);
+    end
+  endtask
+
+  // Stopped, bank 0 written whole and started ahead of local time
+  task automatic dense_load(dense_model model);
+    int port;
+
+    port = model.port;
+    access (1'b1, port_reg(port, 'h00), 32'd0);
+    for (int i = 0; i < model.offset.size(); i++) begin
+      access (1'b1, entry_addr(port, 0, i, 0), 32'(model.offset[i]));
+      access (1'b1, entry_addr(port, 0, i, 1), 32'(model.length[i]));
+      access (1'b1, entry_addr(port, 0, i, 2), {15'd0, model.sync[i], 4'd0, 12'(model.vl[i])});
+      access (1'b1, entry_addr(port, 0, i, 3), 32'd0);
+    end
+    access (1'b1, port_reg(port, 'h14), 32'(model.cycle_len));
+    access (1'b1, port_reg(port, 'h1C), 32'(model.offset.size()));
+  endtask
+
+  task automatic dense_start(int slot, dense_model model);
+    model.start = now + 20000;
+    access (1'b1, port_reg(model.port, 'h0C), model.start[31:0]);
+    access (1'b1, port_reg(model.port, 'h10), model.start[63:32]);
+    models[slot] = model;
+    access (1'b1, port_reg(model.port, 'h00), 32'd1);
+  endtask
+
+  // Table reads of each port, and the last window taken since a forward step
+  longint table_reads     [NUM_USED];
+  longint dense_last_take [NUM_USED];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < NUM_USED; i++) begin
+        if (req_valid && req_ready && !req.write
+            && req.addr >= entry_addr(USED_PORT[i], 0, 0, 0)
+            && req.addr < entry_addr(USED_PORT[i] + 1, 0, 0, 0)) begin
+          table_reads[i]++;
+        end
+        if (step_valid && step_delta > 0) dense_last_take[i] = 0;
+        if (win_take[USED_PORT[i]]) dense_last_take[i] = longint'(win[USED_PORT[i]].start);
+      end
+    end
+  end
+
+  int dense_passed;
+  int dense_failed;
+  int dense_checks;
+  int dense_first_worst;
+  int dense_reach_worst;
+  int dense_read_steps;
+  int dense_read_most;
+  int dense_passed_offers;
+  int dense_chained;
+  int dense_chain_most;
+  int dense_read_late;
+
+  function automatic void dense_fail(string text);
+    dense_failed++;
+    if (dense_failed <= 20) $display("FAIL %s", text);
+  endfunction
+
+  // Table reads of random words of bank 0, each checked against the entry
+  task automatic dense_reads(int slot, int count);
+    dense_model  model;
+    logic [31:0] data;
+    logic [31:0] expected;
+    int          index;
+    int          word;
+
+    $cast(model, models[slot]);
+    for (int i = 0; i < count; i++) begin
+      index = $urandom_range(0, model.offset.size() - 1);
+      word = $urandom_range(0, 2);
+      case (word)
+        0:       expected = 32'(model.offset[index]);
+        1:       expected = 32'(model.length[index]);
+        default: expected = {15'd0, model.sync[index], 4'd0, 12'(model.vl[index])};
+      endcase
+      read_word(entry_addr(model.port, 0, index, word), data);
+      if (data !== expected) begin
+        dense_fail($sformatf("port %0d entry %0d word %0d read %h, written %h", model.port, index,
+                             word, data, expected));
+      end
+    end
+  endtask
+
+  // The offers of one port from a step until the first window that starts
+  // L_CATCH core cycles or more after it, or until the bound. The floor is
+  // the latest local time reached before the step, or after a backward step
+  // the start of the last window taken if that is later. The first window
+  // offered must not repeat a window at or below the floor, must not pass
+  // the first window that has not started, and must not come before the last
+  // window that the step passed in its cycle. Each later one must follow the
+  // one before it in the bank.
+  task automatic dense_check(int slot, longint floor, longint delta);
+    dense_model  model;
+    int          port;
+    longint      step_cycle;
+    longint      step_ns;
+    logic [95:0] reach;
+    longint      reach_ns;
+    longint      passed_start;
+    longint      expect_start;
+    longint      reads_at_step;
+    longint      elapsed;
+    longint      bound;
+    longint      seen;
+    longint      last_seen;
+    int          index;
+    bit          first_seen;
+    bit          first_good;
+    int          chain;
+    string       where;
+
+    $cast(model, models[slot]);
+    port = model.port;
+    step_cycle = cycles;
+    step_ns = now;
+    reach = local_time + 96'(L_CATCH) * TIME_INC;
+    reach_ns = longint'(reach[95:32]) + longint'(reach[31:0] != 0);
+    expect_start = model.start_after((reach_ns - 1 > floor) ? reach_ns - 1 : floor);
+    passed_start = model.started_by(step_ns);
+    if (passed_start <= floor) passed_start = -1;
+    reads_at_step = table_reads[slot];
+    where = $sformatf("port %0d (cycle %0d ns, %0d entries), step %0d to %0d, floor %0d",
+                      port, model.cycle_len, model.offset.size(), delta, step_ns, floor);
+    dense_checks++;
+    first_seen = 1'b0;
+    last_seen = -1;
+    chain = 0;
+
+    forever begin
+      elapsed = cycles - step_cycle;
+      bound = longint'(L_CATCH) + table_reads[slot] - reads_at_step;
+
+      if (win_valid[port] && longint'(win[port].start) != last_seen) begin
+        seen = longint'(win[port].start);
+        index = model.index_at(seen);
+        if (index < 0) begin
+          dense_fail($sformatf("%s: window %0d offered %0d cycles after is not in the bank",
+                               where, seen, elapsed));
+          return;
+        end
+        if (int'(win[port].vl) != model.vl[index] || longint'(win[port].len) != model.length[index]
+            || win[port].sync != model.sync[index]
+            || longint'(win[port].cycle_len) != model.cycle_len) begin
+          dense_fail($sformatf("%s: window %0d offered with VL %03h, length %0d, SYNC %0d", where,
+                               seen, win[port].vl, win[port].len, win[port].sync));
+        end
+
+        if (!first_seen) begin
+          first_seen = 1'b1;
+          first_good = 1'b1;
+          if (seen <= floor) begin
+            first_good = 1'b0;
+            dense_fail($sformatf("%s: first window %0d offered again", where, seen));
+          end
+          if (seen > model.start_after((now > floor) ? now : floor)) begin
+            first_good = 1'b0;
+            dense_fail($sformatf("%s: first window %0d offered at %0d, window %0d passed over",
+                                 where, seen, now, model.start_after((now > floor) ? now : floor)));
+          end
+          if (delta > 0 && step_ns > floor && seen < model.at(model.cycle_of(step_ns), 0)
+              - model.offset[0]) begin
+            first_good = 1'b0;
+            dense_fail($sformatf("%s: first window %0d lies in a skipped cycle", where, seen));
+          end
+          if (passed_start >= 0 && model.cycle_of(now) == model.cycle_of(step_ns)
+              && (seen < passed_start || (seen > now && model.start_after(step_ns) > now))) begin
+            first_good = 1'b0;
+            dense_fail($sformatf("%s: window %0d passed by the step not offered, first window %0d",
+                                 where, passed_start, seen));
+          end
+          if (first_good) dense_passed++;
+          if (passed_start >= 0 && seen == passed_start) dense_passed_offers++;
+          if (int'(elapsed) > dense_first_worst) dense_first_worst = int'(elapsed);
+        end else if (seen != model.start_after(last_seen)) begin
+          dense_fail($sformatf("%s: window %0d offered after %0d, window %0d passed over", where,
+                               seen, last_seen, model.start_after(last_seen)));
+        end
+        last_seen = seen;
+
+        if (seen == expect_start) begin
+          dense_passed++;
+          if (int'(elapsed) > dense_reach_worst) dense_reach_worst = int'(elapsed);
+          if (elapsed > longint'(L_CATCH)) dense_read_late++;
+          if (chain >= 2) dense_chained++;
+          if (chain > dense_chain_most) dense_chain_most = chain;
+          return;
+        end
+        chain++;
+        if (seen > expect_start) begin
+          dense_fail($sformatf("%s: window %0d not offered, window %0d offered %0d cycles after",
+                               where, expect_start, seen, elapsed));
+          return;
+        end
+      end
+
+      if (elapsed >= bound) begin
+        if (!first_seen) begin
+          dense_fail($sformatf("%s: no window offered within %0d cycles", where, bound));
+        end
+        dense_fail($sformatf("%s: window %0d not offered within %0d cycles", where, expect_start,
+                             bound));
+        // A late catch-up ends before the next step, so each step is judged alone
+        while (!win_valid[port] && cycles - step_cycle < 4_000_000) @(negedge clk);
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // A step landing in the primary port's bank: forward within the cycle,
+  // across one boundary, thousands or a million, back within the cycle,
+  // across one boundary or thousands, and back to the latest local time
+  // reached after a large backward step
+  function automatic longint dense_delta(dense_model model, int kind);
+    longint cycle;
+    longint target;
+    longint delta;
+    longint floor_start;
+    int     index;
+    int     land;
+
+    // Forward, leaving local time behind the latest reached, or to just
+    // before it
+    if (kind == 8) begin
+      return (max_now - now > 400) ? longint'($urandom_range(1, int'(max_now - now - 300))) : 1;
+    end
+    if (kind == 9) begin
+      return (max_now - now > 500) ? max_now - now - longint'($urandom_range(100, 400)) : 1;
+    end
+
+    cycle = model.cycle_of(now);
+    case (kind)
+      0, 4:    cycle += 0;
+      1:       cycle += 1;
+      2:       cycle += 1000 + longint'($urandom_range(0, 4000));
+      3:       cycle += 1_000_000 + longint'($urandom_range(0, 1000));
+      5:       cycle -= 1;
+      6:       cycle -= 1000 + longint'($urandom_range(0, 4000));
+      default: cycle = model.cycle_of(max_now) + longint'($urandom_range(0, 1));
+    endcase
+
+    // Before a window, on or just past its start, before the boundary, or
+    // anywhere in the cycle
+    index = $urandom_range(0, model.offset.size() - 1);
+    land = $urandom_range(0, (kind == 0 || kind == 4) ? 5 : 4);
+    case (land)
+      0, 1:    target = model.at(cycle, index) - longint'($urandom_range(0, 700));
+      2:       target = model.at(cycle, index) + longint'($urandom_range(0, 1));
+      3:       target = model.at(cycle + 1, 0) - model.offset[0] - longint'($urandom_range(1, 300));
+      4:       target = model.at(cycle, 0) - model.offset[0]
+                      + longint'($urandom) % model.cycle_len;
+      default: target = now + ((kind >= 4 && kind <= 6) ? -1 : 1) * longint'($urandom_range(1, 50));
+    endcase
+    delta = target - now;
+
+    if ((kind >= 4 && kind <= 6) && delta >= 0) delta = -longint'($urandom_range(1, 300));
+    if (kind == 0 && delta <= 0) delta = longint'($urandom_range(1, 2000));
+    if (delta <= 0 && !(kind >= 4 && kind <= 6)) delta += model.cycle_len * (1 - delta / model.cycle_len);
+
+    floor_start = 1000;
+    for (int i = 0; i < NUM_USED; i++) begin
+      if (models[i] != null && models[i].start + 1000 > floor_start) floor_start = models[i].start + 1000;
+    end
+    if (now + delta < floor_start) delta = -delta;
+    return delta;
+  endfunction
+
+  // Waits until the next window of the bank starts in the core cycle in which
+  // the step is announced, or lead cycles before it. A window that starts
+  // there has fired, and a step just after it does not pass it.
+  int dense_edges;
+
+  task automatic dense_edge(dense_model model, int lead);
+    longint      next;
+    logic [95:0] next_time;
+
+    next = model.start_after(now + 4 * longint'(lead) + 8);
+    if (next > now + 20000) return;
+    run_until(next - 20);
+    next_time = {next, 32'd0};
+    @(negedge clk);
+    while (next_time > local_time + (96'd1 - 96'(lead)) * TIME_INC) @(negedge clk);
+    dense_edges++;
+  endtask
+
+  // Random steps, or in turn forward within the cycle, back across one
+  // boundary, forward while still behind and forward to just before the
+  // latest local time reached, each announced in the core cycle in which a
+  // window starts or one or two cycles after it
+  task automatic dense_steps(int steps, bit directed);
+    dense_model primary;
+    longint     delta;
+    longint     floor [NUM_USED];
+    int         kind;
+    int         reads;
+    int         read_slot;
+
+    for (int s = 0; s < steps; s++) begin
+      $cast(primary, models[s % NUM_USED]);
+      if (directed) begin
+        kind = (s % 4 == 0) ? 0 : (s % 4 == 1) ? 5 : (s % 4 == 2) ? 8 : 9;
+        dense_edge(primary, (s / 4) % 3);
+      end else begin
+        kind = $urandom_range(0, 6);
+        if (now + 1000 < max_now && $urandom_range(0, 1) == 0) kind = 7;
+        if ($urandom_range(0, 1) == 0) dense_edge(primary, $urandom_range(0, 2));
+      end
+      delta = dense_delta(primary, kind);
+
+      step(delta, 1'b0);
+      for (int i = 0; i < NUM_USED; i++) begin
+        floor[i] = (delta < 0 && dense_last_take[i] > max_now) ? dense_last_take[i] : max_now;
+      end
+      reads = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 40) : 0;
+      read_slot = $urandom_range(0, NUM_USED - 1);
+      if (reads != 0) dense_read_steps++;
+
+      fork
+        dense_check(0, floor[0], delta);
+        dense_check(1, floor[1], delta);
+        begin
+          if (reads != 0) dense_reads(read_slot, reads);
+        end
+      join
+      if (reads > dense_read_most) dense_read_most = reads;
+      run_until(now + longint'($urandom_range(500, 6000)));
+    end
+  endtask
+
+  task automatic dense_pair(longint cycle0, int shape0, int count0, longint cycle1, int shape1,
+                            int count1, int steps, bit directed = 1'b0);
+    dense_model bank [NUM_USED];
+
+    bank[0] = dense_bank(0, cycle0, shape0, count0);
+    bank[1] = dense_bank(1, cycle1, shape1, count1);
+    for (int i = 0; i < NUM_USED; i++) dense_load(bank[i]);
+    max_now = now;
+    dense_last_take = '{default: 0};
+    for (int i = 0; i < NUM_USED; i++) dense_start(i, bank[i]);
+    run_until(bank[0].start + 3000);
+
+    dense_steps(steps, directed);
+    run_until(now + 3000);
+
+    for (int i = 0; i < NUM_USED; i++) begin
+      bank[i].finish(now);
+      $display("port %0d, cycle %0d ns, %0d entries: %0d fired as expected, %0d skipped by steps, %0d either way",
+               bank[i].port, bank[i].cycle_len, bank[i].offset.size(), bank[i].passed,
+               bank[i].skipped, bank[i].either);
+      dense_passed += bank[i].passed;
+      dense_failed += bank[i].failed;
+      models[i] = null;
+      access (1'b1, port_reg(bank[i].port, 'h00), 32'd0);
+    end
+  endtask
+
+  // Cycle lengths from 10 us to 1 s, and one drawn between them
+  function automatic longint dense_cycle();
+    return longint'(10_000) << $urandom_range(0, 16) | longint'($urandom_range(0, 9999));
+  endfunction
+
+  task automatic dense_summary();
+    $display("%0d step checks: first window offered at the latest %0d core cycles after the step, the first at L_CATCH or later at the latest %0d",
+             dense_checks, dense_first_worst, dense_reach_worst);
+    $display("%0d steps just after a window start", dense_edges);
+    $display("%0d steps with table reads, up to %0d, %0d offers past L_CATCH by the reads",
+             dense_read_steps, dense_read_most, dense_read_late);
+    $display("%0d first offers of a window the step passed, %0d with two or more windows offered ahead of the one at L_CATCH, up to %0d",
+             dense_passed_offers, dense_chained, dense_chain_most);
+  endtask
+
+  task automatic test_edge();
+    run_until(100_000);
+    dense_pair(10_000, 0, 100, 1_000_000, 0, DEFAULT_SCHED_DEPTH, 36, 1'b1);
+    dense_pair(1_000_000, 1, DEFAULT_SCHED_DEPTH, 10_000, 1, 100, 36, 1'b1);
+    dense_summary();
+  endtask
+
+  task automatic test_dense();
+    longint cycle0;
+    longint cycle1;
+
+    run_until(100_000);
+    dense_pair(10_000, 0, 100, 10_000, 1, 100, 32);
+    dense_pair(1_000_000, 0, DEFAULT_SCHED_DEPTH, 1_000_000, 1, DEFAULT_SCHED_DEPTH, 32);
+    cycle0 = dense_cycle();
+    cycle1 = dense_cycle();
+    dense_pair(cycle0, 2, $urandom_range(1, DEFAULT_SCHED_DEPTH), cycle1, $urandom_range(0, 2),
+               $urandom_range(1, DEFAULT_SCHED_DEPTH), 32);
+    dense_pair(1_000_000_000, 0, DEFAULT_SCHED_DEPTH, 1_000_000_000, 2, DEFAULT_SCHED_DEPTH, 32);
+    dense_pair(409_600, 0, DEFAULT_SCHED_DEPTH, 40_000, 2, 400, 32);
+    dense_pair(999_999_937, 1, DEFAULT_SCHED_DEPTH, 10_000, 0, 100, 32);
+    dense_summary();
+  endtask
+
+  // ==========================================================================
   // Summary
   // ==========================================================================
 
@@ -634,10 +1168,12 @@ module tb_nk_sched;
 
     if (test == "case") test_case();
     else if (test == "bound") test_bound();
+    else if (test == "dense") test_dense();
+    else if (test == "edge") test_edge();
     else test_random();
 
-    passed = bound_passed;
-    failed = csr_errors + bound_failed + step_offers;
+    passed = bound_passed + dense_passed;
+    failed = csr_errors + bound_failed + step_offers + dense_failed;
     for (int i = 0; i < NUM_USED; i++) begin
       if (models[i] == null) continue;
       models[i].finish(now);
