@@ -145,12 +145,14 @@ keeps every withdrawn window at least T_LOOKAHEAD + W_max after the request,
 so no frame admitted against it can reach the window that replaces it. After
 a step the reached cycle is walked from the last entry that has started, so a
 window whose start has passed can be offered. The walk drops every window at
-or before a floor. At a forward
-step the floor is the latest local time reached before it, and the windows
-taken ahead of the step are offered again, because the egress drops them. At
-a backward step the floor is the latest of that mark, the local time just
-before the step and the start of the last window taken, because the egress
-keeps the windows it has taken and the schedule must not offer them twice.
+or before a floor. At a forward step the floor is the latest local time
+reached before it, and the windows taken ahead of the step are offered again,
+because the egress drops them. At a backward step the floor is the later of
+that mark and the start of the last window taken, because the egress keeps
+the windows it has taken and the schedule must not offer them twice. The
+mark follows local time a cycle late, so in the cycle of the step it holds
+the time of the cycle that announced it. After a backward step it stays put
+until local time passes it again, found from a compare in halves.
 The scheduler also tells the egress when its stream head is current
 (o_win_known), that is when it shows the next window or the walk has found
 none through the look-ahead cycle. From a step until the head has been

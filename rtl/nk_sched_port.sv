@@ -626,14 +626,21 @@ module nk_sched_port
   // Spent windows
   // ==========================================================================
 
-  // The latest local time reached since the start follows now from halves
-  // compared a cycle earlier. A compare made while the mark moved is not
-  // used, because after a backward step it would lower the mark.
+  // The latest local time reached, up to the local time of the previous
+  // cycle. Local time falls only at a backward step, so the mark follows now
+  // until then and holds afterwards until now passes it again. That compare
+  // is made in halves a cycle earlier, and the one made in the cycle of the
+  // step is not used, because it still holds the old mark. In the cycle of a
+  // step the mark therefore includes the cycle that announced the step, in
+  // which a window may have fired.
   logic [TIME_NS_W-1:0] reached_r;
-  logic                 reached_age_r;
+  logic                 behind_r;
+  logic                 behind_age_r;
   logic                 above_hi_gt_r;
   logic                 above_hi_eq_r;
   logic                 above_lo_gt_r;
+  logic                 mark_now;
+  logic [TIME_NS_W-1:0] mark;
   logic [TIME_NS_W-1:0] floor_r;
 
   always_ff @(posedge i_clk) begin
@@ -642,24 +649,46 @@ module nk_sched_port
     above_lo_gt_r <= i_now.ns[31:0] > reached_r[31:0];
   end
 
+  assign mark_now = !behind_r
+                 || (behind_age_r && (above_hi_gt_r || (above_hi_eq_r && above_lo_gt_r)));
+  assign mark = mark_now ? now_ns_r : reached_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reached_r    <= '0;
+      behind_r     <= 1'b0;
+      behind_age_r <= 1'b0;
+    end else begin
+      reached_r    <= mark;
+      behind_age_r <= 1'b1;
+      if (start_run) begin
+        behind_r <= 1'b0;
+      end else if (step_in && i_step_back) begin
+        behind_r     <= 1'b1;
+        behind_age_r <= 1'b0;
+      end else if (mark_now) begin
+        behind_r <= 1'b0;
+      end
+    end
+  end
+
   // Every window at or before the floor has fired, been passed or been taken,
   // so a walk reloaded after a step offers none of them. A forward step takes
   // the mark from before it, so the windows that it passes are still offered
   // and skipped by the egress, and the windows taken ahead of it are offered
   // again, because the egress drops them. A backward step raises the floor to
-  // the latest of the mark, the local time just before the step and the last
-  // window taken, because the egress keeps what it has taken. Its three
-  // compares are made in halves a cycle after the step, and the floor is set
-  // a cycle later, well before the reloaded walk checks a window.
+  // the later of the mark and the last window taken, because the egress keeps
+  // what it has taken. That compare is made in halves a cycle after the
+  // step, and the floor is set a cycle later, well before the reloaded walk
+  // checks a window.
   logic [TIME_NS_W-1:0] take_last_r;
   logic [TIME_NS_W-1:0] back_mark_r;
-  logic [TIME_NS_W-1:0] back_now_r;
   logic [TIME_NS_W-1:0] back_take_r;
   logic [          1:0] back_calc_r;
-  logic [          2:0] back_hi_gt_r;
-  logic [          2:0] back_hi_eq_r;
-  logic [          2:0] back_lo_gt_r;
-  logic [          2:0] back_above;
+  logic                 back_hi_gt_r;
+  logic                 back_hi_eq_r;
+  logic                 back_lo_gt_r;
+  logic                 back_above;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || start_run || (step_in && !i_step_back)) begin
@@ -671,58 +700,33 @@ module nk_sched_port
 
   always_ff @(posedge i_clk) begin
     if (step_in && i_step_back) begin
-      back_mark_r <= reached_r;
-      back_now_r  <= now_ns_r;
+      back_mark_r <= mark;
       back_take_r <= take_last_r;
     end
 
-    // Mark over now, mark over take, now over take
-    back_hi_gt_r <= {back_now_r[63:32] > back_take_r[63:32],
-                     back_mark_r[63:32] > back_take_r[63:32],
-                     back_mark_r[63:32] > back_now_r[63:32]};
-    back_hi_eq_r <= {back_now_r[63:32] == back_take_r[63:32],
-                     back_mark_r[63:32] == back_take_r[63:32],
-                     back_mark_r[63:32] == back_now_r[63:32]};
-    back_lo_gt_r <= {back_now_r[31:0] > back_take_r[31:0],
-                     back_mark_r[31:0] > back_take_r[31:0],
-                     back_mark_r[31:0] > back_now_r[31:0]};
+    back_hi_gt_r <= back_mark_r[63:32] > back_take_r[63:32];
+    back_hi_eq_r <= back_mark_r[63:32] == back_take_r[63:32];
+    back_lo_gt_r <= back_mark_r[31:0] > back_take_r[31:0];
   end
 
-  assign back_above = back_hi_gt_r | (back_hi_eq_r & back_lo_gt_r);
+  assign back_above = back_hi_gt_r || (back_hi_eq_r && back_lo_gt_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      reached_r     <= '0;
-      reached_age_r <= 1'b0;
-      floor_r       <= '0;
-      back_calc_r   <= '0;
+      floor_r     <= '0;
+      back_calc_r <= '0;
     end else begin
-      reached_age_r <= 1'b1;
-      if (start_run) begin
-        reached_r     <= '0;
-        reached_age_r <= 1'b0;
-      end else if (reached_age_r && (above_hi_gt_r || (above_hi_eq_r && above_lo_gt_r))) begin
-        reached_r     <= now_ns_r;
-        reached_age_r <= 1'b0;
-      end
-
       back_calc_r <= {back_calc_r[0], 1'b0};
       if (start_run) begin
         floor_r     <= '0;
         back_calc_r <= '0;
       end else if (step_in && !i_step_back) begin
-        floor_r     <= reached_r;
+        floor_r     <= mark;
         back_calc_r <= '0;
       end else if (step_in) begin
         back_calc_r <= 2'b01;
       end else if (back_calc_r[1]) begin
-        if (back_above[0] && back_above[1]) begin
-          floor_r <= back_mark_r;
-        end else if (!back_above[0] && back_above[2]) begin
-          floor_r <= back_now_r;
-        end else begin
-          floor_r <= back_take_r;
-        end
+        floor_r <= back_above ? back_mark_r : back_take_r;
       end
     end
   end
@@ -1005,6 +1009,15 @@ module nk_sched_port
   a_scan_apart_seek :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     scan_valid && seek_busy |-> scan_bank != seek_rd_bank);
+
+  a_mark_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_r && $past(
+      enable_r
+  ) && $past(
+      enable_r, 2
+  ) |-> reached_r >= $past(
+      reached_r
+  ));
 
   a_gap_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
