@@ -1026,8 +1026,11 @@ taken and has not opened keeps its start in local time and stays reserved
 after a backward step, and the schedule does not offer it again (section
 10.4). After a forward step it is offered and taken again unless the step
 passes its start. A window whose start a forward step passes is skipped
-(section 10.4). It is not reserved, and it is no TT window of the port in
-that cycle.
+(section 10.4) and sends no frame. When it is the last window that has
+started once the catch-up has ended, the schedule offers it and the egress
+takes it as a window that has opened, so the wire stays reserved to its end.
+The windows that the step passes ahead of it have ended by then and are not
+reserved.
 
 6.5 Launch latency and timestamps
 ---------------------------------
@@ -1931,10 +1934,13 @@ which no entry is skipped (section 10.1). A bank whose offsets do not
 increase from entry to entry is walked from its first entry, one entry per
 core cycle, and its first window can come later.
 
-A forward step that moves local time past the start of a window skips that
-window, also when the window lies in the cycle that contains the new local
-time. Its frame stays at the head of its queue for the next window of its VL,
-where the staleness check of section 6.2 applies.
+Local time before a step is its value in the last core cycle before the
+stepped time shows. A window whose start it has reached has fired, and no
+step, forward or backward, offers that window again. A forward step that
+moves local time past the start of a window skips that window, also when the
+window lies in the cycle that contains the new local time. Its frame stays at
+the head of its queue for the next window of its VL, where the staleness
+check of section 6.2 applies.
 
 A forward step can also pass the staging instant of a window without passing
 its start, or drop a window that the egress took before the step with an empty
