@@ -416,11 +416,26 @@ alive outputs, which fall one core cycle ahead of their ready and valid. On
 a core reset the transmit framing and line coder, and the receive packer,
 are held in reset together with the port sides of the crossings.
 
+The pulse crossings from a port into the core (SFD, refusal, fault starts,
+frame ends) take the core reset alone on their core side. The port side sees
+the core reset through a reset synchronizer of the port clock, drops any
+event raised while it sees the core in reset and clears its toggle then. The
+core side stays held until the port side has seen the reset end, plus two
+cycles for metastable settling, so the clear never comes out as an event. A
+port reset clears only an event that still waits at the port side for the
+core side to run, and never moves the toggle, so an event already sent is
+delivered whatever the port reset does. The launch crossing from the core is
+held in reset with the timed transmit crossing. Its core side sees a
+transmit reset only as that crossing's core-side alive output, and its port
+side takes that output and the crossing's port-side alive output with
+asynchronous assertion. A launch sent before the core sees the reset is
+dropped in the hold or delivered once.
+
 The receive front end raises the SFD toggle straight from its pin registers,
-in the cycle after they hold the SFD, and the SFD and refusal toggles are
-cleared by the core reset alone. A frame whose SFD the pin registers took
-before a receive reset therefore always reaches the core as an SFD event,
-even when the reset clears the front end at the next edge. The core side
+in the cycle after they hold the SFD, and the SFD and refusal crossings take
+the core reset alone on their port side too. A frame whose SFD the pin
+registers took before a receive reset therefore always reaches the core as
+an SFD event, even when the reset clears the front end at the next edge. The core side
 holds a count of the frames whose SFD event has arrived and whose first word
 it has not yet taken. When the receive crossing's alive output falls, those
 frames and any SFD event that arrives during the hold are counted as cut,
@@ -438,7 +453,9 @@ enough.
 The MAC counts the frames that it sends. The end of each frame on the
 transmit pins, good or cut, crosses back to the core as a toggle of its
 stream, and the core side of the MAC holds the length of every frame whose
-last word it has taken and whose end has not yet been reported. When the link
+last word it has taken and whose end has not yet been reported. A transmit
+reset does not reach the core side of these crossings, so the end of a frame
+that left the pins before the reset is still reported. When the link
 goes down it waits 192 core cycles for the reports still on their way, counts
 the frames left as drained, and only then lets the core see the link up
 again. The egress counts only the frames that it drops itself, so the MAC and

@@ -2529,7 +2529,8 @@ synchronizers (a few port and core cycles, as in section 3.2). Reception does
 not wait for that. A frame whose start column (XGMII) or first preamble byte
 (GMII) is sampled in the first receive clock cycle after the reset ends, or
 later, is received. A frame whose start fell inside the reset is ignored and
-counted nowhere.
+counted nowhere. A link fault that began before the reset is counted once
+(section 3.6).
 
 12.3 Port transmit reset
 ------------------------
@@ -2544,7 +2545,9 @@ the frame in flight, flushes both transmit FIFOs and drains every queue
 on the wire. The receive side of the port keeps receiving. After the reset
 ends, the port is link up again once the reset has passed the synchronizers,
 and frames committed from then on are sent. Frames committed before it are
-drained, even when the reset lasts one port clock cycle.
+drained, even when the reset lasts one port clock cycle. A frame whose last
+column left the pins whole before the reset is counted CNT_TX_FRAMES
+(section 6.8).
 
 13 Concurrent requests
 ======================

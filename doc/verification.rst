@@ -108,9 +108,9 @@ test-common                       FIFOs in flops (depth 5 and depth 1) and in re
                                   read side, a one-cycle pulse on each side and both sides reset
                                   in mid-traffic, and pulse synchronizers in both directions and
                                   between nearly equal clocks: every pulse delivered once, a
-                                  source reset alone makes no pulse, and a pulse sent in the first
-                                  source cycle after a source reset, or just after a destination
-                                  reset alone, arrives once
+                                  source reset alone makes no pulse, and a pulse sent in the last
+                                  source cycle before a source reset or the first one after it,
+                                  or just after a destination reset alone, arrives once
 test-common-tiled                 the same benches built with ``NK_RAM_TILED``, so that the FIFOs
                                   of 1,024 bits or more run on the tiled macro view with macro
                                   models
@@ -294,10 +294,12 @@ test-top-reset, -min              core, port receive and port transmit resets al
                                   2 while port 3 sends to it. Each port reset falls at a drawn
                                   point 0.1 to 1.57 ns before a core edge, and the edge checkers
                                   of the testbench fail any crossing input of the MAC (transmit
-                                  ready, receive valid and alive, link, transmit valid at the
-                                  port, receive ready at the port) that changes between edges of
-                                  the clock that samples it while the logic behind it is out of
-                                  reset
+                                  ready, receive valid and alive, link, the delivery gate and
+                                  output of each pulse crossing into the core, the send and
+                                  transmit reset view at the source of the launch crossing,
+                                  transmit valid at the port, receive ready at the port) that
+                                  changes between edges of the clock that samples it while the
+                                  logic behind it is out of reset
 test-top-regmap, -min             reset values of the global, lookup and port blocks, read and
                                   write registers with reserved bits reading zero, port CTRL,
                                   read-only registers ignoring writes, SLVERR on unmapped
@@ -1254,12 +1256,18 @@ nk_async_fifo tracked word leaves in order, none lost or      unbounded       pa
               empty; pointers and Gray codes; read data
               stable while stalled; both clocks free, either
               reset at any time (4 x 4 bits)
-nk_sync_pulse every pulse delivered once within three         unbounded       pass   nk_sync_pulse
-              destination edges of leaving the source, a
-              pulse sent while the destination settles held
-              until it runs, no pulse from nothing, output
-              low while the destination is held, either
-              reset at any time
+nk_sync_pulse every pulse delivered once within three         unbounded       pass   nk_sync_pulse_port
+              destination edges of leaving the source, or
+              dropped by a destination reset, a pulse sent
+              while the destination settles held until it
+              runs, no pulse from nothing, output low while
+              the destination is held, either reset at any
+              time, the source seeing the destination reset
+              through its reset synchronizer (port sources)
+nk_sync_pulse the same with the source seeing the             unbounded       pass   nk_sync_pulse_core
+              destination reset as a free signal of its own
+              clock, on time, late or never (the launch
+              crossing)
 nk_queue      register-held queues: tracked frame in order,   bounded   14    pass   nk_queue_register
               count equals the reference and never wraps
 nk_queue      TT queues: tracked frame in order at peek and   bounded   14    pass   nk_queue_tt
@@ -1333,8 +1341,9 @@ Harness         Assumptions
 nk_async_fifo   both resets low in the first step; the write clock is the running
                 clock (the transmit crossings), so the receive crossings' order
                 of sides is covered by test-common only
-nk_sync_pulse   each reset a flop of its own clock, both low at first; a pulse
-                only after the last one was delivered
+nk_sync_pulse   each reset a flop of its own clock, both low at first, and in the
+                core task the source's view of the destination reset low at first;
+                a pulse only after the last one was delivered
 nk_queue        a head cell not enqueued again before this port dequeued, popped
                 or refused it; a dequeue only of a ready queue; one TT request
                 open at a time; a pop names the head of the last response

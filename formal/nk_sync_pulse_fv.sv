@@ -2,11 +2,18 @@
 // nk_sync_pulse_fv.sv : toggle pulse synchronizer proof harness
 // ============================================================================
 
-module nk_sync_pulse_fv (
+module nk_sync_pulse_fv #(
+    // 0: the source sees the destination reset through a reset synchronizer
+    // of its own clock, as a port sees the core reset. 1: as a free signal of
+    // its own clock, which covers the core's view of a transmit reset at the
+    // launch crossing.
+    parameter bit VIEW_FLOP = 1'b0
+) (
     input logic i_src_clk,
     input logic i_dst_clk,
     input logic i_src_rst_req,
     input logic i_dst_rst_req,
+    input logic i_alive_req,
     input logic i_pulse
 );
 
@@ -21,7 +28,7 @@ module nk_sync_pulse_fv (
   logic dst_rst_n_r;
   logic i_src_rst_n;
   logic i_dst_rst_n;
-  logic both_rst_n;
+  logic dst_alive;
   logic pulse;
 
   initial src_rst_n_r = 1'b0;
@@ -37,11 +44,31 @@ module nk_sync_pulse_fv (
 
   assign i_src_rst_n = src_rst_n_r;
   assign i_dst_rst_n = dst_rst_n_r;
-  assign both_rst_n  = i_src_rst_n && i_dst_rst_n;
+
+  if (VIEW_FLOP) begin : g_view_flop
+    // The view may fall or rise at any source edge, late, early or not at
+    // all for a destination reset
+    logic view_r;
+
+    initial view_r = 1'b0;
+
+    always_ff @(posedge i_src_clk) begin
+      view_r <= i_alive_req;
+    end
+
+    assign dst_alive = view_r;
+  end else begin : g_view_sync
+    nk_reset_sync u_dst_alive_sync (
+        .i_clk  (i_src_clk),
+        .i_rst_n(i_dst_rst_n),
+        .o_rst_n(dst_alive)
+    );
+  end
 
   nk_sync_pulse u_sync (
       .i_src_clk  (i_src_clk),
       .i_src_rst_n(i_src_rst_n),
+      .i_dst_alive(dst_alive),
       .i_pulse    (i_pulse),
       .i_dst_clk  (i_dst_clk),
       .i_dst_rst_n(i_dst_rst_n),
@@ -62,46 +89,35 @@ module nk_sync_pulse_fv (
   logic meta;
   logic synced;
   logic last;
-  logic alive_meta;
-  logic alive;
-  logic ready_meta;
-  logic ready;
 
-  assign toggle     = u_sync.toggle_r;
-  assign meta       = u_sync.u_sync.meta_r;
-  assign synced     = u_sync.u_sync.sync_r;
-  assign last       = u_sync.last_r;
-  assign alive_meta = u_sync.u_dst_alive_sync.meta_r;
-  assign alive      = u_sync.u_dst_alive_sync.sync_r;
-  assign ready_meta = u_sync.u_ready_sync.meta_r;
-  assign ready      = u_sync.u_ready_sync.sync_r;
+  assign toggle = u_sync.toggle_r;
+  assign meta   = u_sync.u_sync.meta_r;
+  assign synced = u_sync.u_sync.sync_r;
+  assign last   = u_sync.last_r;
 
+  // The toggle, its two synchronizer flops and the last value seen form one
+  // pipeline. While the destination settles, a flip that the model dropped
+  // must leave it before the destination runs, and one still on the wire
+  // must not have reached the synchronized value.
   always_comb begin
     a_release_step : assert (!u_sync.u_rst_sync.sync_r || u_sync.u_rst_sync.meta_r);
-    a_alive_step : assert (!alive || alive_meta);
-    if (u_sync.dst_rst_n) begin
-      a_settle_step : assert (!u_sync.settle_r[1] || u_sync.settle_r[0]);
-    end
-    // The source sees the destination running only while it runs
-    if (i_src_rst_n && i_dst_rst_n) begin
-      a_ready_meta_step : assert (!(alive_meta && ready_meta) || u_sync.run);
-      a_ready_step : assert (!(alive && ready) || u_sync.run);
-    end
-    if (both_rst_n && u_sync.u_rst_sync.meta_r && !u_sync.dst_rst_n) begin
-      a_release_meta_step : assert ((meta == toggle) && !u_sync.on_wire);
-    end
     if (u_sync.dst_active) begin
+      a_settle_step : assert (!u_sync.settle_r[1] || u_sync.settle_r[0]);
       a_one_pulse : assert (!(u_sync.pend_r && u_sync.on_wire));
       a_wait_step : assert ((u_sync.on_wire || u_sync.wait_r == '0) && u_sync.wait_r != '1);
-      if (!u_sync.on_wire) begin
-        a_idle_step :
-        assert ((meta == toggle) && (synced == toggle)
-                              && (!u_sync.settle_r[0] || (last == toggle)));
+      if (!u_sync.settle_r[0]) begin
+        a_settle_first_step :
+        assert (u_sync.on_wire ? (meta != toggle) && (u_sync.wait_r == '0) : (meta == toggle));
+      end else if (!u_sync.settle_r[1]) begin
+        a_settle_last_step :
+        assert (u_sync.on_wire ? (synced != toggle) && (32'(u_sync.wait_r) == 32'(meta == toggle))
+                               : (meta == toggle) && (synced == toggle));
+      end else if (!u_sync.on_wire) begin
+        a_idle_step : assert ((meta == toggle) && (synced == toggle) && (last == toggle));
       end else begin
         a_flight_step :
-        assert (u_sync.run && (last != toggle) && (synced != toggle || meta == toggle)
-                                && (32'(u_sync.wait_r) == 32'(meta == toggle)
-                                    + 32'(synced == toggle)));
+        assert ((last != toggle) && (synced != toggle || meta == toggle)
+                && (32'(u_sync.wait_r) == 32'(meta == toggle) + 32'(synced == toggle)));
       end
     end
   end

@@ -11,10 +11,10 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // the generated simulation model renames it
 lint_off -rule SYMRSVDWORD -file "*" -match "*'queue'"
 
-// Each domain reset is a synchronous reset in its own domain and also the
-// asynchronous input of the reset synchronizers that carry it into the
-// other domains (nk_reset_sync). The core reset does so from the stage of
-// each unit, which the crossings name run_rst_n.
+// The core and transmit resets are synchronous resets in their own domains
+// and also asynchronous inputs of reset synchronizers (nk_reset_sync), the
+// core reset at the port side of every crossing and the transmit reset at
+// the port side of the launch crossing. The core reset does so from the
+// stage of each unit, which the crossings name run_rst_n.
 lint_off -rule SYNCASYNCNET -file "*" -match "*.run_rst_n'"
-lint_off -rule SYNCASYNCNET -file "*" -match "*'i_rx_rst_n'"
 lint_off -rule SYNCASYNCNET -file "*" -match "*'i_tx_rst_n'"

@@ -17,7 +17,7 @@ export NK_MUTANT_DIR := $(abspath $(FORMAL_BUILD))/mutants
 FORMAL_BUFFER_TAIL := nk_buffer_tail:prove nk_buffer_tail:reach
 
 # In the order run, as file or file:task of formal/<file>.sby
-FORMAL_PROOFS := nk_async_fifo nk_sync_pulse \
+FORMAL_PROOFS := nk_async_fifo nk_sync_pulse:port nk_sync_pulse:core \
                  nk_queue:register nk_queue:tt nk_queue:mixed nk_queue:host nk_buffer \
                  nk_sync_mid:close nk_sync_mid:insert $(FORMAL_BUFFER_TAIL) \
                  $(foreach entry,$(FORMAL_EQUIV),$(lastword $(subst :, ,$(entry))))

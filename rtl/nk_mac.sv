@@ -8,8 +8,8 @@ module nk_mac
 #(
     parameter bit GMII = 1'b0
 ) (
-    // Each reset also drives the asynchronous assertion of the reset
-    // synchronizers in the crossings
+    // The core and transmit resets also drive the asynchronous assertion of
+    // reset synchronizers in the crossings
     /* verilator lint_off SYNCASYNCNET */
     input logic i_clk,
     input logic i_rst_n,
@@ -223,12 +223,13 @@ module nk_mac
   );
 
   // One toggle per SFD lane, so the core knows the lane offset at capture.
-  // These toggles and the refusal below are cleared by the core reset alone,
-  // so an event sent as a receive reset starts still reaches the core, which
+  // These crossings and the refusal below take the core reset alone, so an
+  // event raised as a receive reset starts still reaches the core, which
   // counts every frame that it saw start.
   nk_sync_pulse u_sfd_lane0_sync (
       .i_src_clk  (i_rx_clk),
       .i_src_rst_n(core_alive_rx),
+      .i_dst_alive(core_alive_rx),
       .i_pulse    (sfd_lane0_rx),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
@@ -238,6 +239,7 @@ module nk_mac
   nk_sync_pulse u_sfd_lane4_sync (
       .i_src_clk  (i_rx_clk),
       .i_src_rst_n(core_alive_rx),
+      .i_dst_alive(core_alive_rx),
       .i_pulse    (sfd_lane4_rx),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
@@ -287,9 +289,12 @@ module nk_mac
   logic tx_sent;
   logic tx_drain;
 
+  // The core side of every pulse crossing from the port takes the core reset
+  // alone. A port reset drops only a pulse that waits at the port.
   nk_sync_pulse u_local_start_sync (
       .i_src_clk  (i_rx_clk),
       .i_src_rst_n(i_rx_rst_n),
+      .i_dst_alive(core_alive_rx),
       .i_pulse    (local_start),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
@@ -299,6 +304,7 @@ module nk_mac
   nk_sync_pulse u_remote_start_sync (
       .i_src_clk  (i_rx_clk),
       .i_src_rst_n(i_rx_rst_n),
+      .i_dst_alive(core_alive_rx),
       .i_pulse    (remote_start),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
@@ -309,6 +315,7 @@ module nk_mac
   nk_sync_pulse u_refused_sync (
       .i_src_clk  (i_rx_clk),
       .i_src_rst_n(core_alive_rx),
+      .i_dst_alive(core_alive_rx),
       .i_pulse    (refused_rx),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
@@ -394,16 +401,16 @@ module nk_mac
   logic                    timed_rd_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   // Occupancy is not needed on either side of the transmit crossings, and
-  // the port side's state is not needed here
+  // the port side's state of the untimed one is not needed here
   logic     [TX_FIFO_AW:0] untimed_wr_count;
   logic     [TX_FIFO_AW:0] timed_wr_count;
   logic     [TX_FIFO_AW:0] untimed_rd_count;
   logic     [TX_FIFO_AW:0] timed_rd_count;
   logic                    untimed_rd_alive;
-  logic                    timed_rd_alive;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    untimed_alive;
   logic                    timed_alive;
+  logic                    timed_rd_alive;
   logic                    launch_tx;
 
   logic                    untimed_room;
@@ -458,12 +465,16 @@ module nk_mac
       .o_rd_alive(timed_rd_alive)
   );
 
+  // The launch crossing is held in reset with the timed crossing, so the
+  // core sees a transmit reset only when that crossing's core side holds,
+  // and the port side opens again only after that hold has begun
   nk_sync_pulse u_launch_sync (
       .i_src_clk  (i_clk),
       .i_src_rst_n(i_rst_n),
+      .i_dst_alive(timed_alive),
       .i_pulse    (i_ttx_launch),
       .i_dst_clk  (i_tx_clk),
-      .i_dst_rst_n(i_tx_rst_n),
+      .i_dst_rst_n(timed_rd_alive),
       .o_pulse    (launch_tx)
   );
 
@@ -564,6 +575,7 @@ module nk_mac
       .i_rst_n       (i_rst_n),
       .i_tx_clk      (i_tx_clk),
       .i_tx_rst_n    (i_tx_rst_n),
+      .i_core_alive  (core_alive_tx),
       .i_end         (end_tx),
       .i_end_good    (end_good_tx),
       .i_end_timed   (end_timed_tx),

@@ -7,12 +7,10 @@ module nk_mac_tx_count
 (
     input logic i_clk,
     input logic i_rst_n,
-    // The transmit reset also drives the asynchronous assertion of the
-    // reset synchronizers in the pulse crossings
-    /* verilator lint_off SYNCASYNCNET */
     input logic i_tx_clk,
     input logic i_tx_rst_n,
-    /* verilator lint_on SYNCASYNCNET */
+    // Core reset as seen at the transmit clock
+    input logic i_core_alive,
 
     // Frame ends on the pins, in the transmit domain
     input logic i_end,
@@ -69,11 +67,14 @@ module nk_mac_tx_count
     end
   end
 
+  // The core side takes the core reset alone, so a transmit reset never cuts
+  // a report on its way, and a frame whose end left the pins counts as sent
   for (genvar stream = 0; stream < 2; stream++) begin : g_stream_sync
     for (genvar result = 0; result < 2; result++) begin : g_result_sync
       nk_sync_pulse u_end_sync (
           .i_src_clk  (i_tx_clk),
           .i_src_rst_n(i_tx_rst_n),
+          .i_dst_alive(i_core_alive),
           .i_pulse    (end_tx[stream][result]),
           .i_dst_clk  (i_clk),
           .i_dst_rst_n(i_rst_n),

@@ -227,10 +227,8 @@ if {[llength $pointer_sync] > 0} {
 # The asynchronous clear pins that a reset port reaches belong to the flops
 # of nk_reset_sync, in its own and in other clock domains. Their release is
 # resampled by two local flops, so the recovery and removal checks from the
-# port are cut. Otherwise the port delay of a PHY reset (40 percent of its
-# 6.4 ns period) is counted against the 1.667 ns crossing bound into
-# core_clk, which no placement can meet. The synchronous uses of the same
-# ports keep their port delays.
+# port are cut. The synchronous uses of the same ports keep their port
+# delays.
 set reset_ports [get_ports -quiet {i_core_rst_n i_rx_rst_n* i_tx_rst_n* i_rst_n}]
 if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports -to [all_registers -async_pins]

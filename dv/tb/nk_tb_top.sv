@@ -364,6 +364,55 @@ module nk_tb_top
                  u_dut.g_mac[p].u_mac.u_tx_count.i_link})
     );
 
+    // Each pulse crossing into the core is watched at its delivery gate
+    // (run) as well as its output, because a gate that falls between edges
+    // cuts any event that it delivers in that cycle
+    nk_tb_edge_check #(
+      .WIDTH (10),
+      .PORT  (p),
+      .NAME  ("receive pulse crossings at the core")
+    ) u_rx_pulse (
+      .i_clk   (core_clk),
+      .i_rst_n (core_rst_n),
+      .i_sig   ({u_dut.g_mac[p].u_mac.u_sfd_lane0_sync.run,
+                 u_dut.g_mac[p].u_mac.u_sfd_lane0_sync.o_pulse,
+                 u_dut.g_mac[p].u_mac.u_sfd_lane4_sync.run,
+                 u_dut.g_mac[p].u_mac.u_sfd_lane4_sync.o_pulse,
+                 u_dut.g_mac[p].u_mac.u_refused_sync.run,
+                 u_dut.g_mac[p].u_mac.u_refused_sync.o_pulse,
+                 u_dut.g_mac[p].u_mac.u_local_start_sync.run,
+                 u_dut.g_mac[p].u_mac.u_local_start_sync.o_pulse,
+                 u_dut.g_mac[p].u_mac.u_remote_start_sync.run,
+                 u_dut.g_mac[p].u_mac.u_remote_start_sync.o_pulse})
+    );
+
+    for (genvar stream = 0; stream < 2; stream++) begin : g_stream
+      for (genvar result = 0; result < 2; result++) begin : g_result
+        nk_tb_edge_check #(
+          .WIDTH (2),
+          .PORT  (p),
+          .NAME  ("frame end crossing at the core")
+        ) u_end (
+          .i_clk   (core_clk),
+          .i_rst_n (core_rst_n),
+          .i_sig   ({u_dut.g_mac[p].u_mac.u_tx_count.g_stream_sync[stream].g_result_sync[result].u_end_sync.run,
+                     u_dut.g_mac[p].u_mac.u_tx_count.g_stream_sync[stream].g_result_sync[result].u_end_sync.o_pulse})
+        );
+      end
+    end
+
+    // The core side of the launch crossing is its source
+    nk_tb_edge_check #(
+      .WIDTH (2),
+      .PORT  (p),
+      .NAME  ("launch crossing at the core")
+    ) u_launch (
+      .i_clk   (core_clk),
+      .i_rst_n (core_rst_n),
+      .i_sig   ({u_dut.g_mac[p].u_mac.u_launch_sync.send,
+                 u_dut.g_mac[p].u_mac.u_launch_sync.i_dst_alive})
+    );
+
     nk_tb_edge_check #(
       .WIDTH (2),
       .PORT  (p),

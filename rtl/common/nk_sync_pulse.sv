@@ -5,6 +5,9 @@
 module nk_sync_pulse (
     input  logic i_src_clk,
     input  logic i_src_rst_n,
+    // Destination reset as seen at the source clock. A pulse raised while
+    // it is low is dropped.
+    input  logic i_dst_alive,
     input  logic i_pulse,
     input  logic i_dst_clk,
     input  logic i_dst_rst_n,
@@ -16,9 +19,9 @@ module nk_sync_pulse (
   logic                     toggle_r;
   logic                     pend_r;
   logic                     send;
-  logic                     dst_alive_src;
+  logic                     ready_rst_n;
   logic                     ready_src;
-  logic                     both_rst_n;
+  logic                     hold_rst_n;
   logic                     dst_rst_n;
   logic                     toggle_sync;
   logic                     last_r;
@@ -29,40 +32,37 @@ module nk_sync_pulse (
   // Source toggle
   // ==========================================================================
 
-  // The toggle moves only while the destination is seen running, so no
-  // pulse falls into its reset hold. A pulse sent before that waits here, and
-  // one sent while the destination is in reset is dropped. The destination
-  // reset is seen at once, its release two source edges later.
-  nk_reset_sync u_dst_alive_sync (
-      .i_clk  (i_src_clk),
-      .i_rst_n(i_dst_rst_n),
-      .o_rst_n(dst_alive_src)
-  );
+  // The toggle moves only while the destination is seen running. A pulse
+  // raised before that waits here, and one raised while the destination is
+  // seen in reset is dropped, with the toggle cleared. The source reset drops
+  // a waiting pulse only. It neither moves the toggle nor reaches the
+  // destination, so a pulse already sent is delivered.
+  assign ready_rst_n = i_src_rst_n && i_dst_alive;
 
   nk_sync_level #(
       .WIDTH(1)
   ) u_ready_sync (
       .i_clk  (i_src_clk),
-      .i_rst_n(i_src_rst_n),
+      .i_rst_n(ready_rst_n),
       .i_d    (run),
       .o_q    (ready_src)
   );
 
-  assign send = ready_src && dst_alive_src && (i_pulse || pend_r);
+  assign send = ready_src && i_dst_alive && (i_pulse || pend_r);
 
   always_ff @(posedge i_src_clk) begin
-    if (!i_src_rst_n) begin
+    if (!i_dst_alive) begin
       toggle_r <= 1'b0;
-      pend_r   <= 1'b0;
-    end else begin
-      if (send) begin
-        toggle_r <= !toggle_r;
-      end
-      if (send || !dst_alive_src) begin
-        pend_r <= 1'b0;
-      end else if (i_pulse) begin
-        pend_r <= 1'b1;
-      end
+    end else if (send) begin
+      toggle_r <= !toggle_r;
+    end
+  end
+
+  always_ff @(posedge i_src_clk) begin
+    if (!ready_rst_n || send) begin
+      pend_r <= 1'b0;
+    end else if (i_pulse) begin
+      pend_r <= 1'b1;
     end
   end
 
@@ -70,15 +70,16 @@ module nk_sync_pulse (
   // Destination edge detect
   // ==========================================================================
 
-  // Either reset holds the destination while it tracks the toggle. The source
-  // reset can flip the toggle, and that change must not come out as a pulse,
+  // The destination is held while its reset or the source's view of it is
+  // low, and tracks the toggle meanwhile. Neither the clear of the toggle nor
+  // a pulse sent before the source saw the reset may come out of the hold,
   // so the hold is kept for two more cycles to cover metastable settling.
   // The hold also gates the output before the first destination edge.
-  assign both_rst_n = i_src_rst_n && i_dst_rst_n;
+  assign hold_rst_n = i_dst_alive && i_dst_rst_n;
 
   nk_reset_sync u_rst_sync (
       .i_clk  (i_dst_clk),
-      .i_rst_n(both_rst_n),
+      .i_rst_n(hold_rst_n),
       .o_rst_n(dst_rst_n)
   );
 
@@ -115,8 +116,9 @@ module nk_sync_pulse (
   // Pulses sent and delivered are counted modulo two in their own domains,
   // so a difference means one pulse is on its way. The count delivered is
   // set equal to the count sent in every destination edge of the hold, which
-  // drops a pulse caught by a reset. A pulse waiting at the source is
-  // dropped only when the destination is seen in reset.
+  // drops a pulse caught by a destination reset. A pulse waiting at the
+  // source is dropped by the source reset or when the destination is seen in
+  // reset.
   localparam int DELIVERY_EDGES = 3;
 
   logic       dst_active;
@@ -128,10 +130,10 @@ module nk_sync_pulse (
 
   assign on_wire    = sent_r ^ delivered_r;
   assign in_flight  = on_wire || pend_r;
-  assign dst_active = dst_rst_n && both_rst_n;
+  assign dst_active = dst_rst_n && hold_rst_n;
 
   always_ff @(posedge i_src_clk) begin
-    if (send && i_src_rst_n) begin
+    if (send) begin
       sent_r <= !sent_r;
     end
   end

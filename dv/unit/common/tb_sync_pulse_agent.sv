@@ -17,6 +17,7 @@ module tb_sync_pulse_agent #(
   logic dst_clk;
   logic src_rst_n;
   logic dst_rst_n;
+  logic dst_alive;
   logic pulse_in;
   logic pulse_out;
 
@@ -25,9 +26,16 @@ module tb_sync_pulse_agent #(
   int   received;
   int   gap;
 
+  nk_reset_sync u_dst_alive_sync (
+      .i_clk  (src_clk),
+      .i_rst_n(dst_rst_n),
+      .o_rst_n(dst_alive)
+  );
+
   nk_sync_pulse u_dut (
       .i_src_clk  (src_clk),
       .i_src_rst_n(src_rst_n),
+      .i_dst_alive(dst_alive),
       .i_pulse    (pulse_in),
       .i_dst_clk  (dst_clk),
       .i_dst_rst_n(dst_rst_n),
@@ -98,7 +106,7 @@ module tb_sync_pulse_agent #(
     send(PULSES + 1);
     check(received == PULSES + 1, $sformatf("received %0d of %0d", received, PULSES + 1));
 
-    // Source reset alone clears the toggle and must not make a pulse
+    // Source reset alone, with the toggle set, must not make a pulse
     received = 0;
     @(negedge src_clk);
     src_rst_n = 1'b0;
@@ -117,6 +125,19 @@ module tb_sync_pulse_agent #(
     pulse_in = 1'b0;
     #(DST_PERIOD * 8 + SRC_PERIOD * 4);
     check(received == 1, $sformatf("%0d pulses from one sent right after a source reset", received
+          ));
+
+    // A pulse sent in the last source cycle before a source reset arrives
+    received = 0;
+    @(negedge src_clk);
+    pulse_in = 1'b1;
+    @(negedge src_clk);
+    pulse_in  = 1'b0;
+    src_rst_n = 1'b0;
+    repeat (3) @(negedge src_clk);
+    src_rst_n = 1'b1;
+    #(DST_PERIOD * 8);
+    check(received == 1, $sformatf("%0d pulses from one sent right before a source reset", received
           ));
 
     // Destination reset alone, then a pulse once the source has seen the

@@ -166,7 +166,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 8 | The lead check of a generated sync frame is exact only while COMP_DELAY plus one cycle stays below 2^31 ns. | It compares 32 bits of launch minus local time. |
 | 9 | After an AXI error, receive descriptors beyond CONS may already hold a write-back with DONE set. | Completions after the error are discarded to keep CONS in order, and software posts them again before it restarts the ring. |
 | 10 | The proofs on nk_queue, nk_buffer and the sync midpoint are bounded at 13 to 24 cycles, and the guard band has no proof. | The deeper runs did not finish. |
-| 11 | The core side of the pulse crossings from a port into the core (the local and remote fault starts, and the frame ends on the transmit pins that `nk_mac_tx_count` counts) takes that port's reset with asynchronous assertion, and so does the core side of the launch crossing for a transmit reset. A port reset that falls in the core cycle in which such a crossing delivers its event can drop the event, or, with unequal path delays, deliver it to some of its flops only. A CNT_LOCAL_FAULT or CNT_REMOTE_FAULT event can then be lost, or a frame that ended on the transmit pins can be counted CNT_DROP_DRAIN in place of CNT_TX_FRAMES, or the reverse. A launch in that cycle is lost with the transmit reset in any case. | Reasoned from the RTL, not tested. The edge checkers of `test-top-reset` watch the receive, transmit and timed crossings, which take a port reset into the core only through a two-flop synchronizer of the core clock, but not the pulse crossings, and a zero-delay simulation cannot show unequal path delays. The port side of every crossing takes the core reset, and the core's hold on a port reset, with asynchronous assertion, because a stopped port clock must still be cleared, and the port logic that reads that side is held in reset with it. The SFD and refusal crossings take the core reset alone. |
+| 11 | A fault start or frame end that waits at the port for the core side of its pulse crossing, which runs a few port and core cycles after a core reset ends, is dropped by a port reset in that time. Once sent, such an event reaches every core flop that reads it whatever port reset follows, because the core side of the pulse crossings from a port takes the core reset alone. The core side of the launch crossing takes a transmit reset only from the core side of the timed transmit crossing, and a launch sent before the core sees that reset is dropped or delivered once. | No frame ends on the pins while the core side is not yet running, and a fault start then is the only event that can wait. The edge checkers of `test-top-reset` and `test-top-reset_phase` watch the delivery gate and output of every pulse crossing into the core and the source of the launch crossing, and `make formal` proves the synchronizer with the source's view of the destination reset on time, late or missing. A zero-delay simulation cannot show unequal path delays. The port side of every crossing takes the core reset, and the core's hold on a port reset, with asynchronous assertion, because a stopped port clock must still be cleared, and the port logic that reads that side is held in reset with it. |
 | 12 | The register ports of nk_time and nk_sync are ready while their logic is in reset. | The AXI4-Lite slave holds its ready signals low during a core reset. |
 | 13 | A write of SCHED_CTRL or SCHED_SWAP can wait up to about 6.8 us for the gap scan of a bank. | No test walks a bank with thousands of skipped entries. |
 | 14 | The register time-out is tested only in the unit testbench of nk_csr. | No unit of the chip can be made to hang. |
