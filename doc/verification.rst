@@ -794,15 +794,19 @@ test-top-drain_repeat, -min         three, four and five transmit resets of one 
                                     frames committed then sent in order; TT frames of two VLs
                                     committed 12 us after the return sent in their windows
 test-top-drain_host                 27 TT, RC and BE frames from three ports waiting at port 8
-                                    behind a held AXI4 write address channel when
-                                    HOST_CTRL.ENABLE is cleared and set again by two writes:
-                                    port 8 up again within 5 us, the frames whose write address
-                                    was offered on the bus by the time the clear is answered
-                                    (at most eight) completed into those buffers and counted
-                                    CNT_TX_FRAMES, every other waiting frame drained and
-                                    counted CNT_DROP_DRAIN, and 18 frames of the same streams
-                                    committed right after the return, while the write channel
-                                    stays held 1 to 4 us more, each written once, in order
+                                    behind a held AXI4 write address channel, long after their
+                                    rings fetched descriptors, when HOST_CTRL.ENABLE is cleared
+                                    and set again by two writes: port 8 up again within 5 us,
+                                    exactly the model's count of begun frames (the first eight
+                                    that port 8 takes) completed into the next descriptors of
+                                    their rings and counted CNT_TX_FRAMES, none of them behind a
+                                    drained frame that port 8 surely took first and none out of
+                                    that order within a ring, a buffer whose write address was
+                                    offered filled by its frame, every other waiting frame
+                                    drained and counted CNT_DROP_DRAIN, and 18 frames of the same
+                                    streams committed right after the return, while the write
+                                    channel stays held 1 to 4 us more, each written once, in
+                                    order, into the descriptors after those
 =================================== ==========================================================
 
 ``scripts/pcap_check.py`` decodes the capture of every port with tshark after

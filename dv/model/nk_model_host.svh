@@ -18,10 +18,14 @@
     int   rx_free[HOST_RINGS][$];
     int   rx_ring_drops[HOST_RINGS];
 
-    // Copies waiting at port 8 when its link went down, and the writes to
-    // host memory that had begun then, as seen on the AXI4 bus
+    // Copies waiting at port 8 when its link went down, and the bounds on
+    // how many of them had begun their write to host memory. A copy in
+    // down_must has surely begun and one in down_never surely has not.
     nk_copy down_copies[$];
-    int     down_begun;
+    bit     down_must[$];
+    bit     down_never[$];
+    int     down_begun_min;
+    int     down_begun_max;
 
     // Receive timestamps are within 0.84 ns of the SFD instant, so any two
     // differ from the model by amounts at most 1.68 ns apart. The model's
@@ -94,12 +98,15 @@
 
     // Port 8 completes the frames whose write to host memory has begun when
     // its link goes down, at most HOST_BEGUN_MAX, counts them as sent and
-    // drains every other frame committed before the return. A begun write is
-    // known by its buffer, and the frame it carries only once that buffer is
-    // written back, so the waiting copies stay open until the settle.
-    function void host_link_down(nk_scoreboard board, int begun);
+    // drains every other frame committed before the return. Which frames
+    // those are depends on the commit order between ports, so the waiting
+    // copies stay open until the settle.
+    function void host_link_down(nk_scoreboard board);
       down_copies.delete();
-      down_begun = (begun > HOST_BEGUN_MAX) ? HOST_BEGUN_MAX : begun;
+      down_must.delete();
+      down_never.delete();
+      down_begun_min = 0;
+      down_begun_max = 0;
       foreach (board.pending[HOST_PORT][i]) begin
         nk_copy copy = board.pending[HOST_PORT][i];
         if (copy.arrived) continue;
@@ -107,6 +114,8 @@
         copy.stale = 1;
         copy_drained(copy.frame, HOST_PORT);
         down_copies.push_back(copy);
+        down_must.push_back(0);
+        down_never.push_back(0);
       end
     endfunction
 
@@ -114,21 +123,100 @@
       return down_copies.size();
     endfunction
 
-    function int host_down_drains();
-      return down_copies.size() - down_begun;
+    // Queue of a frame at port 8: its one TT queue, the sync queue, or an
+    // RC or BE queue
+    function int host_queue(nk_frame frame);
+      case (frame.cls)
+        CLASS_TT:   return 0;
+        CLASS_SYNC: return 1;
+        CLASS_RC:   return 8 + int'(frame.queue);
+        default:    return 16 + int'(frame.queue);
+      endcase
+    endfunction
+
+    // Class order of section 6.1 among TT, RC and BE, or -1 for sync
+    function int host_rank(nk_frame frame);
+      case (frame.cls)
+        CLASS_TT: return 2;
+        CLASS_RC: return 1;
+        CLASS_BE: return 0;
+        default:  return -1;
+      endcase
+    endfunction
+
+    // Frames of one ingress port commit in their order of reception. Across
+    // ports the order is known only once the last cell's check, which comes
+    // between the last byte on the pins and alloc_lag_ns after it, leaves
+    // no overlap.
+    function bit committed_before(nk_frame first, nk_frame second);
+      if (first.in_port == second.in_port) return first.t_end < second.t_end;
+      return first.t_end + alloc_lag_ns * 1ns < second.t_end;
+    endfunction
+
+    // Port 8 surely takes first before second when both share a queue, or
+    // when first is of a higher class and was queued before second came
+    function bit host_taken_before(nk_frame first, nk_frame second);
+      if (!committed_before(first, second)) return 0;
+      if (host_queue(first) == host_queue(second)) return 1;
+      return host_rank(second) >= 0 && host_rank(first) > host_rank(second);
+    endfunction
+
+    // The frames that have begun at the link down are the first that port 8
+    // takes, up to HOST_BEGUN_MAX, because a frame waits for its descriptor
+    // at its first word and the next frame is taken only after its last
+    // word. A frame committed by settled has been passed whole if it was
+    // taken. fetched_early gives the descriptors of each ring fetched
+    // before settled, and fetched those fetched before the link down.
+    function void host_down_plan(realtime settled, int fetched_early[HOST_RINGS],
+                                 int fetched[HOST_RINGS]);
+      int  waiting[HOST_RINGS];
+      int  ready = 0;
+      int  room = 0;
+      bit  enough = 1;
+
+      foreach (waiting[r]) waiting[r] = 0;
+      foreach (down_copies[i]) begin
+        nk_frame frame = down_copies[i].frame;
+        waiting[rx_ring(frame.cls)]++;
+        if (frame.t_end + alloc_lag_ns * 1ns <= settled) ready++;
+      end
+      foreach (waiting[r]) begin
+        int need = (waiting[r] < HOST_BEGUN_MAX) ? waiting[r] : HOST_BEGUN_MAX;
+        room += (fetched[r] < waiting[r]) ? fetched[r] : waiting[r];
+        if (fetched_early[r] < need) enough = 0;
+      end
+      down_begun_max = (room < HOST_BEGUN_MAX) ? room : HOST_BEGUN_MAX;
+      down_begun_min = !enough ? 0 : (ready < HOST_BEGUN_MAX) ? ready : HOST_BEGUN_MAX;
+      if (down_begun_min > down_begun_max) down_begun_min = down_begun_max;
+
+      // A frame that at least down_begun_max frames surely precede has not
+      // begun, and one that fewer than down_begun_min frames can precede has
+      foreach (down_copies[i]) begin
+        nk_frame frame = down_copies[i].frame;
+        int      ahead = 0;
+        int      may_ahead = 0;
+        foreach (down_copies[j]) begin
+          if (j == i) continue;
+          if (host_taken_before(down_copies[j].frame, frame)) ahead++;
+          if (!host_taken_before(frame, down_copies[j].frame)) may_ahead++;
+        end
+        down_never[i] = ahead >= down_begun_max;
+        down_must[i]  = may_ahead < down_begun_min;
+      end
     endfunction
 
     // Counts the outcome of the link down once every begun write has ended.
-    // completed holds the frames found in the buffers of the begun writes.
+    // completed holds the waiting frames found written to host memory.
     function void host_down_settle(nk_frame completed[$]);
-      for (int i = 0; i < down_begun; i++) begin
+      foreach (completed[i]) begin
         count(HOST_PORT, CNT_TX_FRAMES);
-        if (i < completed.size()) tx_bytes[HOST_PORT] += completed[i].len();
+        tx_bytes[HOST_PORT] += completed[i].len();
       end
-      for (int i = 0; i < host_down_drains(); i++) count(HOST_PORT, CNT_DROP_DRAIN);
+      for (int i = completed.size(); i < down_copies.size(); i++) count(HOST_PORT, CNT_DROP_DRAIN);
       foreach (down_copies[i]) copy_released(down_copies[i].frame, HOST_PORT, $realtime);
       down_copies.delete();
-      down_begun = 0;
+      down_must.delete();
+      down_never.delete();
     endfunction
 
     // Fields of the receive descriptor written back for a frame

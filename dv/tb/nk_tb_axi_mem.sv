@@ -128,6 +128,16 @@ module nk_tb_axi_mem
   bit     aw_waiting;
   bit     ar_waiting;
 
+  // Every read burst whose last beat has been given, with its start address
+  // and length. RREADY is held high, so the beat is taken at the next edge.
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           beats;
+    realtime               at;
+  } answer_t;
+
+  answer_t read_answers[$];
+
   typedef struct {
     logic [AXI_ID_W-1:0]   id;
     logic [AXI_ADDR_W-1:0] addr;
@@ -484,6 +494,7 @@ module nk_tb_axi_mem
           read_queue[id][0].beat++;
           read_current = id;
           if (read_queue[id][0].beat == read_queue[id][0].beats) begin
+            read_answers.push_back('{burst.start, burst.beats, $realtime});
             void'(read_queue[id].pop_front());
             read_current = -1;
             outstanding_reads--;

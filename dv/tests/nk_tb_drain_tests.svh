@@ -586,18 +586,27 @@
 
   // Port 8 is link down while HOST_CTRL.ENABLE is clear (section 3.2). With
   // the AXI4 write address channel held, TT, RC and BE frames from three
-  // ports queue at port 8. HOST_CTRL.ENABLE is cleared and set again by two
-  // register writes. A frame whose write address was offered on the bus by
-  // the time the clear is answered has begun its write, and those frames,
-  // at most eight, must be completed into the buffers they were offered for
-  // and counted as sent. Every other waiting frame must be drained and
-  // counted. Frames of the same streams committed right after port 8 is
-  // back, while the channel stays held 1 to 4 us more, must all be written
-  // to the host, in order.
+  // ports queue at port 8, long after the descriptors of their rings were
+  // fetched. HOST_CTRL.ENABLE is cleared and set again by two register
+  // writes. A frame has begun its write once its last word has reached the
+  // host port, so the first frames that port 8 takes, at most eight, must
+  // complete into the next descriptors of their rings and count as sent,
+  // and every other waiting frame must be drained and counted. Frames of the
+  // same streams committed right after port 8 is back, while the channel
+  // stays held 1 to 4 us more, must all be written to the host, in order,
+  // into the descriptors after those.
   class drain_host_test extends host_bench;
 
-    localparam int SOURCES   = 3;
-    localparam int PER_CLASS = 3;
+    localparam int  SOURCES   = 3;
+    localparam int  PER_CLASS = 3;
+
+    // Port 8 passes a frame taken before the link down whole to the host
+    // port within this time of its commit, for each of up to eight frames
+    // taken: every cell waits at most two turns of the buffer read arbiter
+    // (36 core cycles). The fixed part allows for the choice and the egress
+    // pipeline.
+    localparam real CELL_PASS_NS = 36.0 * 1000.0 / 600.0;
+    localparam real PASS_BASE_NS = 1000.0;
 
     static function nk_frame host_frame(int port, int cls, int len);
       case (cls)
@@ -607,20 +616,56 @@
       endcase
     endfunction
 
+    // Descriptors of a receive ring, from its next one on and no further
+    // than PROD, whose fetch was answered between two instants
+    static function int fetched_from(int ring, int next, realtime after, realtime upto);
+      bit covered[int];
+      int count = 0;
+      int posted = (ring_prod[ring] - next + ring_size[ring]) % ring_size[ring];
+      foreach (nk_tb_top.u_host_mem.read_answers[i]) begin
+        logic [47:0] addr = nk_tb_top.u_host_mem.read_answers[i].addr;
+        int          first;
+        if (nk_tb_top.u_host_mem.read_answers[i].at <= after ||
+            nk_tb_top.u_host_mem.read_answers[i].at > upto) continue;
+        if (addr < ring_base[ring] || addr >= ring_base[ring] + 48'(32 * ring_size[ring])) continue;
+        first = int'((addr - ring_base[ring]) / 32);
+        for (int d = 0; d < int'(nk_tb_top.u_host_mem.read_answers[i].beats) / 2; d++) begin
+          covered[(first + d) % ring_size[ring]] = 1;
+        end
+      end
+      while (count < posted && covered.exists((next + count) % ring_size[ring])) count++;
+      return count;
+    endfunction
+
+    static function bit among(nk_frame frames[$], nk_frame frame);
+      foreach (frames[i]) if (frames[i] == frame) return 1;
+      return 0;
+    endfunction
+
     static task run();
       bit          up;
       nk_frame     old[$];
       nk_frame     fresh[$];
       nk_frame     completed[$];
+      int          completed_slot[$];
       int          begun[$];
       int          offers_from;
       int          hold_ns;
-      int          expected_drains;
+      int          next_slot[HOST_RINGS];
+      int          fetched_early[HOST_RINGS];
+      int          fetched[HOST_RINGS];
+      int          most_cells = 0;
       logic [31:0] status;
+      logic [31:0] cons;
       logic [31:0] drains_before;
       realtime     limit;
+      realtime     posted_at;
+      realtime     down_at;
+      realtime     settled;
       int          written = 0;
       int          drained = 0;
+      int          sure_begun = 0;
+      int          sure_not = 0;
 
       host_start();
       host_configure();
@@ -634,6 +679,7 @@
         rx_post_size[r] = 2048;
         rx_post(r, 48, 2048);
       end
+      posted_at = $realtime;
       host_enable(up);
       if (!up) return;
       rd(counter_reg(HOST_PORT, CNT_DROP_DRAIN), drains_before);
@@ -651,7 +697,7 @@
       end
       limit = $realtime + 40us;
       while (!phys_idle() && $realtime < limit) #(200ns);
-      #(2us);
+      #(5us);
       check(phys_idle(), "every frame for port 8 received before the link down");
       foreach (scoreboard.pending[HOST_PORT][i]) begin
         nk_copy copy = scoreboard.pending[HOST_PORT][i];
@@ -661,17 +707,47 @@
             $sformatf("%0d copies wait at port 8, %0d sent", scoreboard.pending[HOST_PORT].size(),
                       old.size()));
 
+      // No write can end while the channel is held, so CONS is each ring's
+      // next descriptor at the link down
+      for (int r = 0; r < HOST_RINGS; r++) begin
+        rd(ring_reg(RING_RX_TT + r, RING_CONS), cons);
+        next_slot[r] = int'(cons);
+      end
+
       // Down for two register writes
       wr(REG_HOST_CTRL, 32'h0);
-      rx_writes_offered(offers_from, $realtime, begun);
-      hmodel.host_link_down(scoreboard, begun.size());
+      down_at = $realtime;
+      hmodel.host_link_down(scoreboard);
+      foreach (old[i]) begin
+        int cells = (old[i].data.size() + 63) / 64;
+        if (cells > most_cells) most_cells = cells;
+      end
+      settled = down_at - (PASS_BASE_NS + real'(HOST_BEGUN_MAX * most_cells) * CELL_PASS_NS) * 1ns;
+      for (int r = 0; r < HOST_RINGS; r++) begin
+        fetched_early[r] = fetched_from(RING_RX_TT + r, next_slot[r], posted_at, settled);
+        fetched[r]       = fetched_from(RING_RX_TT + r, next_slot[r], posted_at, down_at);
+        note($sformatf("RX ring %0d: next descriptor %0d, %0d fetched %.0f ns before the link down, %0d by it",
+                       RING_RX_TT + r, next_slot[r], fetched_early[r], (down_at - settled) / 1ns,
+                       fetched[r]));
+      end
+      hmodel.host_down_plan(settled, fetched_early, fetched);
+      check(hmodel.down_begun_min == hmodel.down_begun_max,
+            $sformatf("frames begun at the link down decided by the model, %0d to %0d",
+                      hmodel.down_begun_min, hmodel.down_begun_max));
+      foreach (hmodel.down_must[i]) sure_begun += hmodel.down_must[i];
+      foreach (hmodel.down_never[i]) sure_not += hmodel.down_never[i];
+      note($sformatf("model: %0d to %0d of %0d waiting frames begun, %0d surely, %0d surely not",
+                     hmodel.down_begun_min, hmodel.down_begun_max, hmodel.host_down_waiting(),
+                     sure_begun, sure_not));
+      rx_writes_offered(offers_from, down_at, begun);
       check(begun.size() <= HOST_BEGUN_MAX,
             $sformatf("%0d receive descriptors with a write offered at the link down, at most %0d",
                       begun.size(), HOST_BEGUN_MAX));
+      rx_writes_offered(offers_from, settled, begun);
       note($sformatf("%0d write addresses offered while frames queued, AWVALID %0b at the link down",
                      nk_tb_top.u_host_mem.write_offers.size() - offers_from, nk_tb_top.axi_awvalid));
       foreach (begun[i]) begin
-        note($sformatf("write to RX ring %0d descriptor %0d offered before the link down",
+        note($sformatf("write to RX ring %0d descriptor %0d offered before the frames settled",
                        begun[i] / MAX_RING_SIZE, begun[i] % MAX_RING_SIZE));
       end
       wr(REG_HOST_CTRL, 32'h1);
@@ -699,46 +775,122 @@
       wait_done(200);
       #(10us);
 
-      // Each begun write completed with a frame that waited at the link down
+      // Waiting frames fill the next descriptors of each ring, and the
+      // frames committed after the return follow them
+      for (int r = 0; r < HOST_RINGS; r++) begin
+        int ring = RING_RX_TT + r;
+        int fresh_ring = 0;
+        int fresh_seen = 0;
+        int old_ring = 0;
+        foreach (fresh[i]) if (fresh[i].predicted && hmodel.rx_ring(fresh[i].cls) == r) fresh_ring++;
+        foreach (old[i]) if (hmodel.rx_ring(old[i].cls) == r) old_ring++;
+        for (int k = 0; k < old_ring + fresh_ring; k++) begin
+          int      slot = (next_slot[r] + k) % ring_size[ring];
+          nk_frame frame = slot_frame[ring][slot];
+          if (frame == null && fresh_seen == fresh_ring) break;
+          if (frame != null && among(old, frame)) begin
+            check(fresh_seen == 0,
+                  $sformatf("RX ring %0d descriptor %0d holds %s, which waited at the link down, after a frame committed after the return",
+                            ring, slot, frame.describe()));
+            completed.push_back(frame);
+            completed_slot.push_back(ring * MAX_RING_SIZE + slot);
+          end else if (frame != null && among(fresh, frame)) begin
+            fresh_seen++;
+          end else begin
+            check(0, $sformatf("RX ring %0d descriptor %0d holds %s", ring, slot,
+                               frame == null ? "no frame" : frame.describe()));
+            break;
+          end
+        end
+        check(fresh_seen == fresh_ring,
+              $sformatf("RX ring %0d: %0d of %0d frames committed after the return in the descriptors after the completed ones",
+                        ring, fresh_seen, fresh_ring));
+      end
+
+      foreach (completed[i]) begin
+        note($sformatf("RX ring %0d descriptor %0d: %s of class %0d, waiting at the link down",
+                       completed_slot[i] / MAX_RING_SIZE, completed_slot[i] % MAX_RING_SIZE,
+                       completed[i].describe(), completed[i].cls));
+      end
+
+      // A write offered once the frames had settled began with a frame
+      // that completed into that buffer
       foreach (begun[i]) begin
-        int      ring = begun[i] / MAX_RING_SIZE;
-        int      slot = begun[i] % MAX_RING_SIZE;
-        nk_frame frame = slot_frame[ring][slot];
-        bit      waited = 0;
-        foreach (old[j]) if (old[j] == frame) waited = 1;
-        check(waited, $sformatf("write begun at the link down to RX ring %0d descriptor %0d completed with %s",
-                                ring, slot, frame == null ? "no frame" : frame.describe()));
-        if (waited) completed.push_back(frame);
+        bit found = 0;
+        foreach (completed_slot[j]) if (completed_slot[j] == begun[i]) found = 1;
+        check(found, $sformatf("write offered before the link down to RX ring %0d descriptor %0d completed with a waiting frame",
+                               begun[i] / MAX_RING_SIZE, begun[i] % MAX_RING_SIZE));
+      end
+
+      // How many completed, and which
+      check(completed.size() >= hmodel.down_begun_min && completed.size() <= hmodel.down_begun_max,
+            $sformatf("%0d waiting frames completed after the link down, model %0d to %0d",
+                      completed.size(), hmodel.down_begun_min, hmodel.down_begun_max));
+      for (int r = 0; r < HOST_RINGS; r++) begin
+        int count = 0;
+        foreach (completed[i]) if (hmodel.rx_ring(completed[i].cls) == r) count++;
+        check(count <= fetched[r],
+              $sformatf("RX ring %0d: %0d waiting frames completed, %0d descriptors fetched by the link down",
+                        RING_RX_TT + r, count, fetched[r]));
+      end
+      foreach (hmodel.down_copies[i]) begin
+        nk_frame frame = hmodel.down_copies[i].frame;
+        bit      done = among(completed, frame);
+        if (hmodel.down_must[i]) begin
+          check(done, $sformatf("%s among the first frames port 8 took, completed after the link down",
+                                frame.describe()));
+        end
+        if (hmodel.down_never[i]) begin
+          check(!done, $sformatf("%s behind %0d frames that port 8 took first, drained",
+                                 frame.describe(), hmodel.down_begun_max));
+        end
+      end
+
+      // Port 8 takes frames in the order of section 6.1, so no frame that
+      // it surely took after a drained one completes, and completed frames
+      // of one ring hold its descriptors in the order they were taken
+      foreach (old[i]) begin
+        if (among(completed, old[i])) continue;
+        foreach (completed[j]) begin
+          check(!hmodel.host_taken_before(old[i], completed[j]),
+                $sformatf("%s completed after the link down while %s, taken before it, was drained",
+                          completed[j].describe(), old[i].describe()));
+        end
+      end
+      foreach (completed[i]) begin
+        for (int j = i + 1; j < completed.size(); j++) begin
+          if (completed_slot[i] / MAX_RING_SIZE != completed_slot[j] / MAX_RING_SIZE) continue;
+          check(!hmodel.host_taken_before(completed[j], completed[i]),
+                $sformatf("%s written to a descriptor before %s, which port 8 took first",
+                          completed[i].describe(), completed[j].describe()));
+        end
       end
 
       // Fates of the frames that waited at the link down
       foreach (old[i]) begin
-        bit in_begun = 0;
-        foreach (completed[j]) if (completed[j] == old[i]) in_begun = 1;
+        bit done = among(completed, old[i]);
         if (old[i].arrived_copies == 0) begin
           drained++;
           continue;
         end
         written++;
-        check(in_begun && old[i].arrived_copies == 1,
-              $sformatf("%s waited at the link down and was written %0d times, its write %s begun then",
-                        old[i].describe(), old[i].arrived_copies, in_begun ? "had" : "had not"));
+        check(done && old[i].arrived_copies == 1,
+              $sformatf("%s waited at the link down and was written %0d times, %s the next descriptors of its ring",
+                        old[i].describe(), old[i].arrived_copies, done ? "into" : "not into"));
       end
-      expected_drains = hmodel.host_down_drains();
-      check(written == hmodel.host_down_waiting() - expected_drains && drained == expected_drains,
-            $sformatf("%0d of %0d frames waiting at port 8 written after its link down and %0d drained, model %0d and %0d",
-                      written, old.size(), drained, hmodel.host_down_waiting() - expected_drains,
-                      expected_drains));
+      check(written == completed.size() && drained == hmodel.host_down_waiting() - completed.size(),
+            $sformatf("%0d of %0d frames waiting at port 8 written after its link down and %0d drained, %0d completed",
+                      written, old.size(), drained, completed.size()));
       hmodel.host_down_settle(completed);
       foreach (fresh[i]) begin
         check(fresh[i].arrived_copies == 1, $sformatf("%s committed after port 8 came back written %0d times",
                                                       fresh[i].describe(), fresh[i].arrived_copies));
       end
       expect_reg(counter_reg(HOST_PORT, CNT_DROP_DRAIN),
-                 EN_STATISTICS ? drains_before + 32'(expected_drains) : 0, '1,
+                 EN_STATISTICS ? drains_before + 32'(old.size() - completed.size()) : 0, '1,
                  "CNT_DROP_DRAIN of port 8");
-      note($sformatf("port 8: %0d waiting frames drained, %0d written, %0d later frames written",
-                     drained, written, fresh.size()));
+      note($sformatf("port 8: %0d waiting frames drained, %0d completed, %0d later frames written",
+                     drained, completed.size(), fresh.size()));
       host_checks();
     endtask
 

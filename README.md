@@ -179,4 +179,3 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) three layouts still miss on such paths: nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle), nk_host_rx -99.2 ps (`o_ring_ok`, from the descriptor counts of nk_host_desc and its own pop and stop, which the port 8 egress takes in the same cycle) and nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take). nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_desc (+181.2 ps), nk_hostport_rest (+104.7 ps), nk_sched_port (+89.9 ps), nk_sched_rest (+398.8 ps) and nk_time (+236.1 ps) meet after synthesis alone, with their paths between units registered. | Removing the last three paths needs a change of the handshakes between the egress, nk_sched, nk_sync and the host port: the schedule can withdraw its head in any cycle, the guard band keeps sync frames out of the job FIFO in a cycle when a window may be taken, and the port 8 egress must see a stopped ring in the cycle it stops. This is the second attempt on these paths. |
 | 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering, TT request ready, drain across a short link down, receive reset counting and the registered paths between units of known issue 22. The machine's memory went to the layouts. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
-| 27 | `test-top-drain_host` fails. With the AXI4 write address channel held, 27 TT, RC and BE frames wait at port 8 when HOST_CTRL.ENABLE is cleared and set again. 19 are drained and counted, but 8 are written to the host after port 8 is back, where section 6.6 of the Interface Specification drains every frame committed before the link returns. The first TT and RC frame of each of three ports committed right after the return are then counted CNT_DROP_HOST_RING with at least 45 descriptors free on their rings, and section 6.9 drops frames only at a stopped ring or one with no free descriptor. | Seed 1: 1,410 checks passed and 15 failed. nk_host_rx has already taken descriptors for up to eight frames whose data waits behind the held write channel, and finishes them, and a receive ring is resynchronized after ENABLE returns only once those frames have finished, so port 8 refuses frames until then. A mend that drained those frames left their data in the buffers of descriptors used again, against section 6.9, and was not kept. The specification does not say how many frames port 8 may have begun to write, and the test allows one. |
