@@ -16,7 +16,11 @@ the chip, the frames each port sends and the statistics counters. The
 top-level testbench (``dv/tb``) surrounds the chip with XGMII and GMII link
 partners on their own clocks with offsets within +/-100 ppm, an AXI4-Lite
 driver and an AXI4 host memory. Every simulation starts from random initial
-state with assertions on, and every random test uses a fixed seed.
+state with assertions on, and every random test uses a fixed seed. Verilator
+triggers no edge on an asynchronous clear that is already low at time zero,
+so the simulation model of the reset synchronizer releases its clear for the
+first picosecond. Its fall then clears the crossing sides of a port whose
+clock has not started, as the silicon does.
 
 The host memory answers the DMA master with a set read and write latency,
 random ready and valid on every channel, and read data and write responses
@@ -764,6 +768,12 @@ test-top-reset_phase, -min, -s3     BE, RC and TT both ways on every port while 
                                     again, every frame sent whole matches the model, the
                                     counters of every port match the model, and the buffer
                                     empties
+test-top-clock_start, -min          every port clock stopped and every port reset low from
+                                    time zero through the first core reset, then each clock
+                                    started at a drawn instant 0.2 to 20 us after it and each
+                                    domain released 8 of its own cycles later: every port
+                                    link up, and BE and RC frames both ways on every port
+                                    matching the model
 test-top-csr_sweep, -min            reads of every unit and of tables under their sweep from
                                     the first cycle after a core reset, answered OKAY with reset
                                     values inside half the register time-out, no fault record

@@ -1,8 +1,9 @@
 # ============================================================================
-# top_reset.mk : port resets at any phase of the core clock
+# top_reset.mk : port resets and late port clocks
 # ============================================================================
 
-RESET_NAMES := reset_phase
+# clock_start holds every port clock stopped through the first core reset
+RESET_NAMES := reset_phase clock_start
 
 $(eval $(call top_targets,$(RESET_NAMES),,$(RESET_NAMES),))
 

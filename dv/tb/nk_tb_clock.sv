@@ -10,6 +10,7 @@ module nk_tb_clock #(
 );
 
   real ppm = 0.0;
+  bit  run = 1'b1;
 
   // Each edge is placed at its own instant, kept in a real, so that the
   // femtosecond rounding of every delay does not add up. With 1/600 MHz it
@@ -20,6 +21,14 @@ module nk_tb_clock #(
     next_edge = PHASE_NS + PERIOD_NS * (1.0 + ppm * 1.0e-6) * 0.5;
     forever begin
       #(next_edge - $realtime);
+
+      // A stopped clock stays low and rises half a period after it is let run
+      if (!o_clk && !run) begin
+        wait (run);
+        next_edge = $realtime + PERIOD_NS * (1.0 + ppm * 1.0e-6) * 0.5;
+        continue;
+      end
+
       o_clk = ~o_clk;
       next_edge += PERIOD_NS * (1.0 + ppm * 1.0e-6) * 0.5;
     end

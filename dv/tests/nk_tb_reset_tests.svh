@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_tb_reset_tests.svh : port resets at any phase of the core clock
+// nk_tb_reset_tests.svh : port resets and late port clocks
 // ============================================================================
 
   // ==========================================================================
@@ -537,6 +537,88 @@
   endclass
 
   // ==========================================================================
+  // Port clocks that start after the core reset
+  // ==========================================================================
+
+  // No port clock runs from time zero until after the first core reset, as
+  // on a board whose PHYs come up after the switch, and every port reset is
+  // low from time zero. The core reset alone must clear the port side of
+  // every crossing (Interface Specification, section 12.1). The receive and
+  // transmit clocks of each port then start at drawn instants up to 20 us
+  // after the core reset ends, each domain leaves its reset 8 of its own
+  // cycles after its clock starts, and BE and RC frames cross every port
+  // both ways.
+  class clock_start_test extends bench;
+
+    localparam int START_MIN_NS = 200;
+    localparam int START_MAX_NS = 20000;
+
+    static task run();
+      int          start_ns[NUM_NET_PORTS][2];
+      int unsigned expected[NUM_NET_PORTS];
+
+      for (int p = 0; p < NUM_NET_PORTS; p++) begin
+        set_port_clock(p, 1'b0, 1'b0);
+        set_port_clock(p, 1'b1, 1'b0);
+      end
+
+      load_case("reset");
+      ref_model = new(EN_LEARNING, EN_HOSTPORT, EN_RC_POLICING, EN_RESIDENCE, EN_STATISTICS,
+                      PORT_GMII, NUM_CELLS, BE_TABLE_SETS);
+      env_init(ref_model);
+      for (int p = 0; p < NUM_NET_PORTS; p++) ref_model.link_up[p] = 1'b1;
+      ref_model.link_up[HOST_PORT] = 1'b0;
+      for (int p = 0; p < NUM_NET_PORTS; p++) begin
+        set_port_ppm(p, real'($urandom_range(0, 200)) - 100.0, real'($urandom_range(0, 200)) - 100.0);
+        start_ns[p][0] = $urandom_range(START_MIN_NS, START_MAX_NS);
+        start_ns[p][1] = $urandom_range(START_MIN_NS, START_MAX_NS);
+      end
+
+      #(100ns);
+      nk_tb_top.reset_core(32);
+
+      // Clocks start one at a time
+      for (int p = 0; p < NUM_NET_PORTS; p++) begin
+        for (int transmit = 0; transmit < 2; transmit++) begin
+          fork
+            automatic int port = p;
+            automatic int tx = transmit;
+            begin
+              #(start_ns[port][tx] * 1ns);
+              set_port_clock(port, tx[0], 1'b1);
+              if (tx != 0) nk_tb_top.reset_tx(port, 8);
+              else nk_tb_top.reset_rx(port, 8);
+            end
+          join_none
+        end
+      end
+      wait fork;
+      for (int p = 0; p < NUM_NET_PORTS; p++) begin
+        note($sformatf("port %0d receive clock started %0d ns and transmit clock %0d ns after the core reset",
+                       p, start_ns[p][0], start_ns[p][1]));
+      end
+
+      wait_init_done();
+      pcap_open(out_folder);
+      configure_standard();
+      wait_link(9'h0FF);
+
+      // Every port sends to its partner and receives from it
+      foreach (case_frames[i]) begin
+        if (case_frames[i].phase == 0) expected[partner(case_frames[i].in_port)]++;
+      end
+      send_phase(0);
+      wait_done();
+      for (int p = 0; p < NUM_NET_PORTS; p++) begin
+        check(scoreboard.received[p] == expected[p],
+              $sformatf("port %0d sent %0d frames after its clocks started late, expected %0d",
+                        p, scoreboard.received[p], expected[p]));
+      end
+    endtask
+
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -544,6 +626,7 @@
     found = 1;
     case (name)
       "reset_phase": reset_phase_test::run();
+      "clock_start": clock_start_test::run();
       default:       found = 0;
     endcase
   endtask

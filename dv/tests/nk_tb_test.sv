@@ -287,6 +287,20 @@ module nk_tb_test
       endcase
     endtask
 
+    // A stopped port clock stays low until it is let run again
+    static task set_port_clock(int port, bit transmit, bit run);
+      case (port)
+        0: if (transmit) nk_tb_top.g_clock[0].u_tx_clock.run = run; else nk_tb_top.g_clock[0].u_rx_clock.run = run;
+        1: if (transmit) nk_tb_top.g_clock[1].u_tx_clock.run = run; else nk_tb_top.g_clock[1].u_rx_clock.run = run;
+        2: if (transmit) nk_tb_top.g_clock[2].u_tx_clock.run = run; else nk_tb_top.g_clock[2].u_rx_clock.run = run;
+        3: if (transmit) nk_tb_top.g_clock[3].u_tx_clock.run = run; else nk_tb_top.g_clock[3].u_rx_clock.run = run;
+        4: if (transmit) nk_tb_top.g_clock[4].u_tx_clock.run = run; else nk_tb_top.g_clock[4].u_rx_clock.run = run;
+        5: if (transmit) nk_tb_top.g_clock[5].u_tx_clock.run = run; else nk_tb_top.g_clock[5].u_rx_clock.run = run;
+        6: if (transmit) nk_tb_top.g_clock[6].u_tx_clock.run = run; else nk_tb_top.g_clock[6].u_rx_clock.run = run;
+        default: if (transmit) nk_tb_top.g_clock[7].u_tx_clock.run = run; else nk_tb_top.g_clock[7].u_rx_clock.run = run;
+      endcase
+    endtask
+
     // ========================================================================
     // Frames from the generator
     // ========================================================================

@@ -295,9 +295,9 @@ module nk_async_fifo
 `ifndef SYNTHESIS
   // The checks hold while no clear is in progress. A reset of the free side
   // alone leaves every pointer as it is until the running side holds. The
-  // running side's raw reset also disables them, because an edge-triggered
-  // model of the reset synchronizer is not cleared before its first clock
-  // edge when the reset is low from time zero.
+  // running side's raw reset also disables them, because its synchronously
+  // reset flops keep their random initial values until the first clock edge
+  // of a reset that is low from time zero.
   logic wr_active;
   logic rd_active;
   logic run_clear_last_r;

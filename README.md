@@ -77,7 +77,7 @@ receive reset counting and the registered paths between units of known issue
 | Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 99,036 checks | `make test-dispatch-overload` |
 | Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 7.66 ns (round 66), synchronized after 7 integration cycles, mean rate of the nodes +14.1 to +77.0 ppm, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks (RTL before this tree, known issue 23) | `make test-precision` |
 | Precision with every CABLE_DELAY register 20 ns short | 24.13 ns (round 66), 7,639 checks (RTL before this tree, known issue 23) | `make test-precision-short_cable` |
-| Synchronization tests of the test network | 9 of 9 pass (RTL before this tree, known issue 23) | `make test-net-<name>` |
+| Synchronization tests of the test network | 9 of 9 pass (RTL before this tree, known issue 23). The three runs of `make test-net-ci` pass on this tree with 203, 421 and 394 checks. | `make test-net-<name>` |
 | No TT or RC loss under BE overload | passes, 4,373 checks | `make test-top-be_overload` |
 | Host port at 1,518 bytes with 500 ns reads, target 10 Gb/s each way | 19.9 Gb/s to the network, 20.4 Gb/s to the host, register answers within 7 core cycles (bound 8) over 3,422 timed accesses | `make test-top-host_throughput` |
 | Clock steps at random instants under full load, L_STEP rule | passes on seeds 1, 15, 17 and 20 (53,694 checks on seed 1), worst TT error 4.135 ns XGMII and 4.651 ns GMII, with the L_STEP rule applied after every forward step whatever its catch-up | `make test-top-step_load`, `-s15`, `-s17`, `-s20` |
@@ -177,5 +177,5 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
 | 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) three layouts still miss on such paths: nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle), nk_host_rx -99.2 ps (`o_ring_ok`, from the descriptor counts of nk_host_desc and its own pop and stop, which the port 8 egress takes in the same cycle) and nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take). nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_desc (+181.2 ps), nk_hostport_rest (+104.7 ps), nk_sched_port (+89.9 ps), nk_sched_rest (+398.8 ps) and nk_time (+236.1 ps) meet after synthesis alone, with their paths between units registered. | Removing the last three paths needs a change of the handshakes between the egress, nk_sched, nk_sync and the host port: the schedule can withdraw its head in any cycle, the guard band keeps sync frames out of the job FIFO in a cycle when a window may be taken, and the port 8 egress must see a stopped ring in the cycle it stops. This is the second attempt on these paths. |
-| 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering, TT request ready, drain across a short link down, receive reset counting and the registered paths between units of known issue 22. The machine's memory went to the layouts. |
+| 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs other than the three of `make test-net-ci` were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering, TT request ready, drain across a short link down, receive reset counting and the registered paths between units of known issue 22. The machine's memory went to the layouts. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
