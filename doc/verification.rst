@@ -1782,17 +1782,13 @@ without counters, with the flags of their own fragments.
 9.2 Measured times
 ------------------
 
-``make ci`` counts 140 targets: ``lint``, ``elab`` and ``formal``, 14 unit
-targets, 121 top-level targets, ``coverage`` and ``mutants``. The run below
-was made on 137 targets, before ``test-top-fault_time``, its ``-min`` run and
-``test-top-host_ring_wait`` were added. One run of ``.ci/run`` on a fresh
-clone on eight cores, beside two layouts, took 82 minutes of wall time and
-272 CPU-minutes, with the prebuild at 805 s (2,005 CPU-s), the formal proofs
-at 649 CPU-s and the mutant rows at 7.9 minutes (44.4 CPU-minutes). In that
-run 14 targets were killed by the out-of-memory
-killer while a layout took 13 GB, and they were run again in the same clone
-before the coverage and mutant steps. No run held to two cores (``taskset
--c 0,1``) has been made on the present targets.
+``make ci`` counts 142 targets: ``lint``, ``elab`` and ``formal``, 14 unit
+targets, 123 top-level targets, ``coverage`` and ``mutants``. One run of
+``.ci/run`` on a fresh clone on eight cores, beside the full-size synthesis,
+the gate-level synthesis and one layout, took 58 minutes of wall time and
+326 CPU-minutes, with the prebuild at 393 s (2,039 CPU-s), the formal proofs
+at 647 CPU-s and the mutant rows at 8.8 minutes (45.2 CPU-minutes). No run
+held to two cores (``taskset -c 0,1``) has been made on the present targets.
 
 A top-level run costs about the same at any table size, because every core
 and port clock edge evaluates the whole chip model, copies the sampled values

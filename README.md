@@ -69,31 +69,31 @@ receive reset counting and the registered paths between units of known issue
 
 | Target or check | Figure | Make target |
 |---|---|---|
-| Whole CI run, aim 30 minutes | 136 passed, 0 failed, 1 failed as a listed known issue (`test-top-drain_host`), in 82 minutes of wall time and 272 CPU-minutes (prebuild included) on 8 cores beside two layouts. 14 targets were killed by the out-of-memory killer while a layout took 13 GB, and were run again in the same clone before the coverage and mutant steps; all 14 passed | `bash .ci/run` (`make ci`) |
+| Whole CI run, aim 30 minutes | 142 passed, 0 failed, none listed as known issues, in 58 minutes of wall time and 326 CPU-minutes (prebuild included) on 8 cores beside the full-size and gate-level synthesis and one layout | `bash .ci/run` (`make ci`) |
 | Lint, both builds | clean | `make lint` |
 | Elaboration, both builds | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests | 131 targets pass in the CI run, and the listed one fails. `test-top-fault_time` and `test-top-fault_time-min`, added after that run, pass alone (831 checks each) | `make test` |
+| Unit and top-level tests | 137 targets pass in the CI run | `make test` |
 | Dispatch: first word within one port clock of window start plus T_FIX, every port under RC and BE load | 10,184 TT frames, worst 4.131 ns on XGMII (limit 6.4 ns) and 4.389 ns on GMII (limit 8.0 ns), RC and BE offered at 103.6 to 107.9% of line rate on XGMII and 304.6 to 306.9% on GMII, no TT or RC loss, no frame in another class's window, 84,651 checks | `make test-dispatch` |
-| Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 99,036 checks | `make test-dispatch-overload` |
+| Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 98,958 checks | `make test-dispatch-overload` |
 | Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 7.66 ns (round 66), synchronized after 7 integration cycles, mean rate of the nodes +14.1 to +77.0 ppm, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks (RTL before this tree, known issue 23) | `make test-precision` |
 | Precision with every CABLE_DELAY register 20 ns short | 24.13 ns (round 66), 7,639 checks (RTL before this tree, known issue 23) | `make test-precision-short_cable` |
 | Synchronization tests of the test network | 9 of 9 pass (RTL before this tree, known issue 23). The three runs of `make test-net-ci` pass on this tree with 203, 421 and 394 checks. | `make test-net-<name>` |
 | No TT or RC loss under BE overload | passes, 4,373 checks | `make test-top-be_overload` |
-| Host port at 1,518 bytes with 500 ns reads, target 10 Gb/s each way | 19.9 Gb/s to the network, 20.4 Gb/s to the host, register answers within 7 core cycles (bound 8) over 3,422 timed accesses | `make test-top-host_throughput` |
-| Clock steps at random instants under full load, L_STEP rule | passes on seeds 1, 15, 17 and 20 (53,694 checks on seed 1), worst TT error 4.135 ns XGMII and 4.651 ns GMII, with the L_STEP rule applied after every forward step whatever its catch-up | `make test-top-step_load`, `-s15`, `-s17`, `-s20` |
+| Host port at 1,518 bytes with 500 ns reads, target 10 Gb/s each way | 19.9 Gb/s to the network, 20.4 Gb/s to the host, register answers within 7 core cycles (bound 8) over 3,420 timed accesses | `make test-top-host_throughput` |
+| Clock steps at random instants under full load, L_STEP rule | passes on seeds 1, 15, 17 and 20 (53,758 checks on seed 1), worst TT error 4.131 ns XGMII and 4.651 ns GMII, with the L_STEP rule applied after every forward step whatever its catch-up | `make test-top-step_load`, `-s15`, `-s17`, `-s20` |
 | Receive stamps with a step near the SFD | 692 stamps, none outside 0.84 ns | `make test-top-step_stamp` |
 | Held RC head beside short RC and BE traffic | every short gap while the long frame waited carried short frames (90 of 90 XGMII, 28 of 28 GMII), the long frame in 6 of 10 and 4 of 5 long gaps, 5,879 checks | `make test-top-rc_held` |
 | Choice to first word under buffer read contention, bound D_START + 38 ns after the window end | 106.9 ns on XGMII, 102.0 ns on GMII after the window end (68.9 and 64.0 ns after the latest choice, D_START 190 and 200 ns) | `make test-top-dstart_load` |
 | Quota drops on a 4,096-cell build | 406 drops left to timing, 406 counted, random mix passes | `make test-top-random_mix-reduced` |
-| Formal proofs | 13 of 13 pass | `make formal` |
-| Coverage, limit 90% | 97.8% of lines, 96.2% of branches, every cover point hit, no exclusion | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, 28 killed, 2 waived, 44.4 CPU-minutes | `make mutants` |
+| Formal proofs | 14 of 14 pass | `make formal` |
+| Coverage, limit 90% | 97.8% of lines, 96.3% of branches, every cover point hit, no exclusion | `make coverage` |
+| Mutants (deliberate test bugs on copies) | 30 rows, 28 killed, 2 waived, 45.2 CPU-minutes | `make mutants` |
 | Sync startup model | no error in 264 states, the three variants that break a limit fail | `make model` |
-| Full-size synthesis, slow corner, before placement, core at 600 MHz | every clock met, core clock +268.97 ps, no failing endpoint, 1,497,441 cells, 247,670 flops, 5,184 macros (per unit in section 8 of the Verification Plan), 7.4 GB (RTL before this tree, known issue 23) | `make synth` |
+| Full-size synthesis, slow corner, before placement, core at 600 MHz | core clock misses on 3 endpoints, the paths from the pin `i_core_rst_n` through the gates that hold the AXI4-Lite ready outputs low in reset (`o_axil_arready` and `o_axil_awready` -54.95 ps, `o_axil_wready` -5.38 ps, known issue 28). Every other core path meets (worst +280.24 ps) and so does every port clock, the reset paths meet from the pin to the unit stage flops (+983.58 ps setup, +65.94 ps hold) and from them into the units (+1,286.99 ps, +127.39 ps). Hold at the fast corner with ideal clocks is -2.28 ps on core flops that drive register-file write data (50 ps macro hold), which no clock tree is yet there to fix. 1,551,717 cells, 257,503 flops, 5,184 macros, 1 h 44 min and 8.6 GB | `make synth` |
 | Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,472,133 cells, 216,682 flops, 981 macros; Icarus compile 12 minutes and 8.92 GB (RTL before this tree, known issue 23) | `make gate-synth`, `make gate-sim` |
 | Gate-level netlist from unknown state | every control output known for 1,000 core cycles (RTL before this tree, known issue 23) | `make gate-x` |
 | Gate-level netlist with traffic of every class | passes, 9,846 core cycles, TT first word within its allowed span (RTL before this tree, known issue 23) | `make gate-traffic` |
-| Layouts alone after synthesis, slow corner, before placement, for the units whose paths between units were registered | nk_buf_write +255.8 ps, nk_buffer_rest +39.3 ps, nk_ingress_rest +38.5 ps, nk_egress_rest +93.5 ps, nk_host_tx +269.0 ps, nk_host_desc +181.2 ps, nk_hostport_rest +104.7 ps, nk_sched_port +89.9 ps, nk_sched_rest +398.8 ps, nk_time +236.1 ps; nk_egress_tt -270.0 ps, nk_host_rx -99.2 ps and nk_egress_guard -23.4 ps miss (known issue 22) | `make synth-unit UNIT=<layout>` |
+| Layouts alone after synthesis, slow corner, before placement | meet: nk_buf_write +255.8 ps, nk_buffer_rest +39.3 ps, nk_ingress_rest +38.5 ps, nk_host_tx +269.0 ps, nk_host_rx +58.05 ps, nk_sched_port +89.9 ps, nk_sched_rest +398.8 ps, nk_time +236.1 ps, nk_sync +82.49 ps, and on the RTL before the port 8 descriptor wait nk_egress_rest +93.5 ps, nk_host_desc +181.2 ps and nk_hostport_rest +104.7 ps. Miss: nk_egress_tt -270.0 ps, nk_egress_guard -23.4 ps and nk_mac_xgmii -69.0 ps (known issue 22) | `make synth-unit UNIT=<layout>` |
 | Layout | see section 4 | `make pnr` |
 
 ## 4 Layout
@@ -112,19 +112,24 @@ fast corners.
 The layouts completed on these constraints and on the RTL of this tree are
 listed in the table below, with the cells of the finished layout. The RTL of
 each is that of this tree for every file of its unit, although several ran
-from earlier commits of the tree. Layouts made before, on budgets of 40% on
+from earlier commits of the tree. nk_sched_rest ran before the last change to
+nk_sched_port, which it holds as a black box. Layouts made before, on budgets of 40% on
 each side, with the reset timed as a chip pin or on earlier RTL, no longer
 count. The layouts not completed on this tree are listed in known issue 1.
 
 | Layout | Unit | Cells and macros | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
 |---|---|---|---|---|---|---|
 | nk_ingress_port | nk_ingress | 11,969 and 15 | +162.6/+305.8 | +83.9/+29.2 | 0 | met in 52 minutes and 6.6 GB (second attempt; the first, with the unit reset at half the period, missed by 161.2 ps from the reset to its outputs) |
-| nk_mac_xgmii | nk_mac (one XGMII port) | 25,042 and 24 | -10.8/+275.1 | +52.4/+24.9 | 0 | missed by 10.8 ps from `i_tx_word` into the pending FIFO of the transmit counter (`u_tx_count`), 63 minutes and 11.4 GB, first attempt |
 | nk_queue | nk_queue (`NUM_VLS` 128, `NUM_CELLS` 256) | 8,934 and 3 | +59.1/+479.1 | +53.7/+13.1 | 0 | met in 19 minutes and 5.5 GB |
 | nk_host_tx | nk_hostport | 14,009 and 14 | +64.7/+335.8 | +60.8/+22.5 | 0 | met in 54 minutes and 7.4 GB |
 | nk_csr_stats_port | nk_csr | 6,580 and 0 | +208.2/+512.9 | +97.9/+50.9 | 0 | met in 36 minutes and 4.2 GB |
 | nk_csr_stats_rest | nk_csr | 1,069 and 0 | +545.4/+699.7 | +66.8/+33.2 | 0 | met in 9 minutes and 1.9 GB |
 | nk_csr_rest | nk_csr | 25,621 and 2 | +152.5/+364.3 | +66.5/+12.4 | 0 | met in 73 minutes and 10.1 GB (second attempt; the first was stopped in detailed routing when the machine ran out of memory) |
+| nk_time | nk_time | 7,196 and 0 | +172.8/+528.6 | +61.4/+40.3 | 0 | met in 9 minutes and 7.3 GB |
+| nk_sched_rest | nk_sched (`SCHED_DEPTH` 64) | 5,701 and 0 | +234.6/+555.8 | +82.7/+49.3 | 0 | met in 53 minutes and 9.3 GB |
+| nk_buf_write | nk_buffer (`NUM_CELLS` 2,048) | 22,964 and 0 | +117.0/+353.1 | +77.5/+28.4 | 0 | met in 104 minutes and 11.2 GB |
+| nk_host_rx | nk_hostport | 21,638 and 19 | +31.4/+426.5 | +55.0/+23.7 | 0 | met in 44 minutes and 10.3 GB |
+| nk_host_desc | nk_hostport | 39,108 and 0 | +59.7/+283.5 | +60.4/+44.8 | 0 | met in 59 minutes and 13.4 GB |
 
 ## 5 Building and testing
 
@@ -158,8 +163,8 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 |---|---|---|
 | 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, six meet every target on this tree and nk_mac_xgmii misses by 10.8 ps (section 4). These 15 were not laid out on the RTL of this tree: nk_mac_gmii, nk_ingress_rest, nk_lookup, nk_buf_write, nk_buffer_rest, nk_egress_guard, nk_egress_tt, nk_egress_rest, nk_sched_port, nk_sched_rest, nk_time, nk_sync, nk_host_rx, nk_host_desc and nk_hostport_rest. | Detailed routing needs 2 to 14 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of ten units changed in this tree while the layouts ran. nk_egress_tt, nk_host_rx and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_time missed by 0.8 ps and 1.6 ps in two attempts (`i_cmd` to `slew_left_r`, now registered), nk_buf_write by 492.3 ps and nk_hostport_rest by 84.3 ps (input-to-output paths, now registered). nk_sync was at 2 DRC violations on the earlier constraints after two attempts, and on this tree its layout was killed in detailed routing at 13.3 GB when the machine ran out of memory. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
-| 3 | CI has not been timed on two cores or on a quiet machine on this tree. | 82 minutes and 272 CPU-minutes on 8 cores beside two layouts, with 14 targets run again after the out-of-memory killer stopped them. An earlier tree took 113 minutes on two cores against the 120-minute limit. |
-| 4 | The mutant rows take a tenth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 44.4 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
+| 3 | CI has not been timed on two cores or on a quiet machine on this tree, and its CPU time suggests that it would not finish on two cores within the 120-minute limit. | 58 minutes and 326 CPU-minutes (prebuild 34 CPU-minutes, targets 292) on 8 cores beside the full-size and gate-level synthesis and one layout, which may have raised the CPU time. Half of 326 CPU-minutes is 163 minutes. An earlier tree took 113 minutes on two cores. |
+| 4 | The mutant rows take about a twelfth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 45.2 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
 | 5 | `test-top-dstart_load` does not reach the worst count of D_START. | The host port is not loaded. The worst first word came 105.9 ns (XGMII) and 102.8 ns (GMII) after the window end, against 228 and 238 ns. |
 | 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD). | A bound from the FIFO depths, not measured. |
 | 7 | A constant error on the CP path of a node leaves it at a fixed offset from the compression master. | About 20 ns for each CABLE_DELAY register 20 ns short (`make test-precision-short_cable`). |
@@ -176,6 +181,10 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 18 | At the test network's sizes INIT_DONE comes after the 4,096-entry VLAN sweep. | Section 12.1 of the Interface Specification gives max(2 x NUM_CELLS, 4,096) + 1,024 core cycles. |
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
-| 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) three layouts still miss on such paths: nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle), nk_host_rx -99.2 ps (`o_ring_ok`, from the descriptor counts of nk_host_desc and its own pop and stop, which the port 8 egress takes in the same cycle) and nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take). nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_desc (+181.2 ps), nk_hostport_rest (+104.7 ps), nk_sched_port (+89.9 ps), nk_sched_rest (+398.8 ps) and nk_time (+236.1 ps) meet after synthesis alone, with their paths between units registered. | Removing the last three paths needs a change of the handshakes between the egress, nk_sched, nk_sync and the host port: the schedule can withdraw its head in any cycle, the guard band keeps sync frames out of the job FIFO in a cycle when a window may be taken, and the port 8 egress must see a stopped ring in the cycle it stops. This is the second attempt on these paths. |
+| 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) two layouts still miss on such paths: nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle) and nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take). nk_mac_xgmii misses by 69.0 ps inside the receive timestamp logic (`cap_lane4_r` to `ts1_r`), which the last change did not touch and which met by 84.3 ps before it with 1,179 more cells. nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_rx (+58.05 ps), nk_host_desc (+181.2 ps), nk_hostport_rest (+104.7 ps), nk_sched_port (+89.9 ps), nk_sched_rest (+398.8 ps), nk_time (+236.1 ps) and nk_sync (+82.49 ps) meet after synthesis alone, those of nk_egress_rest, nk_host_desc and nk_hostport_rest on the RTL before the port 8 descriptor wait. | Removing the two egress paths needs a change of the handshakes between the egress, nk_sched and nk_sync: the schedule can withdraw its head in any cycle, and the guard band keeps sync frames out of the job FIFO in a cycle when a window may be taken. This is the second attempt on these paths. The nk_mac_xgmii figure changes with the mapping of the whole flat unit, and its layout was not run on this tree (known issue 1). |
 | 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs other than the three of `make test-net-ci` were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering, TT request ready, drain across a short link down, receive reset counting and the registered paths between units of known issue 22. The machine's memory went to the layouts. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
+| 28 | Full-size `make synth` misses the core clock by 54.95 ps on the paths from the pin `i_core_rst_n` through the gates that hold `o_axil_arready` and `o_axil_awready` low in reset, and by 5.38 ps to `o_axil_wready`. | The pins are budgeted 40% of the period on each side, which leaves 333 ps for the reset pin's fan-out and the gate. The gates act on the pin so that the handshake pins are low in every cycle in which it is low. Found on this tree and not mended. |
+| 29 | The fault-time check of the top-level tests bounds a record above by the latest local time the chip has reached, so a late record logged before a backward step passes, and the faults of the schedule model and the host tests have no lower bound. | `test-top-fault_time` shows the check failing the old false case and catching early records and records in the monotonic count, but a record 30 us late was caught only near the peak local time. |
+| 30 | `test-top-drain_host` rests on two allowances that the specification does not give: a frame reaches the host port within 36 core cycles per cell plus 1 us, and port 8 takes TT before RC before BE. The specification does not say how much of a frame port 8 holds while the write address channel is held. | The test expects exactly eight frames completed at the link down. A design that took fewer frames behind a held channel could meet the specification and fail the test. |
+| 31 | No top-level test checks that the wire stays reserved to the end of a window whose start a forward step passed (sections 6.4 and 10.4 of the Interface Specification). | The reference model leaves such a window unchecked. `test-nk_sched` checks that the window is offered once the catch-up ends. |

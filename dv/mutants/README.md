@@ -60,14 +60,14 @@ every live row, with the line at which the fault was applied in that run.
 | M23 | `nk_mac_tx_frame.sv` | 87 | other | drop a term | `test-top-mac_tx_short` | killed, check |
 | M24 | `nk_mac_tx_frame.sv` | 166 | other | stuck-at 0 | `test-top-smoke` | killed, check |
 | M31 | `nk_mac_tx_frame.sv` | 272 | other | stuck-at 0 | `test-top-full_load` | killed, check |
-| M35 | `nk_sync_cycle.sv` | 115 | control | swap ==/!= | `test-nk_sync` | killed, check |
+| M35 | `nk_sync_cycle.sv` | 119 | control | swap ==/!= | `test-nk_sync` | killed, check |
 | M36 | `nk_time.sv` | 148 | control | invert condition | `test-top-slew_dispatch` | killed, check |
 | M39 | `nk_host_tx.sv` | 162 | other | stuck-at 0 | `test-top-host_rings` | killed, assertion in nk_host_tx |
 | M40 | `nk_sched.sv` | 145 | other | stuck-at 0 | `test-top-sched_readback` | killed, check |
 | M42 | `nk_sync_rx.sv` | 121 | other | stuck-at 0 | `test-nk_sync` | killed, check |
-| M43 | `nk_host_rx.sv` | 338 | other | stuck-at 1 | `test-top-host_rings` | killed, check |
+| M43 | `nk_host_rx.sv` | 393 | other | stuck-at 1 | `test-top-host_rings` | killed, check |
 | M45 | `nk_sched_gap.sv` | 160 | control | invert condition | `test-top-rc_long_gap` | killed, check |
-| M46 | `nk_sync_regs.sv` | 126 | control | invert condition | `test-nk_sync` | killed, assertion in nk_sync_regs |
+| M46 | `nk_sync_regs.sv` | 126 | control | invert condition | `test-nk_sync` | killed, assertion in nk_sync_cycle |
 | M47 | `nk_csr.sv` | 366 | control | invert condition | `test-nk_csr` | killed, check |
 | M48 | `nk_lookup.sv` | 346 | control | stuck-at 0 | `test-nk_lookup` | killed, check |
 | M49 | `nk_ingress_pipe.sv` | 358 | other | stuck-at 1 | `test-top-window_edge` | killed, check |
@@ -75,5 +75,5 @@ every live row, with the line at which the fault was applied in that run.
 | M51 | `nk_sync_mid.sv` | 308 | other | stuck-at 0 | `test-nk_sync` | killed, check |
 
 Of the 30 rows, 28 were killed. The two waived rows (M09 and M21) survived,
-which their waivers allow for. The rows took 7.9 minutes of wall time and
-44.4 CPU-minutes.
+which their waivers allow for. The rows took 8.8 minutes of wall time and
+45.2 CPU-minutes.
