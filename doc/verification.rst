@@ -1618,21 +1618,19 @@ first at 141.7 ns.
 =========================== ===========================================================
 Run                         Result
 =========================== ===========================================================
-``make gate-synth``         1,529,407 cells, of which 225,107 flops (224,195 DFFHQx4
-                            and 912 DFFASRHQNx1), 1,303,482 combinational cells
-                            (205,895 um2 without macros) and 818 macros (731
-                            fakeregfile_32x46, 63 fakeregfile_128x64, 6
-                            fakeregfile_64x64 and 18 fakeram7_256x32). The front end
-                            took 12 s (0.4 GB), the generic passes 16 min 44 s (1,207
-                            CPU-s, 6.3 GB) and the mapping 5 min 0 s (308 CPU-s, 6.2
-                            GB). ``check`` found no problem.
-Simulation netlist          29 s (28 CPU-s), 207 copies of ``i_core_clk``. The Icarus
-                            compile took 7 min 23 s (436 CPU-s) and 9.2 GB.
+``make gate-synth``         1,562,781 cells, of which 226,856 flops (226,296 DFFHQx4
+                            and 560 DFFASRHQNx1) and 981 macros (559
+                            fakeregfile_32x46, 278 fakeregfile_128x64 and 144
+                            fakeram7_256x32). The generic passes took 27 min 30 s
+                            (1,583 CPU-s, 7.1 GB) and the mapping 7 min 49 s (390
+                            CPU-s, 6.5 GB). ``check`` found no problem.
+Simulation netlist          44 s. The Icarus compile took 11 min 55 s and 9.5 GB.
 ``make gate-x``             PASS, every control output known for 1,000 core cycles
-                            out of reset. 2 min 32 s (150 CPU-s), 3.3 GB.
-``make gate-traffic``       PASS, 9,846 core cycles (16.4 us), every check of the table
-                            above, TT first word at 14,172.8 ns (allowed 14,167.7 to
-                            14,186.9 ns). 16 min 33 s (980 CPU-s), 3.3 GB.
+                            out of reset. 2 min 46 s (162 CPU-s), 3.4 GB.
+``make gate-traffic``       PASS, 9,850 core cycles (16.4 us), every check of the table
+                            above, TT first word at 14,179.2 ns (allowed 14,169.7 to
+                            14,188.9 ns). 34 min 47 s (1,297 CPU-s), 3.4 GB, on a
+                            machine shared with two layouts and the network runs.
 ``make gate-sim-check``     Equivalence proven, 2,297 of 2,297 points, 8 s.
 ``make gate-rtl``           PASS, 9,846 core cycles (16.4 us), 1.1 CPU-s of simulation,
                             2 min 4 s with the build.
@@ -1642,6 +1640,10 @@ Simulation netlist          29 s (28 CPU-s), 207 copies of ``i_core_clk``. The I
                             (GATE_VL_LIMIT, 8.95 GB resident) after 1 min 18 s, before
                             writing any C++. The traffic is therefore checked in Icarus.
 =========================== ===========================================================
+
+The rows of ``make gate-sim-check``, ``make gate-rtl`` and ``make
+gate-rtl-macros`` and the register counts below were measured on earlier RTL
+and have not been repeated.
 
 At elaboration the registers of the reduced top held 241,088 bits, of which
 45,756 were FIFO arrays, and the RAM arrays of 4,096 bits or less, which stay

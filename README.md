@@ -90,9 +90,9 @@ receive reset counting and the registered paths between units of known issue
 | Mutants (deliberate test bugs on copies) | 30 rows, 28 killed, 2 waived, 45.2 CPU-minutes | `make mutants` |
 | Sync startup model | no error in 264 states, the three variants that break a limit fail | `make model` |
 | Full-size synthesis, slow corner, before placement, core at 600 MHz | core clock misses on 3 endpoints, the paths from the pin `i_core_rst_n` through the gates that hold the AXI4-Lite ready outputs low in reset (`o_axil_arready` and `o_axil_awready` -54.95 ps, `o_axil_wready` -5.38 ps, known issue 28). Every other core path meets (worst +280.24 ps) and so does every port clock, the reset paths meet from the pin to the unit stage flops (+983.58 ps setup, +65.94 ps hold) and from them into the units (+1,286.99 ps, +127.39 ps). Hold at the fast corner with ideal clocks is -2.28 ps on core flops that drive register-file write data (50 ps macro hold), which no clock tree is yet there to fix. 1,551,717 cells, 257,503 flops, 5,184 macros, 1 h 44 min and 8.6 GB | `make synth` |
-| Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,472,133 cells, 216,682 flops, 981 macros; Icarus compile 12 minutes and 8.92 GB (RTL before this tree, known issue 23) | `make gate-synth`, `make gate-sim` |
-| Gate-level netlist from unknown state | every control output known for 1,000 core cycles (RTL before this tree, known issue 23) | `make gate-x` |
-| Gate-level netlist with traffic of every class | passes, 9,846 core cycles, TT first word within its allowed span (RTL before this tree, known issue 23) | `make gate-traffic` |
+| Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,562,781 cells, 226,856 flops, 981 macros; Icarus compile 12 minutes and 9.5 GB | `make gate-synth`, `make gate-sim` |
+| Gate-level netlist from unknown state | every control output known for 1,000 core cycles | `make gate-x` |
+| Gate-level netlist with traffic of every class | passes, 9,850 core cycles, TT first word at 14,179.2 ns (allowed 14,169.7 to 14,188.9 ns) | `make gate-traffic` |
 | Layouts alone after synthesis, slow corner, before placement | meet: nk_buf_write +255.8 ps, nk_buffer_rest +39.3 ps, nk_ingress_rest +38.5 ps, nk_host_tx +269.0 ps, nk_host_rx +58.05 ps, nk_sched_port +89.9 ps, nk_sched_rest +398.8 ps, nk_time +236.1 ps, nk_sync +82.49 ps, and on the RTL before the port 8 descriptor wait nk_egress_rest +93.5 ps, nk_host_desc +181.2 ps and nk_hostport_rest +104.7 ps. Miss: nk_egress_tt -270.0 ps, nk_egress_guard -23.4 ps and nk_mac_xgmii -69.0 ps (known issue 22) | `make synth-unit UNIT=<layout>` |
 | Layout | see section 4 | `make pnr` |
 
