@@ -1445,22 +1445,27 @@ bits that they handle would be the arrays of ``nk_fifo`` and the crossing
 FIFOs of ``nk_async_fifo``, each under the 4,096-bit macro threshold. FIFOs
 of 1,024 bits or more are therefore held in fakeregfile macros.
 
-The full-size ``make synth`` was last run on the RTL before the unit reset
-stages, when the reset ports were still left out of the report, and has not
-been repeated, so no core reset path has been measured at full size. That run
-met every clock before placement, with no failing endpoint. The core clock
-has +268.97 ps, on the path from the state of the TT egress of port 3 to the
-step count of nk_time. The time base adder has +498.7 ps, the host descriptor
-ring paths +649.03 ps from the FIFO read pointers and +455.89 ps into the
-counts, and every port clock +3,742 ps or more. The worst core hold slack is
--2.28 ps, a flop driving a macro enable pin directly at the fast corner with
-ideal clocks, which is left to the hold repair after clock tree synthesis.
-The run took 2 hours 14 minutes of wall time and 7.4 GB on a machine shared
-with the CI run and the gate-level and network runs. The netlist holds
-1,497,441 cells, 247,670 flops and 5,184 macros, which the flow's hierarchy
-divides among the units as listed in the table below. Each row counts every
-instance of the unit. nk_time and the top-level logic of nk_hostport are
-flattened into nk_top.
+The full-size ``make synth`` of this tree misses the core clock before
+placement on three endpoints, the paths from ``i_core_rst_n`` through the
+gates of nk_top that hold ``o_axil_arready`` and ``o_axil_awready`` (-54.95
+ps) and ``o_axil_wready`` (-5.38 ps) low in reset. Every other core path
+meets, the worst with +280.24 ps from a schedule bank macro into the gap scan
+of port 0. The time base adder has +610.1 ps, the host descriptor ring paths
++541.87 ps from the FIFO read pointers and +398.38 ps into the counts, and
+every port clock +1,978 ps or more. The core reset meets from the pin to the
+stage flops (+983.58 ps setup, +65.94 ps hold) and from the stage flops into
+the units (+1,286.99 ps, +127.39 ps). The worst core hold slack is -2.28 ps,
+a flop driving the write data of a register-file macro directly at the fast
+corner with ideal clocks, which is left to the hold repair after clock tree
+synthesis. The run took 1 hour 44 minutes of wall time and 8.6 GB on a
+machine shared with the CI run and a layout. The netlist holds 1,551,717
+cells, 257,503 flops and 5,184 macros.
+
+The table below divides the netlist of the last run before the unit reset
+stages (1,497,441 cells, 247,670 flops and 5,184 macros) among the units, as
+the flow's hierarchy gives it. It has not been made for this tree. Each row
+counts every instance of the unit. nk_time and the top-level logic of
+nk_hostport are flattened into nk_top.
 
 ==================================== ========= ======== ======
 Unit                                 Cells     Flops    Macros
