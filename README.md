@@ -126,10 +126,12 @@ count. The layouts not completed on this tree are listed in known issue 1.
 | nk_csr_stats_rest | nk_csr | 1,069 and 0 | +545.4/+699.7 | +66.8/+33.2 | 0 | met in 9 minutes and 1.9 GB |
 | nk_csr_rest | nk_csr | 25,621 and 2 | +152.5/+364.3 | +66.5/+12.4 | 0 | met in 73 minutes and 10.1 GB (second attempt; the first was stopped in detailed routing when the machine ran out of memory) |
 | nk_time | nk_time | 7,196 and 0 | +172.8/+528.6 | +61.4/+40.3 | 0 | met in 9 minutes and 7.3 GB |
+| nk_sched_port | nk_sched (`SCHED_DEPTH` 64, port 0) | 23,313 and 8 | +24.2/+410.3 | +56.0/+14.0 | 0 | met in 43 minutes and 9.9 GB |
 | nk_sched_rest | nk_sched (`SCHED_DEPTH` 64) | 5,701 and 0 | +234.6/+555.8 | +82.7/+49.3 | 0 | met in 53 minutes and 9.3 GB |
 | nk_buf_write | nk_buffer (`NUM_CELLS` 2,048) | 22,964 and 0 | +117.0/+353.1 | +77.5/+28.4 | 0 | met in 104 minutes and 11.2 GB |
 | nk_host_rx | nk_hostport | 21,638 and 19 | +31.4/+426.5 | +55.0/+23.7 | 0 | met in 44 minutes and 10.3 GB |
 | nk_host_desc | nk_hostport | 39,108 and 0 | +59.7/+283.5 | +60.4/+44.8 | 0 | met in 59 minutes and 13.4 GB |
+| nk_hostport_rest | nk_hostport | 5,170 and 0 | +215.1/+196.3 | +50.6/+50.5 | 0 | met in 9 minutes and 3.9 GB |
 
 ## 5 Building and testing
 
@@ -161,7 +163,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, six meet every target on this tree and nk_mac_xgmii misses by 10.8 ps (section 4). These 15 were not laid out on the RTL of this tree: nk_mac_gmii, nk_ingress_rest, nk_lookup, nk_buf_write, nk_buffer_rest, nk_egress_guard, nk_egress_tt, nk_egress_rest, nk_sched_port, nk_sched_rest, nk_time, nk_sync, nk_host_rx, nk_host_desc and nk_hostport_rest. | Detailed routing needs 2 to 14 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of ten units changed in this tree while the layouts ran. nk_egress_tt, nk_host_rx and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_time missed by 0.8 ps and 1.6 ps in two attempts (`i_cmd` to `slew_left_r`, now registered), nk_buf_write by 492.3 ps and nk_hostport_rest by 84.3 ps (input-to-output paths, now registered). nk_sync was at 2 DRC violations on the earlier constraints after two attempts, and on this tree its layout was killed in detailed routing at 13.3 GB when the machine ran out of memory. |
+| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, 13 meet every target on this tree (section 4). nk_buffer_rest, nk_ingress_rest and nk_lookup did not finish, and nk_mac_xgmii, nk_mac_gmii, nk_egress_guard, nk_egress_tt, nk_egress_rest and nk_sync were not laid out on the RTL of this tree. | nk_buffer_rest was stopped in the timing repair after clock tree synthesis, at -1,438.8 ps over 1,683 endpoints (from -1,544.3 ps), on the paths from the cell bank macros through the SECDED decoders of the read unit, which met by 39.3 ps after synthesis alone, in its first attempt on this tree. nk_ingress_rest, its 11,699 pins on an edge sized for them, failed global routing with congestion after 131 minutes, in its first attempt. nk_lookup was killed by the out-of-memory killer at 19.8 GB with detailed routing 20% done, and has not finished in any attempt. Detailed routing needs 4 to 14 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of nk_mac, nk_sync and nk_egress changed in this tree before the others ran. nk_egress_tt and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_mac_xgmii missed by 10.8 ps, and nk_sync was killed in detailed routing at 13.3 GB when the machine ran out of memory. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
 | 3 | CI has not been timed on two cores or on a quiet machine on this tree, and its CPU time suggests that it would not finish on two cores within the 120-minute limit. | 58 minutes and 326 CPU-minutes (prebuild 34 CPU-minutes, targets 292) on 8 cores beside the full-size and gate-level synthesis and one layout, which may have raised the CPU time. Half of 326 CPU-minutes is 163 minutes. An earlier tree took 113 minutes on two cores. |
 | 4 | The mutant rows take about a twelfth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 45.2 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
