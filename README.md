@@ -58,14 +58,11 @@ elaboration run on the default build and on the build with all five left out.
 ## 3 Results
 
 The results are listed in the table below, with the make target that
-measured each. The rows of CI targets come from one run of `.ci/run` on a
-fresh clone of this tree, which shared the machine with two layouts. The
-rows of the precision and network runs, full-size synthesis and the
-gate-level netlist were measured on the RTL before this tree's unit reset
-stages, port reset crossings, bounded schedule catch-up, host ring stop,
-SYNC_PERIOD numbering, TT request ready, drain across a short link down,
-receive reset counting and the registered paths between units of known issue
-22, and have not been repeated (known issue 23).
+measured each. Apart from the rows that say otherwise, every figure was
+measured on the RTL of this tree. The rows of CI targets come from one run
+of `.ci/run` on a fresh clone of this tree, which shared the machine with
+the full-size and gate-level synthesis and one layout. The precision runs did not finish on this tree (known issue 23), and
+their rows give the last run that did, on earlier RTL.
 
 | Target or check | Figure | Make target |
 |---|---|---|
@@ -163,7 +160,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, 13 meet every target on this tree (section 4). nk_buffer_rest, nk_ingress_rest and nk_lookup did not finish, and nk_mac_xgmii, nk_mac_gmii, nk_egress_guard, nk_egress_tt, nk_egress_rest and nk_sync were not laid out on the RTL of this tree. | nk_buffer_rest was stopped in the timing repair after clock tree synthesis, at -1,438.8 ps over 1,683 endpoints (from -1,544.3 ps), on the paths from the cell bank macros through the SECDED decoders of the read unit, which met by 39.3 ps after synthesis alone, in its first attempt on this tree. nk_ingress_rest, its 11,699 pins on an edge sized for them, failed global routing with congestion after 131 minutes, in its first attempt. nk_lookup was killed by the out-of-memory killer at 19.8 GB with detailed routing 20% done, and has not finished in any attempt. Detailed routing needs 4 to 14 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of nk_mac, nk_sync and nk_egress changed in this tree before the others ran. nk_egress_tt and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_mac_xgmii missed by 10.8 ps, and nk_sync was killed in detailed routing at 13.3 GB when the machine ran out of memory. |
+| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, 13 meet every target on this tree (section 4). nk_buffer_rest, nk_ingress_rest and nk_lookup did not finish, and nk_mac_xgmii, nk_mac_gmii, nk_egress_guard, nk_egress_tt, nk_egress_rest and nk_sync were not laid out on the RTL of this tree. | nk_buffer_rest was stopped in the timing repair after clock tree synthesis, at -1,438.8 ps over 1,683 endpoints (from -1,544.3 ps), on the paths from the cell bank macros through the SECDED decoders of the read unit, which met by 39.3 ps after synthesis alone, in its first attempt on this tree. nk_ingress_rest, its 11,699 pins on an edge sized for them, failed global routing with congestion after 131 minutes, in its first attempt. nk_lookup was killed by the out-of-memory killer at 19.8 GB with detailed routing 20% done, and has not finished in any attempt. Detailed routing needs 2 to 20 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of nk_mac, nk_sync and nk_egress changed in this tree before the others ran. nk_egress_tt and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_mac_xgmii missed by 10.8 ps, and nk_sync was killed in detailed routing at 13.3 GB when the machine ran out of memory. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
 | 3 | CI has not been timed on two cores or on a quiet machine on this tree, and its CPU time suggests that it would not finish on two cores within the 120-minute limit. | 58 minutes and 326 CPU-minutes (prebuild 34 CPU-minutes, targets 292) on 8 cores beside the full-size and gate-level synthesis and one layout, which may have raised the CPU time. Half of 326 CPU-minutes is 163 minutes. An earlier tree took 113 minutes on two cores. |
 | 4 | The mutant rows take about a twelfth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 45.2 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
