@@ -90,7 +90,7 @@ their rows give the last run that did, on earlier RTL.
 | Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,562,781 cells, 226,856 flops, 981 macros; Icarus compile 12 minutes and 9.5 GB | `make gate-synth`, `make gate-sim` |
 | Gate-level netlist from unknown state | every control output known for 1,000 core cycles | `make gate-x` |
 | Gate-level netlist with traffic of every class | passes, 9,850 core cycles, TT first word at 14,179.2 ns (allowed 14,169.7 to 14,188.9 ns) | `make gate-traffic` |
-| Layouts alone after synthesis, slow corner, before placement | meet: nk_buf_write +255.8 ps, nk_buffer_rest +39.3 ps, nk_ingress_rest +38.5 ps, nk_host_tx +269.0 ps, nk_host_rx +58.05 ps, nk_sched_port +89.9 ps, nk_sched_rest +398.8 ps, nk_time +236.1 ps, nk_sync +82.49 ps, and on the RTL before the port 8 descriptor wait nk_egress_rest +93.5 ps, nk_host_desc +181.2 ps and nk_hostport_rest +104.7 ps. Miss: nk_egress_tt -270.0 ps, nk_egress_guard -23.4 ps and nk_mac_xgmii -69.0 ps (known issue 22) | `make synth-unit UNIT=<layout>` |
+| Layouts alone after synthesis, slow corner, before placement | meet: nk_buf_write +255.8 ps, nk_buffer_rest +39.3 ps, nk_ingress_rest +38.5 ps, nk_host_tx +269.0 ps, nk_host_rx +58.05 ps, nk_sched_port +89.9 ps, nk_sched_rest +398.8 ps, nk_time +236.1 ps, nk_sync +82.49 ps, and on the RTL before the port 8 descriptor wait nk_egress_rest +93.5 ps, nk_host_desc +181.2 ps and nk_hostport_rest +104.7 ps. Miss: nk_egress_tt -270.0 ps, nk_egress_guard -23.4 ps and nk_mac_xgmii -69.0 ps (known issue 22), of which nk_mac_xgmii meets in its layout | `make synth-unit UNIT=<layout>` |
 | Layout | see section 4 | `make pnr` |
 
 ## 4 Layout
@@ -117,6 +117,7 @@ count. The layouts not completed on this tree are listed in known issue 1.
 | Layout | Unit | Cells and macros | Setup slow/fast (ps) | Hold slow/fast (ps) | DRC | Result |
 |---|---|---|---|---|---|---|
 | nk_ingress_port | nk_ingress | 11,969 and 15 | +162.6/+305.8 | +83.9/+29.2 | 0 | met in 52 minutes and 6.6 GB (second attempt; the first, with the unit reset at half the period, missed by 161.2 ps from the reset to its outputs) |
+| nk_mac_xgmii | nk_mac (one XGMII port) | 24,218 and 24 | +58.3/+322.4 | +51.0/+6.9 | 0 | met in 68 minutes and 10.2 GB with the flow held to four threads (`NUM_CORES=4`) beside other runs (second attempt; the first, on earlier RTL, missed by 10.8 ps from `i_tx_word` into the pending FIFO of the transmit counter) |
 | nk_queue | nk_queue (`NUM_VLS` 128, `NUM_CELLS` 256) | 8,934 and 3 | +59.1/+479.1 | +53.7/+13.1 | 0 | met in 19 minutes and 5.5 GB |
 | nk_host_tx | nk_hostport | 14,009 and 14 | +64.7/+335.8 | +60.8/+22.5 | 0 | met in 54 minutes and 7.4 GB |
 | nk_csr_stats_port | nk_csr | 6,580 and 0 | +208.2/+512.9 | +97.9/+50.9 | 0 | met in 36 minutes and 4.2 GB |
@@ -160,7 +161,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 
 | # | Issue | Reason or best figure |
 |---|---|---|
-| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, 13 meet every target on this tree (section 4). nk_buffer_rest, nk_ingress_rest and nk_lookup did not finish, and nk_mac_xgmii, nk_mac_gmii, nk_egress_guard, nk_egress_tt, nk_egress_rest and nk_sync were not laid out on the RTL of this tree. | nk_buffer_rest was stopped in the timing repair after clock tree synthesis, at -1,438.8 ps over 1,683 endpoints (from -1,544.3 ps), on the paths from the cell bank macros through the SECDED decoders of the read unit, which met by 39.3 ps after synthesis alone, in its first attempt on this tree. nk_ingress_rest, its 11,699 pins on an edge sized for them, failed global routing with congestion after 131 minutes, in its first attempt. nk_lookup was killed by the out-of-memory killer at 19.8 GB with detailed routing 20% done, and has not finished in any attempt. Detailed routing needs 2 to 20 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of nk_mac, nk_sync and nk_egress changed in this tree before the others ran. nk_egress_tt and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_mac_xgmii missed by 10.8 ps, and nk_sync was killed in detailed routing at 13.3 GB when the machine ran out of memory. |
+| 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, 14 meet every target on this tree (section 4). nk_buffer_rest, nk_ingress_rest and nk_lookup did not finish, nk_egress_rest was stopped at clock tree synthesis to give the machine to the precision run, and nk_mac_gmii, nk_egress_guard, nk_egress_tt and nk_sync were not laid out on the RTL of this tree. | nk_buffer_rest was stopped in the timing repair after clock tree synthesis, at -1,438.8 ps over 1,683 endpoints (from -1,544.3 ps), on the paths from the cell bank macros through the SECDED decoders of the read unit, which met by 39.3 ps after synthesis alone, in its first attempt on this tree. nk_ingress_rest, its 11,699 pins on an edge sized for them, failed global routing with congestion after 131 minutes, in its first attempt. nk_lookup was killed by the out-of-memory killer at 19.8 GB with detailed routing 20% done, and has not finished in any attempt. Detailed routing needs 2 to 20 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of nk_mac, nk_sync and nk_egress changed in this tree before the others ran. nk_mac_gmii takes about 11 GB and an hour, as nk_mac_xgmii did. nk_egress_tt and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_sync was killed in detailed routing at 13.3 GB when the machine ran out of memory. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
 | 3 | CI has not been timed on two cores or on a quiet machine on this tree, and its CPU time suggests that it would not finish on two cores within the 120-minute limit. | 58 minutes and 326 CPU-minutes (prebuild 34 CPU-minutes, targets 292) on 8 cores beside the full-size and gate-level synthesis and one layout, which may have raised the CPU time. Half of 326 CPU-minutes is 163 minutes. An earlier tree took 113 minutes on two cores. |
 | 4 | The mutant rows take about a twelfth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 45.2 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
@@ -180,7 +181,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 18 | At the test network's sizes INIT_DONE comes after the 4,096-entry VLAN sweep. | Section 12.1 of the Interface Specification gives max(2 x NUM_CELLS, 4,096) + 1,024 core cycles. |
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
-| 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) two layouts still miss on such paths: nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle) and nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take). nk_mac_xgmii misses by 69.0 ps inside the receive timestamp logic (`cap_lane4_r` to `ts1_r`), which the last change did not touch and which met by 84.3 ps before it with 1,179 more cells. nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_rx (+58.05 ps), nk_host_desc (+181.2 ps), nk_hostport_rest (+104.7 ps), nk_sched_port (+89.9 ps), nk_sched_rest (+398.8 ps), nk_time (+236.1 ps) and nk_sync (+82.49 ps) meet after synthesis alone, those of nk_egress_rest, nk_host_desc and nk_hostport_rest on the RTL before the port 8 descriptor wait. | Removing the two egress paths needs a change of the handshakes between the egress, nk_sched and nk_sync: the schedule can withdraw its head in any cycle, and the guard band keeps sync frames out of the job FIFO in a cycle when a window may be taken. This is the second attempt on these paths. The nk_mac_xgmii figure changes with the mapping of the whole flat unit, and its layout was not run on this tree (known issue 1). |
+| 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) two layouts still miss on such paths: nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle) and nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take). nk_mac_xgmii misses by 69.0 ps inside the receive timestamp logic (`cap_lane4_r` to `ts1_r`), which the last change did not touch and which met by 84.3 ps before it with 1,179 more cells, and its layout meets every target (section 4). nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_rx (+58.05 ps), nk_host_desc (+181.2 ps), nk_hostport_rest (+104.7 ps), nk_sched_port (+89.9 ps), nk_sched_rest (+398.8 ps), nk_time (+236.1 ps) and nk_sync (+82.49 ps) meet after synthesis alone, those of nk_egress_rest, nk_host_desc and nk_hostport_rest on the RTL before the port 8 descriptor wait. | Removing the two egress paths needs a change of the handshakes between the egress, nk_sched and nk_sync: the schedule can withdraw its head in any cycle, and the guard band keeps sync frames out of the job FIFO in a cycle when a window may be taken. This is the second attempt on these paths. The nk_mac_xgmii figure changes with the mapping of the whole flat unit. |
 | 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs other than the three of `make test-net-ci` were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering, TT request ready, drain across a short link down, receive reset counting and the registered paths between units of known issue 22. The machine's memory went to the layouts. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
 | 28 | Full-size `make synth` misses the core clock by 54.95 ps on the paths from the pin `i_core_rst_n` through the gates that hold `o_axil_arready` and `o_axil_awready` low in reset, and by 5.38 ps to `o_axil_wready`. | The pins are budgeted 40% of the period on each side, which leaves 333 ps for the reset pin's fan-out and the gate. The gates act on the pin so that the handshake pins are low in every cycle in which it is low. Found on this tree and not mended. |
