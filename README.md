@@ -61,8 +61,8 @@ The results are listed in the table below, with the make target that
 measured each. Apart from the rows that say otherwise, every figure was
 measured on the RTL of this tree. The rows of CI targets come from one run
 of `.ci/run` on a fresh clone of this tree, which shared the machine with
-the full-size and gate-level synthesis and one layout. The precision runs did not finish on this tree (known issue 23), and
-their rows give the last run that did, on earlier RTL.
+the full-size and gate-level synthesis and one layout. The run with short cable delays did not finish on this tree (known
+issue 23), and its row gives the last run that did, on earlier RTL.
 
 | Target or check | Figure | Make target |
 |---|---|---|
@@ -72,9 +72,9 @@ their rows give the last run that did, on earlier RTL.
 | Unit and top-level tests | 137 targets pass in the CI run | `make test` |
 | Dispatch: first word within one port clock of window start plus T_FIX, every port under RC and BE load | 10,184 TT frames, worst 4.131 ns on XGMII (limit 6.4 ns) and 4.389 ns on GMII (limit 8.0 ns), RC and BE offered at 103.6 to 107.9% of line rate on XGMII and 304.6 to 306.9% on GMII, no TT or RC loss, no frame in another class's window, 84,651 checks | `make test-dispatch` |
 | Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 98,958 checks | `make test-dispatch-overload` |
-| Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 7.66 ns (round 66), synchronized after 7 integration cycles, mean rate of the nodes +14.1 to +77.0 ppm, 1,615 forwarded sync frames with a worst residence error of 4.58 ns, 7,639 checks (RTL before this tree, known issue 23) | `make test-precision` |
+| Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 10.33 ns (round 158), synchronized after 7 integration cycles, mean rate of the nodes +21.7 to +82.7 ppm, 1,615 forwarded sync frames with a worst residence error of 4.57 ns, 7,639 checks, 105 minutes on a loaded machine | `make test-precision` |
 | Precision with every CABLE_DELAY register 20 ns short | 24.13 ns (round 66), 7,639 checks (RTL before this tree, known issue 23) | `make test-precision-short_cable` |
-| Synchronization tests of the test network | 9 of 9 pass (RTL before this tree, known issue 23). The three runs of `make test-net-ci` pass on this tree with 203, 421 and 394 checks. | `make test-net-<name>` |
+| Synchronization tests of the test network | 9 of 9 pass: sync_regs 203, faulty_alone 708, listen_phase 421, k_short 1,154, sync_frames 682, cliques 1,284, master_loss 698, residence_step 394 and ca_instant 555 checks | `make test-net-<name>` |
 | No TT or RC loss under BE overload | passes, 4,373 checks | `make test-top-be_overload` |
 | Host port at 1,518 bytes with 500 ns reads, target 10 Gb/s each way | 19.9 Gb/s to the network, 20.4 Gb/s to the host, register answers within 7 core cycles (bound 8) over 3,420 timed accesses | `make test-top-host_throughput` |
 | Clock steps at random instants under full load, L_STEP rule | passes on seeds 1, 15, 17 and 20 (53,758 checks on seed 1), worst TT error 4.131 ns XGMII and 4.651 ns GMII, with the L_STEP rule applied after every forward step whatever its catch-up | `make test-top-step_load`, `-s15`, `-s17`, `-s20` |
@@ -182,7 +182,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
 | 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) two layouts still miss on such paths: nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle) and nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take). nk_mac_xgmii misses by 69.0 ps inside the receive timestamp logic (`cap_lane4_r` to `ts1_r`), which the last change did not touch and which met by 84.3 ps before it with 1,179 more cells, and its layout meets every target (section 4). nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_rx (+58.05 ps), nk_host_desc (+181.2 ps), nk_hostport_rest (+104.7 ps), nk_sched_port (+89.9 ps), nk_sched_rest (+398.8 ps), nk_time (+236.1 ps) and nk_sync (+82.49 ps) meet after synthesis alone, those of nk_egress_rest, nk_host_desc and nk_hostport_rest on the RTL before the port 8 descriptor wait. | Removing the two egress paths needs a change of the handshakes between the egress, nk_sched and nk_sync: the schedule can withdraw its head in any cycle, and the guard band keeps sync frames out of the job FIFO in a cycle when a window may be taken. This is the second attempt on these paths. The nk_mac_xgmii figure changes with the mapping of the whole flat unit. |
-| 23 | Full-size `make synth`, the gate-level chain (`make gate`), `make test-precision` and the `test-net-*` runs other than the three of `make test-net-ci` were not repeated on this tree. | Their rows in section 3 were measured on the RTL before this tree's unit reset stages, port reset crossings, bounded schedule catch-up, host ring stop, SYNC_PERIOD numbering, TT request ready, drain across a short link down, receive reset counting and the registered paths between units of known issue 22. The machine's memory went to the layouts. |
+| 23 | `make test-precision-short_cable` did not finish on this tree. | It had reached round 167 of 200 with a worst difference of 29.02 ns (round 162) when the session ended. Its row in section 3 gives the last complete run, on the RTL before this tree's changes. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
 | 28 | Full-size `make synth` misses the core clock by 54.95 ps on the paths from the pin `i_core_rst_n` through the gates that hold `o_axil_arready` and `o_axil_awready` low in reset, and by 5.38 ps to `o_axil_wready`. | The pins are budgeted 40% of the period on each side, which leaves 333 ps for the reset pin's fan-out and the gate. The gates act on the pin so that the handshake pins are low in every cycle in which it is low. Found on this tree and not mended. |
 | 29 | The fault-time check of the top-level tests bounds a record above by the latest local time the chip has reached, so a late record logged before a backward step passes, and the faults of the schedule model and the host tests have no lower bound. | `test-top-fault_time` shows the check failing the old false case and catching early records and records in the monotonic count, but a record 30 us late was caught only near the peak local time. |
