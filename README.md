@@ -182,7 +182,7 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
 | 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) two layouts still miss on such paths: nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle) and nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take). nk_mac_xgmii misses by 69.0 ps inside the receive timestamp logic (`cap_lane4_r` to `ts1_r`), which the last change did not touch and which met by 84.3 ps before it with 1,179 more cells, and its layout meets every target (section 4). nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_rx (+58.05 ps), nk_host_desc (+181.2 ps), nk_hostport_rest (+104.7 ps), nk_sched_port (+89.9 ps), nk_sched_rest (+398.8 ps), nk_time (+236.1 ps) and nk_sync (+82.49 ps) meet after synthesis alone, those of nk_egress_rest, nk_host_desc and nk_hostport_rest on the RTL before the port 8 descriptor wait. | Removing the two egress paths needs a change of the handshakes between the egress, nk_sched and nk_sync: the schedule can withdraw its head in any cycle, and the guard band keeps sync frames out of the job FIFO in a cycle when a window may be taken. This is the second attempt on these paths. The nk_mac_xgmii figure changes with the mapping of the whole flat unit. |
-| 23 | `make test-precision-short_cable` did not finish on this tree. | It had reached round 167 of 200 with a worst difference of 29.02 ns (round 162) when the session ended. Its row in section 3 gives the last complete run, on the RTL before this tree's changes. |
+| 23 | `make test-precision-short_cable` did not finish on this tree. | It had reached round 167 of 200 with a worst difference of 29.02 ns (round 162) when this tree was landed. Its row in section 3 gives the last complete run, on the RTL before this tree's changes. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
 | 28 | Full-size `make synth` misses the core clock by 54.95 ps on the paths from the pin `i_core_rst_n` through the gates that hold `o_axil_arready` and `o_axil_awready` low in reset, and by 5.38 ps to `o_axil_wready`. | The pins are budgeted 40% of the period on each side, which leaves 333 ps for the reset pin's fan-out and the gate. The gates act on the pin so that the handshake pins are low in every cycle in which it is low. Found on this tree and not mended. |
 | 29 | The fault-time check of the top-level tests bounds a record above by the latest local time the chip has reached, so a late record logged before a backward step passes, and the faults of the schedule model and the host tests have no lower bound. | `test-top-fault_time` shows the check failing the old false case and catching early records and records in the monotonic count, but a record 30 us late was caught only near the peak local time. |
