@@ -238,6 +238,7 @@ module nk_top
   logic                                                sync_rst_n;
   logic                                                no_dest_rst_n;
   logic                                                csr_rst_n;
+  logic                                                pins_rst_n;
 
   nk_reset_stage u_reset_time (
       .i_clk  (i_core_clk),
@@ -285,6 +286,13 @@ module nk_top
       .i_clk  (i_core_clk),
       .i_rst_n(i_core_rst_n),
       .o_rst_n(csr_rst_n)
+  );
+
+  // The handshake pins of both AXI interfaces and the interrupt
+  nk_reset_stage u_reset_pins (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(pins_rst_n)
   );
 
   // ==========================================================================
@@ -925,17 +933,18 @@ module nk_top
   // Handshake pins in reset
   // ==========================================================================
 
-  // The units leave and enter reset one core cycle after the pin, so the
-  // handshake pins of both AXI interfaces and the interrupt are also held low
-  // by the pin itself, in every cycle in which it is low
-  assign o_axil_awready = i_core_rst_n && csr_axil_awready;
-  assign o_axil_wready  = i_core_rst_n && csr_axil_wready;
-  assign o_axil_bvalid  = i_core_rst_n && csr_axil_bvalid;
-  assign o_axil_arready = i_core_rst_n && csr_axil_arready;
-  assign o_axil_rvalid  = i_core_rst_n && csr_axil_rvalid;
-  assign o_irq          = i_core_rst_n && csr_irq;
-  assign o_axi_awvalid  = i_core_rst_n && host_axi_awvalid;
-  assign o_axi_wvalid   = i_core_rst_n && host_axi_wvalid;
-  assign o_axi_arvalid  = i_core_rst_n && host_axi_arvalid;
+  // A unit's flops take its reset at the first core edge after the pin
+  // falls, so the handshake pins of both AXI interfaces and the interrupt are
+  // also held low by a stage of their own, which the pin clears at once and
+  // which releases them at the end of the reset
+  assign o_axil_awready = pins_rst_n && csr_axil_awready;
+  assign o_axil_wready  = pins_rst_n && csr_axil_wready;
+  assign o_axil_bvalid  = pins_rst_n && csr_axil_bvalid;
+  assign o_axil_arready = pins_rst_n && csr_axil_arready;
+  assign o_axil_rvalid  = pins_rst_n && csr_axil_rvalid;
+  assign o_irq          = pins_rst_n && csr_irq;
+  assign o_axi_awvalid  = pins_rst_n && host_axi_awvalid;
+  assign o_axi_wvalid   = pins_rst_n && host_axi_wvalid;
+  assign o_axi_arvalid  = pins_rst_n && host_axi_arvalid;
 
 endmodule

@@ -57,9 +57,8 @@ if {[llength $undriven] > 0} {
 }
 
 # Unit resets. The reset port of every unit of nk_top must be reached
-# through nothing but port connections from the output of a flop, or from a
-# gate of such a flop with the core reset pin itself, so that every release
-# from the chip pin ends at that flop.
+# through nothing but port connections from the output of a flop, so that
+# every path from the chip pin ends at that flop.
 set unit_resets {}
 set drivers [dict create]
 set block_type ""
@@ -116,13 +115,7 @@ foreach unit_reset [lsort $unit_resets] {
   if {$kind eq "flop"} {
     set source "flop $from"
   } elseif {$kind eq "gate"} {
-    set inputs [lsort [lmap input $from {reset_source $drivers $input}]]
-    if {[llength $inputs] == 2 && [lindex $inputs 0 0] eq "flop"
-        && [lindex $inputs 1] eq [list signal "\\i_core_rst_n"]} {
-      set source "flop [lindex $inputs 0 1]"
-    } else {
-      set source "gate of $inputs"
-    }
+    set source "gate of [lsort [lmap input $from {reset_source $drivers $input}]]"
   }
   if {[string match "flop *" $source]} {
     lappend stages [lindex $source 1]

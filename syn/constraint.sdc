@@ -221,17 +221,33 @@ if {[llength $pointer_sync] > 0} {
 }
 
 # ============================================================================
-# Reset synchronizers
+# Reset synchronizers and core reset stages
 # ============================================================================
 
-# The asynchronous clear pins that a reset port reaches belong to the flops
-# of nk_reset_sync, in its own and in other clock domains. Their release is
-# resampled by two local flops, so the recovery and removal checks from the
-# port are cut. The synchronous uses of the same ports keep their port
-# delays.
+# The flops of the core reset stages in nk_top. The pin clears each of them
+# at once and each releases its unit at the first core edge at which the pin
+# is high. The pin is an input of the core clock, so the recovery and
+# removal checks of these flops' clear pins are timed from it. No path runs
+# from the pin through a clear pin to a unit or to a chip output, because
+# the timer follows no path through a clear pin (OpenSTA's
+# sta_preset_clear_arcs_enabled is 0), and none needs timing: the pin stays
+# low across two core edges, and a unit's flops take the reset at the first.
+set stage_clears {}
+foreach pin [all_registers -async_pins] {
+  if {[string match *u_reset_* [get_full_name [get_cells -of_objects $pin]]]} {
+    lappend stage_clears $pin
+  }
+}
+
+# The other asynchronous clear pins that a reset port reaches belong to the
+# flops of nk_reset_sync, in its own and in other clock domains. Their
+# release is resampled by two local flops, so the recovery and removal checks
+# from the port are cut. The synchronous uses of the same ports keep their
+# port delays.
 set reset_ports [get_ports -quiet {i_core_rst_n i_rx_rst_n* i_tx_rst_n* i_rst_n}]
 if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports -to [all_registers -async_pins]
+  set_false_path -from $reset_ports \
+    -to [delete_from_list [all_registers -async_pins] $stage_clears]
 }
 
 # A port reset also reaches the core side of each crossing of its port, as
@@ -244,22 +260,4 @@ set port_resets [get_ports -quiet {i_rx_rst_n* i_tx_rst_n*}]
 set free_reset_syncs [get_cells -hierarchical -quiet {*u_free_rst_sync*meta_r*}]
 if {[llength $port_resets] > 0 && [llength $free_reset_syncs] > 0} {
   set_false_path -from $port_resets -to $free_reset_syncs
-}
-
-# The core reset pin reaches a unit through its stage in nk_top, as the
-# flop that releases it and as the gate that takes it into reset at once.
-# That gate only starts the unit's reset early. The pin stays low across two
-# core edges, so the stage output is steady by the second, and the chip's
-# handshake pins are held low by the pin itself. Only the path into the stage
-# flops, and the release from them, need timing.
-set core_reset_port [get_ports -quiet i_core_rst_n]
-set stage_flops {}
-foreach cell [get_cells -quiet -hierarchical {*u_reset_*}] {
-  if {[string match DFF* [get_property $cell ref_name]]} {
-    lappend stage_flops $cell
-  }
-}
-if {[llength $core_reset_port] > 0 && [llength $stage_flops] > 0} {
-  set_false_path -from $core_reset_port \
-    -to [delete_from_list [all_registers -edge_triggered] $stage_flops]
 }
