@@ -2483,13 +2483,16 @@ the AXI4 master issues nothing, the receive MACs drop incoming frames without
 counting them and the transmit MACs send idle. A frame being sent when the
 reset starts is cut short on the wire.
 
-The core reset reaches every unit through a stage of that unit's own, which
-takes the unit into reset as soon as i_core_rst_n falls and releases it at
-the first rising core clock edge at which i_core_rst_n is high. That edge is the end of the reset in what
-follows. i_core_rst_n must stay low across at least two rising core clock
-edges. The AXI4-Lite AWREADY, WREADY, BVALID, ARREADY and RVALID, the AXI4
-AWVALID, WVALID and ARVALID, and o_irq are also held low by the pin itself,
-in every cycle in which i_core_rst_n is low. The AXI4-Lite slave
+The core reset reaches every unit through a stage of that unit's own, a flop
+that i_core_rst_n clears as soon as it falls and that releases the unit at
+the first rising core clock edge at which i_core_rst_n is high. That edge is
+the end of the reset in what follows. i_core_rst_n must stay low across at
+least two rising core clock edges, and its rise is sampled by the core clock
+like any other core input. The AXI4-Lite AWREADY, WREADY, BVALID, ARREADY and
+RVALID, the AXI4 AWVALID, WVALID and ARVALID, and o_irq are also held low by
+a stage of their own, from the fall of i_core_rst_n to the end of the reset,
+and no path leads from i_core_rst_n to an output pin other than through the
+clear of a stage flop. The AXI4-Lite slave
 accepts a transfer from the second rising core clock edge at which
 i_core_rst_n is high, and local time and the monotonic count advance from the
 same edge. The AXI4 master issues nothing until HOST_CTRL.ENABLE and a ring

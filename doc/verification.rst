@@ -1417,13 +1417,15 @@ their flops so that Yosys does not merge them. A one-bit copy is a flop of
 its own, because wreduce cuts a vector of identical bits to one bit whatever
 its attributes.
 
-The core reset paths are timed like any other path. The report gives the path
-from ``i_core_rst_n`` to the stage flops of nk_top and the path from each
-stage flop into its unit in a section of their own (``reset_paths.txt``), and
-a unit alone gives the paths from its ``i_rst_n``. The report fails when
-nk_top has no stage flop or when either path is not timed. The exceptions that
-remain on the reset ports are given with their reasons in
-``syn/constraint.sdc``.
+The core reset paths are timed like any other path. The report gives the
+recovery and removal checks from ``i_core_rst_n`` to the clear pins of the
+stage flops of nk_top and the path from each stage flop into its unit in a
+section of their own (``reset_paths.txt``), and a unit alone gives the paths
+from its ``i_rst_n``. The report fails when nk_top has no stage flop or when
+either path is not timed. The summary also counts the timed paths from
+``i_core_rst_n`` to a chip output, which must be none, and lists any in
+``reset_paths.txt``. The exceptions that remain on the reset ports are given
+with their reasons in ``syn/constraint.sdc``.
 
 ``make synth-unit SYNTH_UNIT=<module>`` synthesizes one unit alone in the
 same flow, at its layout size of ``syn/units.mk``, mapped flat, with its ``i_clk`` at the core period and the port

@@ -41,9 +41,10 @@ if {[llength $time_cells] > 0} {
 # Core reset
 # ============================================================================
 
-# The chip pin feeds one stage flop per unit in nk_top, and each stage flop
-# feeds the synchronous reset of its unit. A unit alone takes its reset at
-# i_rst_n, a pin between units.
+# The chip pin clears one stage flop per unit in nk_top, and each stage flop
+# feeds the synchronous reset of its unit. The path into a stage flop is its
+# recovery and removal check. A unit alone takes its reset at i_rst_n, a pin
+# between units.
 set reset_stages {}
 foreach cell [get_cells -quiet -hierarchical {*u_reset_*}] {
   if {[string match DFF* [get_property $cell ref_name]]} {
@@ -182,6 +183,19 @@ if {[llength $reset_reports] > 0} {
     puts $summary [format "%-38s %8.2f %8.2f" $title $setup_slack $hold_slack]
     close $summary
   }
+}
+
+# No path may run from the core reset pin to a chip output, so the count is
+# given with the pin's other paths
+set core_reset_pin [get_ports -quiet i_core_rst_n]
+if {[llength $core_reset_pin] > 0} {
+  set pin_outputs [find_timing_paths -path_delay max -group_path_count 1000000 \
+    -endpoint_path_count 1 -from $core_reset_pin -to [all_outputs]]
+  set summary [open $report_dir/summary.txt a]
+  puts $summary [format "Timed paths from i_core_rst_n to chip outputs %d" [llength $pin_outputs]]
+  close $summary
+  report_checks -path_delay max -group_path_count 20 -from $core_reset_pin -to [all_outputs] \
+    >> $report_dir/reset_paths.txt
 }
 
 report_tns -digits 1 >> $report_dir/summary.txt

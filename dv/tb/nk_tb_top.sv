@@ -210,6 +210,34 @@ module nk_tb_top
   );
 
   // ==========================================================================
+  // Handshake pins in a core reset
+  // ==========================================================================
+
+  // From the fall of the core reset to its end, the first rising core edge
+  // at which it is high, the handshake pins of both AXI interfaces and the
+  // interrupt are low (section 12.1 of the Interface Specification). The
+  // chip starts in reset. Each change is checked 10 ps later, after the
+  // zero-delay events of its time step, and no clock edge or drive of the
+  // testbench comes that close to another.
+  logic [8:0] reset_pins;
+  bit         reset_window = 1'b1;
+
+  assign reset_pins = {axil_awready, axil_wready, axil_bvalid, axil_arready, axil_rvalid, irq,
+                       axi_awvalid, axi_wvalid, axi_arvalid};
+
+  always @(negedge core_rst_n) reset_window = 1'b1;
+  always @(posedge core_clk) if (core_rst_n === 1'b1) reset_window = 1'b0;
+
+  always @(reset_pins or reset_window) begin
+    #10ps;
+    if (reset_window) begin
+      check(reset_pins === '0,
+            $sformatf("handshake pins %09b in a core reset (AWREADY, WREADY, BVALID, ARREADY, RVALID, irq, AWVALID, WVALID, ARVALID)",
+                      reset_pins));
+    end
+  end
+
+  // ==========================================================================
   // PHY models
   // ==========================================================================
 
