@@ -398,13 +398,15 @@ and the launch event cross as toggles. Every clock domain has its own reset,
 and a port domain in reset is link down to the core. The core reset reaches
 each unit through a stage of its own in nk_top (nk_reset_stage), a flop that
 the pin clears at once and that is set at the first core clock edge at which
-the pin is high. The stage takes its unit into reset at once and releases it
-one core cycle after the pin is released. The release is timed from the pin
-into the flop as its recovery and removal checks, and from the flop into its
-unit within one core cycle. The handshake pins of both AXI interfaces and the
-interrupt are held low by one more stage, so no path runs from the reset pin
-to an output pin except through the clear of a stage flop, which the timer
-does not follow.
+the pin is high. The stage output falls at once, and the unit takes the
+reset at the next core edge, or at the one after when the pin falls just
+before an edge. The unit is released one core cycle after the pin. The
+release is timed from the pin into the flop as its recovery and removal
+checks, and from the flop into its unit within one core cycle. The handshake
+pins of both AXI interfaces and the interrupt are held low by one more stage,
+whose path to the pins is timed like any output. No timed path runs from the
+reset pin to an output pin, because the timer does not follow the clear of a
+stage flop.
 
 The core clock is the one clock known to run, so each crossing FIFO has a
 running side on the core and a free side on the port. The running side takes

@@ -138,7 +138,9 @@ EN_STATISTICS  The per-port counters and byte counters and TBL_VL_STATS read
 3.1 Clocks and resets
 ---------------------
 
-Every clock domain has its own synchronous active-low reset. The clocks and
+Every clock domain has its own active-low reset. The port resets are
+synchronous to their clocks, and the core reset is asserted asynchronously
+and released in the core clock (section 12.1). The clocks and
 resets are listed in the table below.
 
 ============ ====== ========================================================
@@ -2490,9 +2492,8 @@ the end of the reset in what follows. i_core_rst_n must stay low across at
 least two rising core clock edges, and its rise is sampled by the core clock
 like any other core input. The AXI4-Lite AWREADY, WREADY, BVALID, ARREADY and
 RVALID, the AXI4 AWVALID, WVALID and ARVALID, and o_irq are also held low by
-a stage of their own, from the fall of i_core_rst_n to the end of the reset,
-and no path leads from i_core_rst_n to an output pin other than through the
-clear of a stage flop. The AXI4-Lite slave
+a stage of their own while i_core_rst_n is low and up to the end of the
+reset. They fall without waiting for a clock edge. The AXI4-Lite slave
 accepts a transfer from the second rising core clock edge at which
 i_core_rst_n is high, and local time and the monotonic count advance from the
 same edge. The AXI4 master issues nothing until HOST_CTRL.ENABLE and a ring

@@ -18,9 +18,13 @@ partners on their own clocks with offsets within +/-100 ppm, an AXI4-Lite
 driver and an AXI4 host memory. Every simulation starts from random initial
 state with assertions on, and every random test uses a fixed seed. Verilator
 triggers no edge on an asynchronous clear that is already low at time zero,
-so the simulation model of the reset synchronizer releases its clear for the
-first picosecond. Its fall then clears the crossing sides of a port whose
-clock has not started, as the silicon does.
+so the simulation models of the reset synchronizer and of the core reset
+stage release their clear for the first picosecond. Its fall then clears the
+stage flops and the crossing sides of a port whose clock has not started, as
+the silicon does. A checker of the top-level testbench fails any of the nine
+handshake pins of section 12.1 of the Interface Specification that is high
+from the fall of i_core_rst_n to the end of the core reset, read 10 ps after
+each change of the pins or of the reset window.
 
 The host memory answers the DMA master with a set read and write latency,
 random ready and valid on every channel, and read data and write responses
@@ -943,8 +947,8 @@ lint-slang-default, -min           slang ``-Wextra -Werror``, with the waivers o
 elab-default, -min                 Yosys with read_slang (``scripts/elab.tcl``): no latch, no
                                    combinational loop (``scc``), no undriven net and no
                                    multiply driven net (``check -assert``), and the reset
-                                   of every unit of nk_top taken from a flop of its stage,
-                                   alone or gated with the core reset pin
+                                   of every unit of nk_top taken from the output of a flop
+                                   of its stage alone
 ================================== ===========================================================
 
 2.1 Targets on other seeds
@@ -1419,12 +1423,12 @@ its attributes.
 
 The core reset paths are timed like any other path. The report gives the
 recovery and removal checks from ``i_core_rst_n`` to the clear pins of the
-stage flops of nk_top and the path from each stage flop into its unit in a
-section of their own (``reset_paths.txt``), and a unit alone gives the paths
-from its ``i_rst_n``. The report fails when nk_top has no stage flop or when
-either path is not timed. The summary also counts the timed paths from
-``i_core_rst_n`` to a chip output, which must be none, and lists any in
-``reset_paths.txt``. The exceptions that remain on the reset ports are given
+stage flops of nk_top, and the paths from each stage flop into its unit or
+from the handshake stage to its nine pins, in a section of their own
+(``reset_paths.txt``), and a unit alone gives the paths from its
+``i_rst_n``. The report fails when nk_top has no stage flop or when either
+path is not timed. The summary also gives the number of timed paths from
+``i_core_rst_n`` to a chip output, and ``reset_paths.txt`` lists any. The exceptions that remain on the reset ports are given
 with their reasons in ``syn/constraint.sdc``.
 
 ``make synth-unit SYNTH_UNIT=<module>`` synthesizes one unit alone in the
@@ -1440,7 +1444,10 @@ Where the host port is present, it also gives the worst setup slack of the
 paths from the read pointers of the descriptor ring FIFOs and of the paths
 into the ring FIFO counts and in-flight counts, with both paths in
 ``ring_pointer_path.txt`` and ``ring_count_path.txt``. It also gives the
-worst setup and hold slack of the two core reset paths.
+worst recovery and removal slack from the pin into the stage flops, the worst
+setup and hold slack from the stage flops into their units and to the
+handshake pins, and the number of timed paths from ``i_core_rst_n`` to a chip
+output.
 
 The front-end passes, not only ABC, set the run time, and most of the flop
 bits that they handle would be the arrays of ``nk_fifo`` and the crossing

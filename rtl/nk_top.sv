@@ -933,10 +933,9 @@ module nk_top
   // Handshake pins in reset
   // ==========================================================================
 
-  // A unit's flops take its reset at the first core edge after the pin
-  // falls, so the handshake pins of both AXI interfaces and the interrupt are
-  // also held low by a stage of their own, which the pin clears at once and
-  // which releases them at the end of the reset
+  // A unit's flops take its reset only at a core edge, so the handshake pins
+  // of both AXI interfaces and the interrupt are also held low by a stage of
+  // their own, which the pin clears at once
   assign o_axil_awready = pins_rst_n && csr_axil_awready;
   assign o_axil_wready  = pins_rst_n && csr_axil_wready;
   assign o_axil_bvalid  = pins_rst_n && csr_axil_bvalid;

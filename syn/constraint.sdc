@@ -227,11 +227,12 @@ if {[llength $pointer_sync] > 0} {
 # The flops of the core reset stages in nk_top. The pin clears each of them
 # at once and each releases its unit at the first core edge at which the pin
 # is high. The pin is an input of the core clock, so the recovery and
-# removal checks of these flops' clear pins are timed from it. No path runs
-# from the pin through a clear pin to a unit or to a chip output, because
-# the timer follows no path through a clear pin (OpenSTA's
-# sta_preset_clear_arcs_enabled is 0), and none needs timing: the pin stays
-# low across two core edges, and a unit's flops take the reset at the first.
+# removal checks of these flops' clear pins are timed from it. The timer
+# follows no path through a clear pin (OpenSTA's
+# sta_preset_clear_arcs_enabled is 0), so the fall of the pin reaches the
+# units and the handshake pins untimed. None of it needs timing, because the
+# pin stays low across two core edges and the stage outputs are steady by the
+# second.
 set stage_clears {}
 foreach pin [all_registers -async_pins] {
   if {[string match *u_reset_* [get_full_name [get_cells -of_objects $pin]]]} {

@@ -59,7 +59,7 @@ set reset_reports {}
 if {[llength $reset_stages] > 0} {
   lappend reset_reports [list "From i_core_rst_n to the stage flops" \
     [list -from [get_ports i_core_rst_n] -to $reset_stages]]
-  lappend reset_reports [list "From the stage flops into the units" \
+  lappend reset_reports [list "From the stage flops into units and pins" \
     [list -from $reset_stages]]
 } elseif {[llength [get_ports -quiet i_rst_n]] > 0} {
   lappend reset_reports [list "From i_rst_n into the unit" [list -from [get_ports i_rst_n]]]
@@ -167,7 +167,7 @@ if {[llength $ring_pointers] > 0} {
 
 if {[llength $reset_reports] > 0} {
   set summary [open $report_dir/summary.txt a]
-  puts $summary "\nCore reset, worst slack (ps)              setup     hold"
+  puts $summary "\nCore reset, worst slack (ps)                max      min"
   close $summary
   foreach report $reset_reports {
     lassign $report title selection
@@ -185,8 +185,7 @@ if {[llength $reset_reports] > 0} {
   }
 }
 
-# No path may run from the core reset pin to a chip output, so the count is
-# given with the pin's other paths
+# Timed paths from the core reset pin to a chip output
 set core_reset_pin [get_ports -quiet i_core_rst_n]
 if {[llength $core_reset_pin] > 0} {
   set pin_outputs [find_timing_paths -path_delay max -group_path_count 1000000 \

@@ -216,9 +216,10 @@ module nk_tb_top
   // From the fall of the core reset to its end, the first rising core edge
   // at which it is high, the handshake pins of both AXI interfaces and the
   // interrupt are low (section 12.1 of the Interface Specification). The
-  // chip starts in reset. Each change is checked 10 ps later, after the
-  // zero-delay events of its time step, and no clock edge or drive of the
-  // testbench comes that close to another.
+  // chip starts in reset. The pins change only at a core edge or at the fall
+  // of the core reset, which the testbench drives at a falling core edge, so
+  // each change is checked 10 ps later, after the zero-delay events of its
+  // time step.
   logic [8:0] reset_pins;
   bit         reset_window = 1'b1;
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_reset_stage.sv : registered core reset of one unit
+// nk_reset_stage.sv : core reset flop of one unit, cleared at once
 // ============================================================================
 
 module nk_reset_stage (
@@ -10,7 +10,6 @@ module nk_reset_stage (
 
   // Each unit keeps its own flop, so synthesis must not merge the copies
   (* keep *) logic rst_n_r;
-  logic power_up;
   logic clear_n;
 
 `ifdef VERILATOR
@@ -18,6 +17,8 @@ module nk_reset_stage (
   // on a clear that is already low at time zero, where the silicon clears
   // the flop. The clear is therefore released for the first picosecond, in
   // which the output is held low, and its fall then clears the flop.
+  logic power_up;
+
   initial begin
     power_up = 1'b1;
     #1ps;
@@ -27,15 +28,13 @@ module nk_reset_stage (
   assign clear_n = i_rst_n || power_up;
   assign o_rst_n = rst_n_r && !power_up;
 `else
-  assign power_up = 1'b0;
-  assign clear_n  = i_rst_n;
-  assign o_rst_n  = rst_n_r;
+  assign clear_n = i_rst_n;
+  assign o_rst_n = rst_n_r;
 `endif
 
   // The pin clears the flop at once, also before the first clock edge, and
   // the flop releases the unit at the first clock edge at which the pin is
-  // high. The output is the flop alone, so no path runs from the pin through
-  // this stage other than through the clear pin of the flop.
+  // high
   always_ff @(posedge i_clk or negedge clear_n) begin
     if (!clear_n) begin
       rst_n_r <= 1'b0;
