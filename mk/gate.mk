@@ -83,7 +83,8 @@ $(GATE_VVP): $(GATE_SIM) $(GATE_TB)
 # The inlining is proved on a small FIFO netlist mapped the same way, with
 # its clock fanned out through copies of 50 flops
 GATE_CHECK_DIR := $(GATE_DIR)/check
-GATE_CHECK_RTL := rtl/common/nk_ram_pkg.sv rtl/common/nk_reset_sync.sv rtl/common/nk_ram_2clk.sv \
+GATE_CHECK_RTL := rtl/common/nk_ram_pkg.sv rtl/common/nk_reset_sync.sv rtl/common/nk_sync_level.sv \
+                  rtl/common/nk_ram_2clk.sv \
                   rtl/common/nk_async_fifo.sv rtl/common/nk_fifo.sv dv/gate/nk_gate_check_top.sv
 
 gate-sim-check: scripts/gate_sim_netlist.py $(GATE_CHECK_RTL) dv/gate/gate_check_map.tcl \
