@@ -61,6 +61,14 @@ if {[llength $reset_stages] > 0} {
     [list -from [get_ports i_core_rst_n] -to $reset_stages]]
   lappend reset_reports [list "From the stage flops into units and pins" \
     [list -from $reset_stages]]
+  set pin_stage {}
+  foreach cell $reset_stages {
+    if {[string match *u_reset_pins* [get_full_name $cell]]} {
+      lappend pin_stage $cell
+    }
+  }
+  lappend reset_reports [list "From the handshake stage to the pins" \
+    [list -from $pin_stage -to [all_outputs]]]
 } elseif {[llength [get_ports -quiet i_rst_n]] > 0} {
   lappend reset_reports [list "From i_rst_n into the unit" [list -from [get_ports i_rst_n]]]
 }
@@ -167,20 +175,21 @@ if {[llength $ring_pointers] > 0} {
 
 if {[llength $reset_reports] > 0} {
   set summary [open $report_dir/summary.txt a]
-  puts $summary "\nCore reset, worst slack (ps)                max      min"
+  puts $summary "\nCore reset, worst slack (ps)                    max      min"
   close $summary
+  # One path comes back per path group, so the worst is taken over them
   foreach report $reset_reports {
     lassign $report title selection
-    set setup_path [lindex [find_timing_paths -path_delay max {*}$selection] 0]
-    if {$setup_path eq {}} {
+    set setup_paths [find_timing_paths -path_delay max {*}$selection]
+    if {[llength $setup_paths] == 0} {
       puts "sta: no timed path [string tolower $title]"
       exit 1
     }
-    set setup_slack [get_property $setup_path slack]
-    set hold_path  [lindex [find_timing_paths -path_delay min {*}$selection] 0]
-    set hold_slack [get_property $hold_path slack]
+    set setup_slack [tcl::mathfunc::min {*}[lmap path $setup_paths {get_property $path slack}]]
+    set hold_paths [find_timing_paths -path_delay min {*}$selection]
+    set hold_slack [tcl::mathfunc::min {*}[lmap path $hold_paths {get_property $path slack}]]
     set summary [open $report_dir/summary.txt a]
-    puts $summary [format "%-38s %8.2f %8.2f" $title $setup_slack $hold_slack]
+    puts $summary [format "%-42s %8.2f %8.2f" $title $setup_slack $hold_slack]
     close $summary
   }
 }
