@@ -904,31 +904,34 @@ test-net-ca_instant         cold start as in test-precision: the CA leaves the c
 =========================== ==================================================================
 
 The results of one run of each network target on seed 1 are listed in the
-table below.
+table below. The precision run and the test-net runs, three at a time, went
+beside the CI run and the full-size and gate-level synthesis, which stretched
+their wall times. The short-cable row comes from earlier RTL, because its run on the
+present RTL was stopped at round 63 (worst difference 23.65 ns).
 
 =========================== ================================================ ====== =======
 Target                      Result                                           Checks Wall (s)
 =========================== ================================================ ====== =======
-test-precision              passes: worst pairwise difference 7.66 ns        7,639  3,130
-                            (round 66 of 200, limit 100 ns), synchronized
+test-precision              passes: worst pairwise difference 10.33 ns       7,639  15,849
+                            (round 158 of 200, limit 100 ns), synchronized
                             after 7 integration cycles (149.4 us), mean rate
-                            of the nodes +14.1 to +77.0 ppm against true
-                            time, drift of the mean local time +28.0 to
-                            +49.0 ppm, no rate at its limit, 1,615 forwarded
+                            of the nodes +21.7 to +82.7 ppm against true
+                            time, drift of the mean local time +14.9 to
+                            +47.7 ppm, no rate at its limit, 1,615 forwarded
                             sync frames with a worst residence error of
-                            4.58 ns
+                            4.57 ns
 test-precision-short_cable  passes: worst difference 24.13 ns, mean rate     7,639  3,115
                             +14.1 to +77.2 ppm, SYNC_BIAS of the compression
                             master up to 51.2 ns
-test-net-k_short            passes                                           1,154  1,325
-test-net-faulty_alone       passes                                           708    1,120
-test-net-cliques            passes                                           1,284  552
-test-net-master_loss        passes                                           698    422
-test-net-sync_frames        passes                                           682    200
-test-net-residence_step     passes                                           394    174
-test-net-ca_instant         passes                                           555    161
-test-net-listen_phase       passes                                           421    121
-test-net-sync_regs          passes                                           203    7
+test-net-k_short            passes                                           1,154  5,708
+test-net-faulty_alone       passes                                           708    3,807
+test-net-cliques            passes                                           1,284  5,150
+test-net-master_loss        passes                                           698    3,296
+test-net-sync_frames        passes                                           682    1,176
+test-net-residence_step     passes                                           394    1,276
+test-net-ca_instant         passes                                           555    1,163
+test-net-listen_phase       passes                                           421    543
+test-net-sync_regs          passes                                           203    23
 =========================== ================================================ ====== =======
 
 Lint and elaboration run on the chip top with the shipped sizes, once with
@@ -1454,21 +1457,23 @@ bits that they handle would be the arrays of ``nk_fifo`` and the crossing
 FIFOs of ``nk_async_fifo``, each under the 4,096-bit macro threshold. FIFOs
 of 1,024 bits or more are therefore held in fakeregfile macros.
 
-The full-size ``make synth`` of this tree misses the core clock before
-placement on three endpoints, the paths from ``i_core_rst_n`` through the
-gates of nk_top that hold ``o_axil_arready`` and ``o_axil_awready`` (-54.95
-ps) and ``o_axil_wready`` (-5.38 ps) low in reset. Every other core path
-meets, the worst with +280.24 ps from a schedule bank macro into the gap scan
-of port 0. The time base adder has +610.1 ps, the host descriptor ring paths
-+541.87 ps from the FIFO read pointers and +398.38 ps into the counts, and
-every port clock +1,978 ps or more. The core reset meets from the pin to the
-stage flops (+983.58 ps setup, +65.94 ps hold) and from the stage flops into
-the units (+1,286.99 ps, +127.39 ps). The worst core hold slack is -2.28 ps,
-a flop driving the write data of a register-file macro directly at the fast
-corner with ideal clocks, which is left to the hold repair after clock tree
-synthesis. The run took 1 hour 44 minutes of wall time and 8.6 GB on a
-machine shared with the CI run and a layout. The netlist holds 1,551,717
-cells, 257,503 flops and 5,184 macros.
+The full-size ``make synth`` of this tree meets every clock before placement,
+with no failing endpoint. The worst core path has +275.30 ps, from
+``i_axi_bvalid`` into the write-back FIFO of the host port's receive side,
+and the worst from inside the core +280.24 ps, from a schedule bank macro into
+the gap scan of port 0. The time base adder has +642.0 ps, the host
+descriptor ring paths +602.08 ps from the FIFO read pointers and +314.48 ps
+into the counts, and every port clock +1,978.08 ps or more. No timed path
+runs from ``i_core_rst_n`` to a chip output. The core reset meets from the pin
+into the stage flops (recovery +1,007.21 ps, removal +55.09 ps), from the
+stage flops into the units and pins (+314.48 ps setup, +42.23 ps hold) and
+from the handshake stage to its nine pins (+839.38 ps, +145.09 ps). The worst
+core hold slack is -2.28 ps, a flop driving the write data of a register-file
+macro directly at the fast corner with ideal clocks, which is left to the
+hold repair after clock tree synthesis. The run took 3 hours 33 minutes of
+wall time and 8.1 GB on a machine shared with the CI run, the gate-level
+synthesis and the network runs. The netlist holds 1,550,595 cells, 257,496
+flops and 5,184 macros.
 
 The table below divides the netlist of the last run before the unit reset
 stages (1,497,441 cells, 247,670 flops and 5,184 macros) among the units, as
@@ -1625,29 +1630,27 @@ address-space cap (GATE_VL_LIMIT).
 ~~~~~~~~~~~~~
 
 The results of the runs are listed in the table below. The X check was also
-run on a copy of the netlist whose o_axil_bvalid flop takes its own output as
-D, and so is never reset. That ``+x_only`` run failed with 999 errors, the
+run on a copy of the netlist of an earlier tree whose o_axil_bvalid flop
+takes its own output as D, and so is never reset. That ``+x_only`` run failed with 999 errors, the
 first at 141.7 ns.
 
 =========================== ===========================================================
 Run                         Result
 =========================== ===========================================================
-``make gate-synth``         1,562,781 cells, of which 226,856 flops (226,296 DFFHQx4
-                            and 560 DFFASRHQNx1) and 981 macros (559
+``make gate-synth``         1,565,279 cells, of which 226,857 flops (226,261 DFFHQx4
+                            and 596 DFFASRHQNx1) and 981 macros (559
                             fakeregfile_32x46, 278 fakeregfile_128x64 and 144
-                            fakeram7_256x32). The generic passes took 27 min 30 s
-                            (1,583 CPU-s, 7.1 GB) and the mapping 7 min 49 s (390
+                            fakeram7_256x32). The generic passes took 35 min 25 s
+                            (2,442 CPU-s, 7.2 GB) and the mapping 9 min 48 s (585
                             CPU-s, 6.5 GB). ``check`` found no problem.
-Simulation netlist          44 s. The Icarus compile took 11 min 55 s and 9.5 GB.
+Simulation netlist          52 s. The Icarus compile took 32 min 30 s and 9.5 GB.
 ``make gate-x``             PASS, every control output known for 1,000 core cycles
-                            out of reset. 2 min 46 s (162 CPU-s), 3.4 GB.
+                            out of reset. 11 min 40 s (343 CPU-s), 3.4 GB.
 ``make gate-traffic``       PASS, 9,850 core cycles (16.4 us), every check of the table
                             above, TT first word at 14,179.2 ns (allowed 14,169.7 to
-                            14,188.9 ns). 34 min 47 s (1,297 CPU-s), 3.4 GB, on a
-                            machine shared with two layouts and the network runs.
-``make gate-sim-check``     Equivalence proven, 2,297 of 2,297 points, 8 s.
-``make gate-rtl``           PASS, 9,846 core cycles (16.4 us), 1.1 CPU-s of simulation,
-                            2 min 4 s with the build.
+                            14,188.9 ns). 72 min 31 s (2,230 CPU-s), 3.4 GB.
+``make gate-sim-check``     Equivalence proven, 2,323 of 2,323 points.
+``make gate-rtl``           PASS, 9,850 core cycles (16.4 us), 5.6 CPU-s of simulation.
 ``make gate-rtl-macros``    PASS, 9,846 core cycles, 1.5 CPU-s of simulation, 2 min 24
                             s with the build (0.9 GB).
 ``make gate-vl``            Not built. Verilator failed at the 9 GB address-space cap
@@ -1801,10 +1804,13 @@ without counters, with the flags of their own fragments.
 ``make ci`` counts 142 targets: ``lint``, ``elab`` and ``formal``, 14 unit
 targets, 123 top-level targets, ``coverage`` and ``mutants``. One run of
 ``.ci/run`` on a fresh clone on eight cores, beside the full-size synthesis,
-the gate-level synthesis and one layout, took 58 minutes of wall time and
-326 CPU-minutes, with the prebuild at 393 s (2,039 CPU-s), the formal proofs
-at 647 CPU-s and the mutant rows at 8.8 minutes (45.2 CPU-minutes). No run
-held to two cores (``taskset -c 0,1``) has been made on the present targets.
+the gate-level synthesis and five network runs, which loaded the machine to
+about twice its cores, took 147 minutes of wall time and 644 CPU-minutes,
+with the prebuild at 945 s (3,503 CPU-s), the formal proofs at 1,153 CPU-s
+and the mutant rows at 18.1 minutes (94.8 CPU-minutes). The run before, on
+the previous tree beside lighter loads, took 58 minutes and 326
+CPU-minutes. No run held to two cores (``taskset -c 0,1``) has been made on
+the present targets.
 
 A top-level run costs about the same at any table size, because every core
 and port clock edge evaluates the whole chip model, copies the sampled values

@@ -61,33 +61,34 @@ The results are listed in the table below, with the make target that
 measured each. Apart from the rows that say otherwise, every figure was
 measured on the RTL of this tree. The rows of CI targets come from one run
 of `.ci/run` on a fresh clone of this tree, which shared the machine with
-the full-size and gate-level synthesis and one layout. The run with short cable delays did not finish on this tree (known
-issue 23), and its row gives the last run that did, on earlier RTL.
+the full-size and gate-level synthesis and the network runs. The run with
+short cable delays was stopped on this tree (known issue 23), and its row
+gives the last run that finished, on earlier RTL.
 
 | Target or check | Figure | Make target |
 |---|---|---|
-| Whole CI run, aim 30 minutes | 142 passed, 0 failed, none listed as known issues, in 58 minutes of wall time and 326 CPU-minutes (prebuild included) on 8 cores beside the full-size and gate-level synthesis and one layout | `bash .ci/run` (`make ci`) |
+| Whole CI run, aim 30 minutes | 142 passed, 0 failed, none listed as known issues, in 147 minutes of wall time and 644 CPU-minutes (prebuild included) on 8 cores beside the full-size and gate-level synthesis and five network runs | `bash .ci/run` (`make ci`) |
 | Lint, both builds | clean | `make lint` |
 | Elaboration, both builds | no latch, combinational loop, undriven or multiply driven net | `make elab` |
 | Unit and top-level tests | 137 targets pass in the CI run | `make test` |
-| Dispatch: first word within one port clock of window start plus T_FIX, every port under RC and BE load | 10,184 TT frames, worst 4.131 ns on XGMII (limit 6.4 ns) and 4.389 ns on GMII (limit 8.0 ns), RC and BE offered at 103.6 to 107.9% of line rate on XGMII and 304.6 to 306.9% on GMII, no TT or RC loss, no frame in another class's window, 84,651 checks | `make test-dispatch` |
-| Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 98,958 checks | `make test-dispatch-overload` |
-| Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 10.33 ns (round 158), synchronized after 7 integration cycles, mean rate of the nodes +21.7 to +82.7 ppm, 1,615 forwarded sync frames with a worst residence error of 4.57 ns, 7,639 checks, 105 minutes on a loaded machine | `make test-precision` |
+| Dispatch: first word within one port clock of window start plus T_FIX, every port under RC and BE load | 10,184 TT frames, worst 4.131 ns on XGMII (limit 6.4 ns) and 4.389 ns on GMII (limit 8.0 ns), RC and BE offered at 103.6 to 107.9% of line rate on XGMII and 304.6 to 306.9% on GMII, no TT or RC loss, no frame in another class's window, 84,652 checks | `make test-dispatch` |
+| Dispatch with BE at 150% or more of line rate | the same frames and worst errors, BE at 216.8 to 221.3% on XGMII and 442.5 to 444.7% on GMII, 98,959 checks | `make test-dispatch-overload` |
+| Precision: worst pairwise difference over 200 rounds, three chips in a line and five end-system masters, limit 100 ns | 10.33 ns (round 158), synchronized after 7 integration cycles, mean rate of the nodes +21.7 to +82.7 ppm, 1,615 forwarded sync frames with a worst residence error of 4.57 ns, 7,639 checks, 264 minutes on a machine shared with the CI run, the synthesis runs and the other network runs | `make test-precision` |
 | Precision with every CABLE_DELAY register 20 ns short | 24.13 ns (round 66), 7,639 checks (RTL before this tree, known issue 23) | `make test-precision-short_cable` |
 | Synchronization tests of the test network | 9 of 9 pass: sync_regs 203, faulty_alone 708, listen_phase 421, k_short 1,154, sync_frames 682, cliques 1,284, master_loss 698, residence_step 394 and ca_instant 555 checks | `make test-net-<name>` |
-| No TT or RC loss under BE overload | passes, 4,373 checks | `make test-top-be_overload` |
+| No TT or RC loss under BE overload | passes, 4,374 checks | `make test-top-be_overload` |
 | Host port at 1,518 bytes with 500 ns reads, target 10 Gb/s each way | 19.9 Gb/s to the network, 20.4 Gb/s to the host, register answers within 7 core cycles (bound 8) over 3,420 timed accesses | `make test-top-host_throughput` |
-| Clock steps at random instants under full load, L_STEP rule | passes on seeds 1, 15, 17 and 20 (53,758 checks on seed 1), worst TT error 4.131 ns XGMII and 4.651 ns GMII, with the L_STEP rule applied after every forward step whatever its catch-up | `make test-top-step_load`, `-s15`, `-s17`, `-s20` |
+| Clock steps at random instants under full load, L_STEP rule | passes on seeds 1, 15, 17 and 20 (53,759 checks on seed 1), worst TT error 4.131 ns XGMII and 4.651 ns GMII, with the L_STEP rule applied after every forward step whatever its catch-up | `make test-top-step_load`, `-s15`, `-s17`, `-s20` |
 | Receive stamps with a step near the SFD | 692 stamps, none outside 0.84 ns | `make test-top-step_stamp` |
-| Held RC head beside short RC and BE traffic | every short gap while the long frame waited carried short frames (90 of 90 XGMII, 28 of 28 GMII), the long frame in 6 of 10 and 4 of 5 long gaps, 5,879 checks | `make test-top-rc_held` |
+| Held RC head beside short RC and BE traffic | every short gap while the long frame waited carried short frames (90 of 90 XGMII, 28 of 28 GMII), the long frame in 6 of 10 and 4 of 5 long gaps, 5,880 checks | `make test-top-rc_held` |
 | Choice to first word under buffer read contention, bound D_START + 38 ns after the window end | 106.9 ns on XGMII, 102.0 ns on GMII after the window end (68.9 and 64.0 ns after the latest choice, D_START 190 and 200 ns) | `make test-top-dstart_load` |
 | Quota drops on a 4,096-cell build | 406 drops left to timing, 406 counted, random mix passes | `make test-top-random_mix-reduced` |
 | Formal proofs | 14 of 14 pass | `make formal` |
 | Coverage, limit 90% | 97.8% of lines, 96.3% of branches, every cover point hit, no exclusion | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, 28 killed, 2 waived, 45.2 CPU-minutes | `make mutants` |
+| Mutants (deliberate test bugs on copies) | 30 rows, 28 killed, 2 waived, 94.8 CPU-minutes | `make mutants` |
 | Sync startup model | no error in 264 states, the three variants that break a limit fail | `make model` |
-| Full-size synthesis, slow corner, before placement, core at 600 MHz | core clock misses on 3 endpoints, the paths from the pin `i_core_rst_n` through the gates that hold the AXI4-Lite ready outputs low in reset (`o_axil_arready` and `o_axil_awready` -54.95 ps, `o_axil_wready` -5.38 ps, known issue 28). Every other core path meets (worst +280.24 ps) and so does every port clock, the reset paths meet from the pin to the unit stage flops (+983.58 ps setup, +65.94 ps hold) and from them into the units (+1,286.99 ps, +127.39 ps). Hold at the fast corner with ideal clocks is -2.28 ps on core flops that drive register-file write data (50 ps macro hold), which no clock tree is yet there to fix. 1,551,717 cells, 257,503 flops, 5,184 macros, 1 h 44 min and 8.6 GB | `make synth` |
-| Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,562,781 cells, 226,856 flops, 981 macros; Icarus compile 12 minutes and 9.5 GB | `make gate-synth`, `make gate-sim` |
+| Full-size synthesis, slow corner, before placement, core at 600 MHz | every clock meets, no failing endpoint: core clock +275.30 ps (from `i_axi_bvalid` into the write-back FIFO of the host port), port clocks +1,978.08 ps or more. No timed path runs from `i_core_rst_n` to a chip output. The reset meets from the pin into the stage flops (recovery +1,007.21 ps, removal +55.09 ps), from the stage flops into the units and pins (+314.48 ps setup, +42.23 ps hold) and from the handshake stage to its nine pins (+839.38 ps, +145.09 ps). Hold at the fast corner with ideal clocks is -2.28 ps on core flops that drive register-file write data (50 ps macro hold), which no clock tree is yet there to fix. 1,550,595 cells, 257,496 flops, 5,184 macros, 3 h 33 min and 8.1 GB beside the CI run | `make synth` |
+| Gate-level netlist at sizes that keep every full-size macro (`NUM_CELLS` 2,048, `NUM_VLS` 128, `BE_TABLE_SETS` 16, `SCHED_DEPTH` 64), FIFOs as in the product | 1,565,279 cells, 226,857 flops, 981 macros; Icarus compile 32 minutes and 9.5 GB beside the CI run | `make gate-synth`, `make gate-sim` |
 | Gate-level netlist from unknown state | every control output known for 1,000 core cycles | `make gate-x` |
 | Gate-level netlist with traffic of every class | passes, 9,850 core cycles, TT first word at 14,179.2 ns (allowed 14,169.7 to 14,188.9 ns) | `make gate-traffic` |
 | Layouts alone after synthesis, slow corner, before placement | meet: nk_buf_write +255.8 ps, nk_buffer_rest +39.3 ps, nk_ingress_rest +38.5 ps, nk_host_tx +269.0 ps, nk_host_rx +58.05 ps, nk_sched_port +89.9 ps, nk_sched_rest +398.8 ps, nk_time +236.1 ps, nk_sync +82.49 ps, and on the RTL before the port 8 descriptor wait nk_egress_rest +93.5 ps, nk_host_desc +181.2 ps and nk_hostport_rest +104.7 ps. Miss: nk_egress_tt -270.0 ps, nk_egress_guard -23.4 ps and nk_mac_xgmii -69.0 ps (known issue 22), of which nk_mac_xgmii meets in its layout | `make synth-unit UNIT=<layout>` |
@@ -104,7 +105,12 @@ and the input delay on the other add up to the period. The unit reset comes
 straight from the unit's stage flop in nk_top and is given a quarter of the
 period. A layout meets its targets when every net is routed, no DRC
 violation is left, and setup and hold slack are not negative at the slow and
-fast corners.
+fast corners. The core reset stages and the stage that holds the handshake
+pins lie in nk_top itself, which no layout holds. The constraints that a
+layout takes from `syn/constraint.sdc` are the same as before the stages took
+their present form (written out by the timer for nk_mac_xgmii and
+nk_csr_stats_rest from both versions and compared, with no difference), so no
+layout was run again for them.
 
 The layouts completed on these constraints and on the RTL of this tree are
 listed in the table below, with the cells of the finished layout. The RTL of
@@ -163,8 +169,8 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 |---|---|---|
 | 1 | `make pnr` has not passed. Of the 22 layouts of `syn/units.mk`, 14 meet every target on this tree (section 4). nk_buffer_rest, nk_ingress_rest and nk_lookup did not finish, nk_egress_rest was stopped at clock tree synthesis to give the machine to the precision run, and nk_mac_gmii, nk_egress_guard, nk_egress_tt and nk_sync were not laid out on the RTL of this tree. | nk_buffer_rest was stopped in the timing repair after clock tree synthesis, at -1,438.8 ps over 1,683 endpoints (from -1,544.3 ps), on the paths from the cell bank macros through the SECDED decoders of the read unit, which met by 39.3 ps after synthesis alone, in its first attempt on this tree. nk_ingress_rest, its 11,699 pins on an edge sized for them, failed global routing with congestion after 131 minutes, in its first attempt. nk_lookup was killed by the out-of-memory killer at 19.8 GB with detailed routing 20% done, and has not finished in any attempt. Detailed routing needs 2 to 20 GB a layout, so at most two run at once on the 23 GB machine, and the RTL of nk_mac, nk_sync and nk_egress changed in this tree before the others ran. nk_mac_gmii takes about 11 GB and an hour, as nk_mac_xgmii did. nk_egress_tt and nk_egress_guard miss after synthesis alone (known issue 22), so their layouts cannot meet. On earlier RTL of this tree, nk_sync was killed in detailed routing at 13.3 GB when the machine ran out of memory. |
 | 2 | The gate-level test maps the netlist flat in one ABC pass instead of the flow's synth step, and simulates it at zero delay with each combinational cell as its liberty function. `make gate-vl` does not build. | The flow's synth step needed 9.8 GB on the flat top. The flat map drops 24 macro columns whose read data no logic uses. Verilator reached its 9 GB address-space cap. |
-| 3 | CI has not been timed on two cores or on a quiet machine on this tree, and its CPU time suggests that it would not finish on two cores within the 120-minute limit. | 58 minutes and 326 CPU-minutes (prebuild 34 CPU-minutes, targets 292) on 8 cores beside the full-size and gate-level synthesis and one layout, which may have raised the CPU time. Half of 326 CPU-minutes is 163 minutes. An earlier tree took 113 minutes on two cores. |
-| 4 | The mutant rows take about a twelfth of the CPU time of CI, and waived rows M09 and M21 are not proved. | 45.2 CPU-minutes. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
+| 3 | CI has not been timed on two cores or on a quiet machine on this tree, and its CPU time suggests that it would not finish on two cores within the 120-minute limit. | 147 minutes and 644 CPU-minutes (prebuild 58 CPU-minutes, targets 586) on 8 cores with the machine loaded to about twice its cores by the full-size and gate-level synthesis and five network runs, which raised the CPU time (the run before, beside lighter loads, took 326 CPU-minutes). Half of 326 CPU-minutes is 163 minutes. An earlier tree took 113 minutes on two cores. |
+| 4 | The mutant rows take about a seventh of the CPU time of CI, and waived rows M09 and M21 are not proved. | 94.8 CPU-minutes on the loaded machine of known issue 3. M09 changes an order that the specification leaves free, and M21 would need a proof across two clocks. |
 | 5 | `test-top-dstart_load` does not reach the worst count of D_START. | The host port is not loaded. The worst first word came 106.9 ns (XGMII) and 102.0 ns (GMII) after the window end, against 228 and 238 ns. |
 | 6 | On GMII the next untimed frame may be chosen up to 3.7 us before the wire is free (D_AHEAD). | A bound from the FIFO depths, not measured. |
 | 7 | A constant error on the CP path of a node leaves it at a fixed offset from the compression master. | About 20 ns for each CABLE_DELAY register 20 ns short (`make test-precision-short_cable`). |
@@ -182,9 +188,9 @@ figure. A failing test is also listed in `dv/known_issues.tsv`.
 | 19 | The reference model checks a frame whose SFD lies within 0.84 ns of a step against one stamp outcome, where the chip may give either. | No test places an SFD that close to a step, so a random run can still fail there. |
 | 20 | The reference model stages a TT head whose quota verdict is still open before the staleness and length checks, and keeps such a window staged until a TT frame of another VL launches. | No present test brings a TT head to staging with its quota verdict open, so neither path is exercised. |
 | 22 | Under unit pin budgets that add up at each boundary (half the core period each side, the unit reset a quarter), a combinational path from a unit input to a unit output has no time left. After synthesis alone (`make synth-unit`, slow corner) two layouts still miss on such paths: nk_egress_tt -270.0 ps (the ready of generated and forwarded sync frames and `o_staged`, which take the offers of nk_sync and the selection and the guard band's take-near flag in the same cycle) and nk_egress_guard -23.4 ps (one AND gate from the window valid of nk_sched to the window take). nk_mac_xgmii misses by 69.0 ps inside the receive timestamp logic (`cap_lane4_r` to `ts1_r`), which the last change did not touch and which met by 84.3 ps before it with 1,179 more cells, and its layout meets every target (section 4). nk_buf_write (+255.8 ps), nk_buffer_rest (+39.3 ps), nk_ingress_rest (+38.5 ps), nk_egress_rest (+93.5 ps), nk_host_tx (+269.0 ps), nk_host_rx (+58.05 ps), nk_host_desc (+181.2 ps), nk_hostport_rest (+104.7 ps), nk_sched_port (+89.9 ps), nk_sched_rest (+398.8 ps), nk_time (+236.1 ps) and nk_sync (+82.49 ps) meet after synthesis alone, those of nk_egress_rest, nk_host_desc and nk_hostport_rest on the RTL before the port 8 descriptor wait. | Removing the two egress paths needs a change of the handshakes between the egress, nk_sched and nk_sync: the schedule can withdraw its head in any cycle, and the guard band keeps sync frames out of the job FIFO in a cycle when a window may be taken. This is the second attempt on these paths. The nk_mac_xgmii figure changes with the mapping of the whole flat unit. |
-| 23 | `make test-precision-short_cable` did not finish on this tree. | It had reached round 167 of 200 with a worst difference of 29.02 ns (round 162) when this tree was landed. Its row in section 3 gives the last complete run, on the RTL before this tree's changes. |
+| 23 | `make test-precision-short_cable` did not finish on this tree. | It was stopped at round 63 of 200, with a worst difference of 23.65 ns (round 14), to give its core to the other runs on the RTL of this tree. Its row in section 3 gives the last complete run, on earlier RTL. |
 | 24 | The bound L_CATCH on the first TT window after a step holds only for a bank whose offsets increase from entry to entry and that has no entry at or past the cycle length, and each table read of the port during a catch-up adds a cycle. | Section 10.4 of the Interface Specification states these limits. A bank that breaks the first rule is walked from its first entry, as before. |
-| 28 | Full-size `make synth` misses the core clock by 54.95 ps on the paths from the pin `i_core_rst_n` through the gates that hold `o_axil_arready` and `o_axil_awready` low in reset, and by 5.38 ps to `o_axil_wready`. | The pins are budgeted 40% of the period on each side, which leaves 333 ps for the reset pin's fan-out and the gate. The gates act on the pin so that the handshake pins are low in every cycle in which it is low. Found on this tree and not mended. |
 | 29 | The fault-time check of the top-level tests bounds a record above by the latest local time the chip has reached, so a late record logged before a backward step passes, and the faults of the schedule model and the host tests have no lower bound. | `test-top-fault_time` shows the check failing the old false case and catching early records and records in the monotonic count, but a record 30 us late was caught only near the peak local time. |
 | 30 | `test-top-drain_host` rests on two allowances that the specification does not give: a frame reaches the host port within 36 core cycles per cell plus 1 us, and port 8 takes TT before RC before BE. The specification does not say how much of a frame port 8 holds while the write address channel is held. | The test expects exactly eight frames completed at the link down. A design that took fewer frames behind a held channel could meet the specification and fail the test. |
 | 31 | No top-level test checks that the wire stays reserved to the end of a window whose start a forward step passed (sections 6.4 and 10.4 of the Interface Specification). | The reference model leaves such a window unchecked. `test-nk_sched` checks that the window is offered once the catch-up ends. |
+| 32 | The handshake-pin checker of the top-level testbench sees only AWREADY, WREADY and ARREADY high when a core reset falls, so a missing hold on BVALID, RVALID, `o_irq` or the AXI4 AWVALID, WVALID and ARVALID would not be caught in simulation. The fall of `i_core_rst_n` reaches the units and the handshake pins through the clear pins of the stage flops, which the timer does not follow, and no test holds the core reset across exactly two core edges or lets it fall close to an edge. | Measured by listing the pins at each core reset fall of `test-top-reset`, `-min`, `test-top-host_reset`, `test-top-csr_sweep` and `-min`. A copy with ARVALID not held passed `test-top-host_reset`, and a copy with ARREADY held low in reset neither in nk_top nor in the register slave failed `test-top-clock_start-min`. Each of the nine pins is one AND gate with the handshake stage in nk_top. A zero-delay simulation cannot show a fall close to an edge. |

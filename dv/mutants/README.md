@@ -75,5 +75,5 @@ every live row, with the line at which the fault was applied in that run.
 | M51 | `nk_sync_mid.sv` | 308 | other | stuck-at 0 | `test-nk_sync` | killed, check |
 
 Of the 30 rows, 28 were killed. The two waived rows (M09 and M21) survived,
-which their waivers allow for. The rows took 8.8 minutes of wall time and
-45.2 CPU-minutes.
+which their waivers allow for. The rows took 18.1 minutes of wall time and
+94.8 CPU-minutes, on a machine loaded to about twice its cores.
