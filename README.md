@@ -63,7 +63,10 @@ measured on the RTL of this tree. The rows of CI targets come from one run
 of `.ci/run` on a fresh clone of this tree, which shared the machine with
 the full-size and gate-level synthesis and the network runs. The run with
 short cable delays was stopped on this tree (known issue 23), and its row
-gives the last run that finished, on earlier RTL.
+gives the last run that finished, on earlier RTL. The full-size and gate-level synthesis
+and the network runs ran before the last edit of `nk_reset_stage.sv` and
+`nk_top.sv`, which moved a declaration read only by Verilator and reworded a
+comment. Yosys proves the synthesis view of the stage unchanged by it.
 
 | Target or check | Figure | Make target |
 |---|---|---|
